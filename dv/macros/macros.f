@@ -1,0 +1,3 @@
+dv/macros/fakeram_256x64.v
+dv/macros/fakeregfile_64x64.v
+dv/macros/fakeregfile_128x64.v

@@ -1,0 +1,152 @@
+// Control register and per-thread event counters behind the register port.
+module lk_regs #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+    reg_valid,
+    reg_write,
+    reg_addr,
+    reg_wdata,
+    reg_rdata,
+    reg_event_inc,
+    reg_mdp_enable,
+    reg_full_search,
+    reg_ssit_clear_log2
+);
+  // Shared constants, most of which this module does not use
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  `include "lk_regmap.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam COUNTERS = LK_THREADS * LK_CNT_COUNT;
+  localparam EVENT_W = COUNTERS * LK_CNT_INC_W;
+
+  input wire clk;
+  input wire rst_n;
+  input wire reg_valid;
+  input wire reg_write;
+  input wire [LK_REG_ADDR_W-1:0] reg_addr;
+  input wire [LK_REG_DATA_W-1:0] reg_wdata;
+  output wire [LK_REG_DATA_W-1:0] reg_rdata;
+  input wire [EVENT_W-1:0] reg_event_inc;  // counter k of thread t at (t * LK_CNT_COUNT + k)
+  output wire reg_mdp_enable;
+  output wire [LK_THREADS-1:0] reg_full_search;
+  output wire [LK_CTRL_SSIT_CLEAR_W-1:0] reg_ssit_clear_log2;
+
+  // DECODE
+  wire read_access = reg_valid && !reg_write;
+  wire write_access = reg_valid && reg_write;
+  wire config_hit = (reg_addr == LK_REG_CONFIG);
+  wire control_hit = (reg_addr == LK_REG_CONTROL);
+  wire [COUNTERS-1:0] counter_hit;
+
+  genvar counter;
+
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_hit
+      assign counter_hit[counter] = (reg_addr == LK_REG_CNT_BASE + counter * LK_REG_CNT_STRIDE);
+    end
+  endgenerate
+
+  // CONFIG VALUE
+  wire [LK_REG_DATA_W-1:0] config_value;
+
+  generate
+    if (LQ_ENTRIES >= (1 << LK_CFG_LQ_W) || SQ_ENTRIES >= (1 << LK_CFG_SQ_W)) begin : g_too_large
+      // Stop elaboration: the queue sizes no longer fit their CONFIG fields.
+      lk_regs_config_field_overflow u_overflow ();
+    end
+  endgenerate
+
+  assign config_value[LK_CFG_LQ_LSB+:LK_CFG_LQ_W] = LQ_ENTRIES[LK_CFG_LQ_W-1:0];
+  assign config_value[LK_CFG_SQ_LSB+:LK_CFG_SQ_W] = SQ_ENTRIES[LK_CFG_SQ_W-1:0];
+  assign config_value[LK_CFG_FLT_LOG2_LSB+:LK_CFG_FLT_LOG2_W] = LK_FLT_IDX_W[LK_CFG_FLT_LOG2_W-1:0];
+  assign config_value[LK_CFG_THREADS_LSB+:LK_CFG_THREADS_W] = LK_THREADS[LK_CFG_THREADS_W-1:0];
+  assign config_value[LK_REG_DATA_W-1:LK_CFG_THREADS_LSB+LK_CFG_THREADS_W] = 0;
+
+  // CONTROL REGISTER
+  reg mdp_enable_q;
+  reg [LK_THREADS-1:0] full_search_q;
+  reg [LK_CTRL_SSIT_CLEAR_W-1:0] ssit_clear_log2_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mdp_enable_q <= LK_CTRL_MDP_EN_RESET;
+      full_search_q <= {LK_THREADS{1'b0}};
+      ssit_clear_log2_q <= LK_CTRL_SSIT_CLEAR_RESET;
+    end else if (write_access && control_hit) begin
+      mdp_enable_q <= reg_wdata[LK_CTRL_MDP_EN];
+      full_search_q <= reg_wdata[LK_CTRL_FULL_SEARCH_LSB+:LK_THREADS];
+      ssit_clear_log2_q <= reg_wdata[LK_CTRL_SSIT_CLEAR_LSB+:LK_CTRL_SSIT_CLEAR_W];
+    end
+  end
+
+  reg [LK_REG_DATA_W-1:0] control_value;
+
+  always @(*) begin
+    control_value = {LK_REG_DATA_W{1'b0}};
+    control_value[LK_CTRL_MDP_EN] = mdp_enable_q;
+    control_value[LK_CTRL_FULL_SEARCH_LSB+:LK_THREADS] = full_search_q;
+    control_value[LK_CTRL_SSIT_CLEAR_LSB+:LK_CTRL_SSIT_CLEAR_W] = ssit_clear_log2_q;
+  end
+
+  assign reg_mdp_enable = mdp_enable_q;
+  assign reg_full_search = full_search_q;
+  assign reg_ssit_clear_log2 = ssit_clear_log2_q;
+
+  // EVENT STAGE
+  // Events are registered before the adders because they arrive from every unit across the block.
+  reg [EVENT_W-1:0] event_inc_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) event_inc_q <= {EVENT_W{1'b0}};
+    else event_inc_q <= reg_event_inc;
+  end
+
+  // COUNTERS
+  // A write and an event in the same cycle both take effect: the counter loads the written value
+  // plus the registered increment, so no event is lost.
+  wire [COUNTERS*LK_CNT_W-1:0] counter_value;
+
+  generate
+    for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
+      reg [LK_CNT_W-1:0] count_q;
+      wire [LK_CNT_W-1:0] count_base = (write_access && counter_hit[counter]) ? reg_wdata : count_q;
+      wire [LK_CNT_INC_W-1:0] count_inc = event_inc_q[counter*LK_CNT_INC_W+:LK_CNT_INC_W];
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) count_q <= {LK_CNT_W{1'b0}};
+        else count_q <= count_base + {{LK_CNT_W - LK_CNT_INC_W{1'b0}}, count_inc};
+      end
+
+      assign counter_value[counter*LK_CNT_W+:LK_CNT_W] = count_q;
+    end
+  endgenerate
+
+  // READ DATA
+  reg [LK_REG_DATA_W-1:0] read_value;
+  reg [LK_REG_DATA_W-1:0] rdata_q;
+  integer k;
+
+  always @(*) begin
+    read_value = {LK_REG_DATA_W{1'b0}};
+    if (config_hit) read_value = config_value;
+    if (control_hit) read_value = control_value;
+    for (k = 0; k < COUNTERS; k = k + 1) begin
+      if (counter_hit[k]) read_value = counter_value[k*LK_CNT_W+:LK_CNT_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) rdata_q <= {LK_REG_DATA_W{1'b0}};
+    else if (read_access) rdata_q <= read_value;
+  end
+
+  assign reg_rdata = rdata_q;
+
+endmodule

@@ -1,0 +1,1 @@
+rtl/lk_regs.v
