@@ -1,0 +1,22 @@
+# SIMULATOR
+# PARAMS are NAME=VALUE words. sim_build only elaborates, so that a build error
+# can be told apart from a failing test.
+SIM := poppy sim
+SIM_FLAGS := --threads 1
+SIM_ERROR_RE := ^(ERROR|FATAL):|^poppy: error|: error:
+sim_build = $(SIM) --lint-only -f $1 --top $2 $(addprefix -G,$3)
+sim_run = $(SIM) $(SIM_FLAGS) -f $1 --top $2 --seed $4 $(addprefix -G,$3)
+
+# ELABORATION CHECK
+# The chip rules refuse undriven and multiply driven nets and combinational loops,
+# and --no-latches adds latches. --portable also judges logic that drives no
+# output, which synthesis would drop unseen. Without the first two options the
+# tool only elaborates.
+ELAB_LINT := gatesyn lint
+ELAB_LINT_FLAGS := --rules chip --no-latches --portable
+elab_lint = $(ELAB_LINT) $(ELAB_LINT_FLAGS) $(addprefix -I,$4) -f $1 --top $2 $(addprefix -G,$3)
+
+# SYNTHESIS, ROUTER AND EQUIVALENCE
+SYNTH := gatesyn
+PNR := laypnr
+EQUIV := eqcheck
