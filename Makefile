@@ -1,0 +1,169 @@
+SHELL := /bin/bash
+HASH := \#
+
+include tools/tools.mk
+
+BUILD := build
+INCDIRS := rtl/include rtl/common
+TOP := lk_lsu
+TOP_FILES := rtl/lk_lsu.f
+UNIT_LIST := rtl/units.list
+LINT_WAIVERS := rtl/lint_waivers.vlt
+TEST_LIST := dv/unit/tests.list
+KNOWN_ISSUES := doc/known_issues.rst
+MUTANT_TABLE := dv/mutants/mutants.tsv
+MUTANT_UNITS := dv/mutants/units.list
+MUTANT_WAIVERS := dv/mutants/waivers.tsv
+TEST_TIMEOUT := 600
+MODEL_TIMEOUT := 300
+
+.PHONY: ci lint elab test model mutants test-ids check-tools check-units check-tests clean FORCE
+
+ci: lint test elab mutants
+
+check-tools:
+	@for tool in $(firstword $(SIM)) $(firstword $(ELAB_LINT)) verilator slang; do \
+	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
+	done
+
+# SIZE VARIANTS
+VARIANTS := default lq32 lq96 sq24 sq64 flt256 flt2048
+params.default :=
+params.lq32 := LQ_ENTRIES=32
+params.lq96 := LQ_ENTRIES=96
+params.sq24 := SQ_ENTRIES=24
+params.sq64 := SQ_ENTRIES=64
+params.flt256 := FLT_COUNTERS=256
+params.flt2048 := FLT_COUNTERS=2048
+
+# BUILDS UNDER CHECK
+# A build is named MODULE.VARIANT, and unit tops take the variant "unit".
+UNIT_PAIRS := $(shell sed -e 's/$(HASH).*//' $(UNIT_LIST) 2>/dev/null | awk 'NF == 2 {print $$1 ":" $$2}')
+UNITS := $(foreach pair,$(UNIT_PAIRS),$(firstword $(subst :, ,$(pair))))
+LINT_BUILDS := $(VARIANTS:%=$(TOP).%) $(UNITS:%=%.unit)
+ELAB_BUILDS := $(LINT_BUILDS)
+
+module_of = $(firstword $(subst ., ,$1))
+variant_of = $(word 2,$(subst ., ,$1))
+params_of = $(params.$(call variant_of,$1))
+files_of = $(if $(filter unit,$(call variant_of,$1)),$(patsubst $(call module_of,$1):%,%,$(filter $(call module_of,$1):%,$(UNIT_PAIRS))),$(TOP_FILES))
+
+# $(call logged,BUILD,COMMAND,LOG,LABEL) keeps a passing tool quiet and prints the log of a failing one.
+logged = mkdir -p $(dir $3); if [ ! -f "$(call files_of,$1)" ]; then echo "FAILED      $4 ($(or $(call files_of,$1),the file list) is missing)"; exit 1; fi; if $2 > $3 2>&1; then echo "ok          $4"; else cat $3; echo "FAILED      $4 (log $3)"; exit 1; fi
+
+check-units: $(UNIT_LIST)
+	@awk '{sub(/$(HASH).*/, "")} NF != 0 && NF != 2 {print FILENAME ":" FNR ": expected <module> <file-list>"; bad = 1} END {exit bad}' $<
+
+# LINT
+lint: $(LINT_BUILDS:%=$(BUILD)/lint/%.verilator) $(LINT_BUILDS:%=$(BUILD)/lint/%.slang)
+	@echo "lint: $(words $(LINT_BUILDS)) builds clean under Verilator and slang"
+
+$(BUILD)/lint/%.verilator: $(LINT_WAIVERS) FORCE | check-units
+	@$(call logged,$*,verilator --lint-only -Wall $(LINT_WAIVERS) $(INCDIRS:%=+incdir+%) -f $(call files_of,$*) --top-module $(call module_of,$*) $(addprefix -G,$(call params_of,$*)),$@.log,lint $* verilator)
+
+$(BUILD)/lint/%.slang: FORCE | check-units
+	@$(call logged,$*,slang -q -Werror $(INCDIRS:%=-I %) -f $(call files_of,$*) --top $(call module_of,$*) $(addprefix -G ,$(call params_of,$*)),$@.log,lint $* slang)
+
+# ELABORATION CHECK
+elab: $(ELAB_BUILDS:%=$(BUILD)/elab/%.log)
+	@echo "elab: $(words $(ELAB_BUILDS)) builds free of latches, loops, undriven and multiply driven nets"
+
+$(BUILD)/elab/%.log: FORCE | check-units
+	@$(call logged,$*,$(call elab_lint,$(call files_of,$*),$(call module_of,$*),$(call params_of,$*),$(INCDIRS)),$@,elab $*)
+
+# UNIT TESTS
+# A run is named TEST.SEED[.NAME-VALUE ...] after its line in the test list.
+TEST_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
+ifdef ONLY
+TEST_IDS := $(firstword $(filter $(ONLY).%,$(TEST_IDS)))
+endif
+TEST_STATUS := $(TEST_IDS:%=$(BUILD)/test/%/status)
+KNOWN_TESTS := $(shell sed -n 's/^ *\* - `*\([A-Za-z0-9_]*\)`*.*/\1/p' $(KNOWN_ISSUES) 2>/dev/null)
+
+test_name = $(word 1,$(subst ., ,$1))
+test_seed = $(word 2,$(subst ., ,$1))
+test_params = $(subst -,=,$(wordlist 3,$(words $(subst ., ,$1)),$(subst ., ,$1)))
+test_label = $(strip $(call test_name,$1) seed $(call test_seed,$1) $(call test_params,$1))
+known_note = $(if $(filter $(call test_name,$1),$(KNOWN_TESTS)), (known issue))
+
+check-tests: $(TEST_LIST) $(KNOWN_ISSUES)
+	@sed -e 's/$(HASH).*//' $< | awk 'NF {ok = $$1 ~ /^[A-Za-z0-9_]+$$/ && $$2 ~ /^[0-9]+$$/; for (i = 3; i <= NF; i++) ok = ok && $$i ~ /^-G[A-Za-z_][A-Za-z0-9_]*=[A-Za-z0-9_]+$$/; if (!ok) {print "$<: bad line: " $$0; bad = 1} $$1 = $$1; if (seen[$$0]++) {print "$<: listed twice: " $$0; bad = 1}} END {exit bad}'
+
+test: $(TEST_STATUS) | check-tests
+	@passed=0; failed=0; unexpected=0; \
+	for id in $(TEST_IDS); do \
+	  name=$${id%%.*}; known=no; \
+	  case " $(KNOWN_TESTS) " in *" $$name "*) known=yes;; esac; \
+	  if [ "$$(cat $(BUILD)/test/$$id/status)" = PASS ]; then \
+	    passed=$$((passed + 1)); \
+	    if [ $$known = yes ]; then echo "$$name passes and can leave $(KNOWN_ISSUES)"; fi; \
+	  else \
+	    failed=$$((failed + 1)); \
+	    if [ $$known = no ]; then unexpected=$$((unexpected + 1)); fi; \
+	  fi; \
+	done; \
+	echo "$$passed passed, $$failed failed"; \
+	if [ $(words $(TEST_IDS)) = 0 ]; then echo "no test runs are listed in $(TEST_LIST)"; exit 1; fi; \
+	[ $$unexpected = 0 ]
+
+# The status file holds PASS, FAIL, BUILD-ERROR or TIMEOUT. The recipe itself never
+# fails, so that every run finishes and the summary above decides.
+$(BUILD)/test/%/status: FORCE
+	@dir=$(@D); rm -rf $$dir; mkdir -p $$dir; \
+	files=dv/unit/$(call test_name,$*)/files.f; log=$$dir/sim.log; note=; \
+	if [ ! -f $$files ]; then \
+	  result=FAIL; note="$$files is missing"; \
+	elif ! timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$$files,tb,$(call test_params,$*)) > $$dir/build.log 2>&1; then \
+	  result=BUILD-ERROR; note="log $$dir/build.log"; \
+	else \
+	  timeout -k 10 $(TEST_TIMEOUT) $(call sim_run,$$files,tb,$(call test_params,$*),$(call test_seed,$*)) > $$log 2>&1; code=$$?; \
+	  note="log $$log"; \
+	  if [ $$code = 124 ] || [ $$code = 137 ]; then result=TIMEOUT; \
+	  elif [ $$code != 0 ]; then result=FAIL; \
+	  elif ! grep -qx 'TEST PASSED' $$log; then result=FAIL; note="no TEST PASSED, $$note"; \
+	  elif grep -qE '$(SIM_ERROR_RE)' $$log; then result=FAIL; note="error line, $$note"; \
+	  else result=PASS; note=; fi; \
+	fi; \
+	echo $$result > $@; \
+	echo "$$(printf '%-11s' $$result) $(call test_label,$*)$${note:+ ($$note)}$(call known_note,$*)"
+
+test-ids:
+	@echo $(TEST_IDS)
+
+# MUTANTS
+# Rows of the mutant table run once their unit is listed. Each needs the clean run of
+# its catching test, so all test runs come first.
+MUTANT_IDS := $(shell awk -F'\t' 'FILENAME == ARGV[1] {sub(/$(HASH).*/, ""); if (NF) unit[$$1] = 1; next} /^$(HASH)/ || $$1 == "id" {next} $$2 in unit {print $$1}' $(MUTANT_UNITS) $(MUTANT_TABLE) 2>/dev/null)
+WAIVED_MUTANTS := $(shell sed -e 's/$(HASH).*//' $(MUTANT_WAIVERS) 2>/dev/null | awk -F'\t' 'NF {print $$1}')
+
+mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/status) | $(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_WAIVERS)
+	@sed -e 's/$(HASH).*//' $(MUTANT_WAIVERS) | awk -F'\t' 'NF && NF != 2 {print "$(MUTANT_WAIVERS): a waiver is <id> <tab> <reason>: " $$0; bad = 1} NF {n++} END {if (n > 2) {print "$(MUTANT_WAIVERS): at most two waivers"; bad = 1} exit bad}'
+	@killed=0; survived=0; waived=0; other=0; \
+	for id in $(MUTANT_IDS); do \
+	  case "$$(cat $(BUILD)/mutants/$$id/status)" in \
+	    KILLED) killed=$$((killed + 1));; \
+	    SURVIVED) case " $(WAIVED_MUTANTS) " in *" $$id "*) waived=$$((waived + 1));; *) survived=$$((survived + 1));; esac;; \
+	    *) other=$$((other + 1));; \
+	  esac; \
+	done; \
+	echo "$$killed killed, $$survived survived, $$waived waived, $$other not judged"; \
+	if [ $(words $(MUTANT_IDS)) = 0 ]; then echo "no mutant row belongs to a unit listed in $(MUTANT_UNITS)"; fi; \
+	[ $$survived = 0 ] && [ $$other = 0 ]
+
+$(BUILD)/mutants/%/status: $(if $(MUTANT_IDS),$(TEST_STATUS)) FORCE
+	@dv/mutants/run.sh $*
+
+# PROTOCOL MODELS
+MODELS := $(wildcard model/*.m)
+
+model: $(MODELS:model/%.m=$(BUILD)/model/%.log)
+	@test -n "$(MODELS)" || { echo "no model/*.m found"; exit 1; }
+
+$(BUILD)/model/%.log: model/%.m FORCE
+	@mkdir -p $(@D)
+	rumur $< -o $(BUILD)/model/$*.c
+	cc -O2 -mcx16 $(BUILD)/model/$*.c -o $(BUILD)/model/$* -lpthread
+	@if timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* > $@ 2>&1; then tail -n 4 $@; else cat $@; echo "FAILED      model $*"; exit 1; fi
+
+clean:
+	rm -rf $(BUILD)

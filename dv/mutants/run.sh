@@ -1,0 +1,55 @@
+#!/usr/bin/env bash
+set -euo pipefail
+
+id=${1:?usage: run.sh MUTANT_ID}
+root=$(cd "$(dirname "$0")/../.." && pwd)
+out=$root/build/mutants/$id
+copy=$out/repo
+
+row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
+if [ -z "$row" ]; then
+  echo "$id is not in dv/mutants/mutants.tsv" >&2
+  exit 1
+fi
+IFS=$'\t' read -r _ unit _ file line old new test <<<"$row"
+
+finish() {
+  echo "$1" >"$out/status"
+  printf '%-11s %s %s %s:%s%s\n' "$1" "$id" "$unit" "$file" "$line" "${2:+ ($2)}"
+  exit 0
+}
+
+rm -rf "$out"
+mkdir -p "$copy"
+
+# CATCHING TEST AND ITS CLEAN RUN
+if [ -z "$test" ] || [ "$test" = - ]; then
+  finish NO-TEST "no catching test in the table"
+fi
+run=$(env -u MAKEFLAGS -u MAKELEVEL make -s --no-print-directory -C "$root" test-ids ONLY="$test")
+if [ -z "$run" ]; then
+  finish NO-TEST "$test is not in dv/unit/tests.list"
+fi
+if [ "$(cat "$root/build/test/$run/status" 2>/dev/null)" != PASS ]; then
+  finish NO-BASELINE "$test does not pass on the unchanged design"
+fi
+
+# MUTATED COPY
+tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$copy" -xf -
+current=$(sed -n "${line}p" "$copy/$file" 2>/dev/null | sed 's/^ *//; s/ *$//')
+if [ "$current" != "$old" ]; then
+  finish LINE-GONE "line $line no longer holds the old text"
+fi
+NEW=$new awk -v n="$line" 'NR == n {match($0, /^ */); $0 = substr($0, 1, RLENGTH) ENVIRON["NEW"]} {print}' \
+  "$copy/$file" >"$out/mutated.v"
+mv "$out/mutated.v" "$copy/$file"
+
+# The copy gets a make of its own, not the jobserver of the caller.
+env -u MAKEFLAGS -u MAKELEVEL make -C "$copy" test ONLY="$test" >"$out/test.log" 2>&1 || true
+case $(cat "$copy/build/test/$run/status" 2>/dev/null) in
+  PASS) finish SURVIVED "$test" ;;
+  FAIL) finish KILLED "$test" ;;
+  BUILD-ERROR) finish BUILD-ERROR "log ${copy#"$root"/}/build/test/$run/build.log" ;;
+  TIMEOUT) finish TIMEOUT "$test ran out of time" ;;
+  *) finish NO-RESULT "log ${out#"$root"/}/test.log" ;;
+esac
