@@ -1,0 +1,144 @@
+module lk_alloc_chk #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [3:0] alloc_valid,
+    input logic [3:0] alloc_thread,
+    input logic [11:0] alloc_kind,
+    input logic [1:0] alloc_ready,
+    input logic [3:0] alloc_lq_we,
+    input logic [3:0] alloc_sq_we,
+    input logic [4*$clog2(LQ_ENTRIES)-1:0] alloc_lq,
+    input logic [4*$clog2(SQ_ENTRIES)-1:0] alloc_sq,
+    input logic [7:0] dc_mshr_count,
+    input logic [LQ_ENTRIES-1:0] lq_free,
+    input logic [SQ_ENTRIES-1:0] sq_free,
+    input logic [LQ_ENTRIES-1:0] lq_free_q,
+    input logic [SQ_ENTRIES-1:0] sq_free_q,
+    input logic [LQ_ENTRIES-1:0] lq_owner_q,
+    input logic [SQ_ENTRIES-1:0] sq_owner_q,
+    input logic [2*$clog2(LQ_ENTRIES+1)-1:0] alloc_lq_count,
+    input logic [2*$clog2(SQ_ENTRIES+1)-1:0] alloc_sq_count
+);
+
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+
+  // LANE DECODE
+  logic [3:0] lane_load, lane_store;
+  int loads, stores;
+  always_comb begin
+    loads  = 0;
+    stores = 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      lane_load[lane]  = alloc_valid[lane] && alloc_kind[lane*3+:3] == LK_KIND_LOAD;
+      lane_store[lane] = alloc_valid[lane] && alloc_kind[lane*3+:3] != LK_KIND_LOAD;
+      loads += lane_load[lane];
+      stores += lane_store[lane];
+    end
+  end
+
+  function automatic int held(input logic [LQ_ENTRIES+SQ_ENTRIES-1:0] bits, input int width,
+                              input logic [LQ_ENTRIES+SQ_ENTRIES-1:0] owner, input int thread);
+    held = 0;
+    for (int i = 0; i < width; i++) if (!bits[i] && owner[i] == thread[0]) held++;
+  endfunction
+
+  wire [LK_LQ_CNT_W-1:0] lq_count0 = alloc_lq_count[0+:LK_LQ_CNT_W];
+  wire [LK_LQ_CNT_W-1:0] lq_count1 = alloc_lq_count[LK_LQ_CNT_W+:LK_LQ_CNT_W];
+  wire [LK_SQ_CNT_W-1:0] sq_count0 = alloc_sq_count[0+:LK_SQ_CNT_W];
+  wire [LK_SQ_CNT_W-1:0] sq_count1 = alloc_sq_count[LK_SQ_CNT_W+:LK_SQ_CNT_W];
+
+  function automatic int over(input int count, input int reserved);
+    over = count > reserved ? count - reserved : 0;
+  endfunction
+
+  // PROTOCOL
+  a_lane_limits :
+  assert property (@(posedge clk) disable iff (!rst_n) loads <= 3 && stores <= 1);
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    a_ready_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[lane] |-> alloc_ready[alloc_thread[lane]]);
+    a_lq_index_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_lq_we[lane] |-> lq_free_q[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]]);
+    a_sq_index_free :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_sq_we[lane] |-> sq_free_q[alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W]]);
+    for (genvar other = lane + 1; other < 4; other++) begin : g_other
+      a_lq_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        alloc_lq_we[lane] && alloc_lq_we[other] |->
+        alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] != alloc_lq[other*LK_LQ_IDX_W+:LK_LQ_IDX_W]);
+    end
+  end
+
+  a_lq_free_of_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (lq_free & lq_free_q) == '0);
+  a_sq_free_of_held :
+  assert property (@(posedge clk) disable iff (!rst_n) (sq_free & sq_free_q) == '0);
+
+  // NO ENTRY LOST OR HELD TWICE
+  a_lq_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held(lq_free_q, LQ_ENTRIES, lq_owner_q, 0) == lq_count0 &&
+    held(lq_free_q, LQ_ENTRIES, lq_owner_q, 1) == lq_count1);
+  a_sq_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    held(sq_free_q, SQ_ENTRIES, sq_owner_q, 0) == sq_count0 &&
+    held(sq_free_q, SQ_ENTRIES, sq_owner_q, 1) == sq_count1);
+
+  // RESERVATIONS AND CAPS
+  a_lq_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    over(lq_count0, LK_LQ_RSV) + over(lq_count1, LK_LQ_RSV) <= LK_LQ_SHARED);
+  a_sq_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    over(sq_count0, LK_SQ_RSV) + over(sq_count1, LK_SQ_RSV) <= LK_SQ_SHARED);
+  a_lq_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lq_count0 <= LK_LQ_CAP && lq_count1 <= LK_LQ_CAP);
+  a_sq_cap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_count0 <= LK_SQ_CAP && sq_count1 <= LK_SQ_CAP);
+
+  // A group is checked against the MSHR counts of the cycle before it, which set its ready.
+  for (genvar thread = 0; thread < 2; thread++) begin : g_thread
+    wire [LK_LQ_CNT_W-1:0] lq_held = alloc_lq_count[thread*LK_LQ_CNT_W+:LK_LQ_CNT_W];
+    wire [LK_SQ_CNT_W-1:0] sq_held = alloc_sq_count[thread*LK_SQ_CNT_W+:LK_SQ_CNT_W];
+    int lq_taken, sq_taken;
+    always_comb begin
+      lq_taken = 0;
+      sq_taken = 0;
+      for (int lane = 0; lane < 4; lane++) begin
+        lq_taken += alloc_lq_we[lane] && alloc_thread[lane] == thread;
+        sq_taken += alloc_sq_we[lane] && alloc_thread[lane] == thread;
+      end
+    end
+    a_lq_group_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lq_taken > 0 |-> lq_held + lq_taken <=
+      ($past(dc_mshr_count[thread*4+:4]) > 3 ? LK_LQ_MISS_CAP : LK_LQ_CAP));
+    a_sq_group_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sq_taken > 0 |-> sq_held + sq_taken <=
+      ($past(dc_mshr_count[thread*4+:4]) > 3 ? LK_SQ_MISS_CAP : LK_SQ_CAP));
+    a_reserve_ready :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && lq_held + 3 <= LK_LQ_RSV && sq_held + 1 <= LK_SQ_RSV |-> alloc_ready[thread]);
+  end
+
+endmodule
+
+bind lk_alloc lk_alloc_chk #(
+    .LQ_ENTRIES  (LQ_ENTRIES),
+    .SQ_ENTRIES  (SQ_ENTRIES),
+    .FLT_COUNTERS(FLT_COUNTERS)
+) u_lk_alloc_chk (
+    .*
+);

@@ -1,0 +1,3 @@
+rtl/alloc/lk_alloc_pick.v
+rtl/alloc/lk_alloc_room.v
+rtl/alloc/lk_alloc.v

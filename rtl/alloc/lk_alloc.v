@@ -1,0 +1,285 @@
+// Allocation of LQ and SQ entries with per-thread reservations and caps.
+module lk_alloc #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    alloc_valid,
+    alloc_thread,
+    alloc_kind,
+    alloc_ready,
+    alloc_lq,
+    alloc_sq,
+    alloc_lq_we,
+    alloc_sq_we,
+
+    dc_mshr_count,
+    lq_free,
+    sq_free,
+
+    alloc_lq_count,
+    alloc_sq_count
+);
+
+  // Shared include files declare more constants than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [LK_ALLOC_LANES-1:0] alloc_valid;
+  input wire [LK_ALLOC_LANES*LK_TID_W-1:0] alloc_thread;
+  input wire [LK_ALLOC_LANES*LK_KIND_W-1:0] alloc_kind;
+  output wire [LK_THREADS-1:0] alloc_ready;
+  output reg [LK_ALLOC_LANES*LK_LQ_IDX_W-1:0] alloc_lq;
+  output reg [LK_ALLOC_LANES*LK_SQ_IDX_W-1:0] alloc_sq;
+  output reg [LK_ALLOC_LANES-1:0] alloc_lq_we;
+  output reg [LK_ALLOC_LANES-1:0] alloc_sq_we;
+
+  input wire [LK_THREADS*LK_MSHR_IDX_W-1:0] dc_mshr_count;
+  input wire [LQ_ENTRIES-1:0] lq_free;
+  input wire [SQ_ENTRIES-1:0] sq_free;
+
+  output wire [LK_THREADS*LK_LQ_CNT_W-1:0] alloc_lq_count;
+  output wire [LK_THREADS*LK_SQ_CNT_W-1:0] alloc_sq_count;
+
+  // STATE
+  reg  [ LQ_ENTRIES-1:0] lq_free_q;
+  reg  [ SQ_ENTRIES-1:0] sq_free_q;
+  reg  [ LQ_ENTRIES-1:0] lq_owner_q;  // thread 1 holds the entry
+  reg  [ SQ_ENTRIES-1:0] sq_owner_q;
+  reg  [LK_LQ_CNT_W-1:0] lq_count_q                              [0:LK_THREADS-1];
+  reg  [LK_SQ_CNT_W-1:0] sq_count_q                              [0:LK_THREADS-1];
+  reg  [ LK_THREADS-1:0] ready_q;
+
+  // PICKERS
+  wire [ LQ_ENTRIES-1:0] lq_first_hot;
+  wire [ LQ_ENTRIES-1:0] lq_second_hot;
+  wire [ LQ_ENTRIES-1:0] lq_last_hot;
+  wire [LK_LQ_IDX_W-1:0] lq_first_index;
+  wire [LK_LQ_IDX_W-1:0] lq_second_index;
+  wire [LK_LQ_IDX_W-1:0] lq_last_index;
+  wire [ SQ_ENTRIES-1:0] sq_first_hot;
+  wire [ SQ_ENTRIES-1:0] sq_second_hot_unused;
+  wire [ SQ_ENTRIES-1:0] sq_last_hot_unused;
+  wire [LK_SQ_IDX_W-1:0] sq_first_index;
+  wire [LK_SQ_IDX_W-1:0] sq_second_index_unused;
+  wire [LK_SQ_IDX_W-1:0] sq_last_index_unused;
+
+  lk_alloc_pick #(
+      .WIDTH  (LQ_ENTRIES),
+      .INDEX_W(LK_LQ_IDX_W)
+  ) u_lq_pick (
+      .free        (lq_free_q),
+      .first_hot   (lq_first_hot),
+      .second_hot  (lq_second_hot),
+      .last_hot    (lq_last_hot),
+      .first_index (lq_first_index),
+      .second_index(lq_second_index),
+      .last_index  (lq_last_index)
+  );
+
+  lk_alloc_pick #(
+      .WIDTH  (SQ_ENTRIES),
+      .INDEX_W(LK_SQ_IDX_W)
+  ) u_sq_pick (
+      .free        (sq_free_q),
+      .first_hot   (sq_first_hot),
+      .second_hot  (sq_second_hot_unused),
+      .last_hot    (sq_last_hot_unused),
+      .first_index (sq_first_index),
+      .second_index(sq_second_index_unused),
+      .last_index  (sq_last_index_unused)
+  );
+
+  // LANE DECODE
+  reg [LK_ALLOC_LANES-1:0] lane_ok;
+  reg [LK_ALLOC_LANES-1:0] lane_load;
+  reg [LK_ALLOC_LANES-1:0] lane_store;
+  reg [LQ_ENTRIES-1:0] lq_taken;
+  reg [SQ_ENTRIES-1:0] sq_taken;
+  reg [LK_TID_W-1:0] lane_thread;
+  reg [LK_KIND_W-1:0] lane_kind;
+  reg [1:0] load_ordinal;
+  reg store_seen;
+  reg [2:0] lq_taken_by[0:LK_THREADS-1];
+  reg sq_taken_by[0:LK_THREADS-1];
+  integer lane;
+  integer thread;
+
+  always @(*) begin
+    lq_taken     = {LQ_ENTRIES{1'b0}};
+    sq_taken     = {SQ_ENTRIES{1'b0}};
+    alloc_lq     = {LK_ALLOC_LANES * LK_LQ_IDX_W{1'b0}};
+    alloc_sq     = {LK_ALLOC_LANES * LK_SQ_IDX_W{1'b0}};
+    alloc_lq_we  = {LK_ALLOC_LANES{1'b0}};
+    alloc_sq_we  = {LK_ALLOC_LANES{1'b0}};
+    load_ordinal = 2'd0;
+    store_seen   = 1'b0;
+    for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
+      lq_taken_by[thread] = 3'd0;
+      sq_taken_by[thread] = 1'b0;
+    end
+    for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
+      lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
+      lane_kind = alloc_kind[lane*LK_KIND_W+:LK_KIND_W];
+      lane_ok[lane] = alloc_valid[lane] & ready_q[lane_thread];
+      lane_load[lane] = lane_ok[lane] & (lane_kind == LK_KIND_LOAD);
+      lane_store[lane] = lane_ok[lane] & (lane_kind != LK_KIND_LOAD);
+
+      // A lane past the lane limits is dropped to keep the free vectors exact.
+      if (lane_load[lane] && load_ordinal != 2'd3) begin
+        alloc_lq_we[lane] = 1'b1;
+        lq_taken_by[lane_thread] = lq_taken_by[lane_thread] + 3'd1;
+        case (load_ordinal)
+          2'd0: begin
+            alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_first_index;
+            lq_taken = lq_taken | lq_first_hot;
+          end
+          2'd1: begin
+            alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_second_index;
+            lq_taken = lq_taken | lq_second_hot;
+          end
+          default: begin
+            alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_last_index;
+            lq_taken = lq_taken | lq_last_hot;
+          end
+        endcase
+        load_ordinal = load_ordinal + 2'd1;
+      end
+      if (lane_store[lane] && !store_seen) begin
+        alloc_sq_we[lane] = 1'b1;
+        alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] = sq_first_index;
+        sq_taken = sq_first_hot;
+        sq_taken_by[lane_thread] = 1'b1;
+        store_seen = 1'b1;
+      end
+    end
+  end
+
+  // FREES PER THREAD
+  function [LK_LQ_CNT_W-1:0] lq_ones;
+    input [LQ_ENTRIES-1:0] bits;
+    integer position;
+    begin
+      lq_ones = {LK_LQ_CNT_W{1'b0}};
+      for (position = 0; position < LQ_ENTRIES; position = position + 1)
+      lq_ones = lq_ones + {{(LK_LQ_CNT_W - 1) {1'b0}}, bits[position]};
+    end
+  endfunction
+
+  function [LK_SQ_CNT_W-1:0] sq_ones;
+    input [SQ_ENTRIES-1:0] bits;
+    integer position;
+    begin
+      sq_ones = {LK_SQ_CNT_W{1'b0}};
+      for (position = 0; position < SQ_ENTRIES; position = position + 1)
+      sq_ones = sq_ones + {{(LK_SQ_CNT_W - 1) {1'b0}}, bits[position]};
+    end
+  endfunction
+
+  wire [LQ_ENTRIES-1:0] lq_freed = lq_free & ~lq_free_q;
+  wire [SQ_ENTRIES-1:0] sq_freed = sq_free & ~sq_free_q;
+  wire [LK_LQ_CNT_W-1:0] lq_freed_by0 = lq_ones(lq_freed & ~lq_owner_q);
+  wire [LK_LQ_CNT_W-1:0] lq_freed_by1 = lq_ones(lq_freed & lq_owner_q);
+  wire [LK_SQ_CNT_W-1:0] sq_freed_by0 = sq_ones(sq_freed & ~sq_owner_q);
+  wire [LK_SQ_CNT_W-1:0] sq_freed_by1 = sq_ones(sq_freed & sq_owner_q);
+
+  // NEXT COUNTS
+  wire [LK_LQ_CNT_W-1:0] lq_count0_d = lq_count_q[0] + {{(LK_LQ_CNT_W - 3) {1'b0}}, lq_taken_by[0]}
+      - lq_freed_by0;
+  wire [LK_LQ_CNT_W-1:0] lq_count1_d = lq_count_q[1] + {{(LK_LQ_CNT_W - 3) {1'b0}}, lq_taken_by[1]}
+      - lq_freed_by1;
+  wire [LK_SQ_CNT_W-1:0] sq_count0_d = sq_count_q[0] + {{(LK_SQ_CNT_W - 1) {1'b0}}, sq_taken_by[0]}
+      - sq_freed_by0;
+  wire [LK_SQ_CNT_W-1:0] sq_count1_d = sq_count_q[1] + {{(LK_SQ_CNT_W - 1) {1'b0}}, sq_taken_by[1]}
+      - sq_freed_by1;
+
+  // ROOM FOR A FULL GROUP
+  wire miss0 = dc_mshr_count[0+:LK_MSHR_IDX_W] > LK_MISS_CAP_MSHRS[LK_MSHR_IDX_W-1:0];
+  wire miss1 = dc_mshr_count[LK_MSHR_IDX_W+:LK_MSHR_IDX_W] > LK_MISS_CAP_MSHRS[LK_MSHR_IDX_W-1:0];
+  wire [1:0] lq_room;
+  wire [1:0] sq_room;
+
+  lk_alloc_room #(
+      .COUNT_W (LK_LQ_CNT_W),
+      .RESERVED(LK_LQ_RSV),
+      .SHARED  (LK_LQ_SHARED),
+      .CAP     (LK_LQ_CAP),
+      .MISS_CAP(LK_LQ_MISS_CAP),
+      .GROUP   (LK_ALLOC_LOADS_MAX)
+  ) u_lq_room (
+      .count0(lq_count0_d),
+      .count1(lq_count1_d),
+      .miss0 (miss0),
+      .miss1 (miss1),
+      .room  (lq_room)
+  );
+
+  lk_alloc_room #(
+      .COUNT_W (LK_SQ_CNT_W),
+      .RESERVED(LK_SQ_RSV),
+      .SHARED  (LK_SQ_SHARED),
+      .CAP     (LK_SQ_CAP),
+      .MISS_CAP(LK_SQ_MISS_CAP),
+      .GROUP   (LK_ALLOC_STORES_MAX)
+  ) u_sq_room (
+      .count0(sq_count0_d),
+      .count1(sq_count1_d),
+      .miss0 (miss0),
+      .miss1 (miss1),
+      .room  (sq_room)
+  );
+
+  // OWNERS
+  reg [LQ_ENTRIES-1:0] lq_owner_d;
+  reg [SQ_ENTRIES-1:0] sq_owner_d;
+
+  always @(*) begin
+    lq_owner_d = lq_owner_q;
+    sq_owner_d = sq_owner_q;
+    for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
+      if (alloc_lq_we[lane])
+        lq_owner_d[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]] = alloc_thread[lane*LK_TID_W];
+      if (alloc_sq_we[lane])
+        sq_owner_d[alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W]] = alloc_thread[lane*LK_TID_W];
+    end
+  end
+
+  // REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lq_free_q     <= {LQ_ENTRIES{1'b1}};
+      sq_free_q     <= {SQ_ENTRIES{1'b1}};
+      lq_owner_q    <= {LQ_ENTRIES{1'b0}};
+      sq_owner_q    <= {SQ_ENTRIES{1'b0}};
+      lq_count_q[0] <= {LK_LQ_CNT_W{1'b0}};
+      lq_count_q[1] <= {LK_LQ_CNT_W{1'b0}};
+      sq_count_q[0] <= {LK_SQ_CNT_W{1'b0}};
+      sq_count_q[1] <= {LK_SQ_CNT_W{1'b0}};
+      ready_q       <= {LK_THREADS{1'b0}};
+    end else begin
+      lq_free_q     <= (lq_free_q & ~lq_taken) | lq_freed;
+      sq_free_q     <= (sq_free_q & ~sq_taken) | sq_freed;
+      lq_owner_q    <= lq_owner_d;
+      sq_owner_q    <= sq_owner_d;
+      lq_count_q[0] <= lq_count0_d;
+      lq_count_q[1] <= lq_count1_d;
+      sq_count_q[0] <= sq_count0_d;
+      sq_count_q[1] <= sq_count1_d;
+      ready_q       <= lq_room & sq_room;
+    end
+  end
+
+  // OUTPUTS
+  assign alloc_ready = ready_q;
+  assign alloc_lq_count = {lq_count_q[1], lq_count_q[0]};
+  assign alloc_sq_count = {sq_count_q[1], sq_count_q[0]};
+
+endmodule
