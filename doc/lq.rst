@@ -1,0 +1,426 @@
+Load queue
+==========
+
+The load queue (``lk_lq``) holds every load from allocation to commit. It
+has ``LQ_ENTRIES`` entries (72 in the default build), an age matrix over all
+entries, and one order ring per thread. Every search is done in parallel
+over all entries, and every "oldest" is picked by the age matrix.
+
+Entries
+-------
+
+An entry is written at allocation, at stage 2 and stage 4 of a load pipe,
+when the filter inserts the load at stage 3, and when the load parks.
+A misaligned load is split into two halves, each an aligned doubleword, and
+the entry keeps both.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Written
+     - Meaning
+   * - live
+     - 1
+     - allocation
+     - entry holds an uncommitted, unkilled load
+   * - removing
+     - 1
+     - flush
+     - killed, waiting for the removal walk
+   * - thread, ROB id, PC
+     - 1, 8, 48
+     - allocation
+     - from the alloc lane
+   * - epoch
+     - 1
+     - allocation
+     - flips at every allocation of the entry
+   * - ring slot
+     - log2(cap + 1), rounded up
+     - allocation
+     - slot of the entry in its thread's ring
+   * - ordered
+     - 1
+     - allocation, cleared by ``fence_busy``
+     - ordered by an older fence or acquire
+   * - VA, size, signed, split
+     - 48, 2, 1, 1
+     - stage 2, half 0
+     - for re-issue of a parked load
+   * - PA word, byte mask
+     - 37 + 8 per half
+     - stage 2
+     - PA[39:3] and the bytes of the half
+   * - executed
+     - 1 per half
+     - stage 4
+     - the half read its data
+   * - forwarded from SQ, ROB id
+     - 1 + 8 per half
+     - stage 4
+     - the half forwarded from the store with this ROB id
+   * - forwarded from store buffer
+     - 1 per half
+     - stage 4
+     - the half forwarded from the store buffer
+   * - filter inserted, indices
+     - 1 + 2 x 9 per half
+     - stage 3
+     - counters the filter incremented for the half's line
+   * - parked, woken, reason, event
+     - 1, 1, 3, 8
+     - park port, wake events
+     - parked wait (store ROB id or MSHR id)
+
+A stage write names the entry and its epoch, and it is dropped unless the
+entry is live with that epoch. A stage 4 write sets the half's executed bit
+to the outcome (set when it read its data, clear on replay or exception) and
+replaces its forwarded-from fields, so the entry always describes the last
+run of each half.
+
+Allocation
+----------
+
+The allocation unit picks the entry and asserts its lane's write enable.
+The entry becomes live with the lane's thread, ROB id and PC, its epoch
+flips, its other state clears, it takes the youngest place in the age
+matrix and it is pushed at its thread's ring tail. Lanes of one cycle are
+in program order, lane 0 oldest.
+
+A load is marked ordered when its thread's ``fence_busy`` is high or an
+earlier lane of the same cycle and thread is a fence, or an LR, SC or AMO
+with aq set. The ordered bits of a thread are all cleared in a cycle in
+which its ``fence_busy`` is low. The store side drives ``fence_busy[t]``
+high from the cycle after a fence or acquire op of thread ``t`` is
+allocated until the cycle after it completes. Keeping every bit of the
+thread until the last fence completes is conservative, because it can only
+add line-search flushes.
+
+Commit
+------
+
+The commit lanes carry at most three loads per cycle, in program order per
+thread. A load lane pops its thread's ring head. The popped entry stops
+being live, its filter indices go out on a removal lane in the next cycle,
+and it is freed to the allocation unit in the same cycle as the removal.
+The bound checker asserts that the popped entry's ROB id equals the lane's.
+
+Flush
+-----
+
+A flush names a thread and a ROB id. In the cycle it is seen, every live
+entry of that thread whose ROB id is at or after the flush ROB id (modulo
+256, within the 128-op window) is killed. Alloc lanes of the flushed thread
+in that cycle are compared too, and a lane that falls in the range is
+allocated and killed at once. The ring tail moves back to the ring position
+of the oldest killed entry. Entries of the other thread, its ring and its
+parked loads are never changed.
+
+A killed entry stays allocated, with ``removing`` set, until the removal
+walk takes it. The walk takes the two lowest-numbered removing entries per
+cycle while ``flt_walk_ready`` is high, sends their filter indices out on
+removal lanes 3 and 4 in the next cycle and frees them in that cycle. An
+entry is therefore never reallocated before its filter removal. A commit
+and a flush of the same thread may meet in one cycle, and the commit must
+then pop only entries older than the flush.
+
+Removal lanes
+-------------
+
+The removal lanes are registers. Lanes 0 to 2 carry the cycle's commit pops
+in lane order, lanes 3 and 4 the walk. A lane carries the thread and, per
+half, a valid bit with the two indices that the filter incremented. A lane
+whose halves are both invalid still frees its entry. The filter takes all
+five lanes in every cycle.
+
+Parking and re-issue
+--------------------
+
+A load that waits on store data, a partial overlap, an atomic or a line
+fill parks in its entry with the reason and the event (store ROB id or
+MSHR id). It wakes on its event:
+
+- store data written for ROB id X (``wake_std``) wakes a store data wait
+  of that thread with event X,
+- a store drained (``wake_drain``) wakes partial-overlap and atomic waits of
+  that thread whose event is at or before X,
+- MSHR k filled (``wake_fill``) wakes every line-fill wait on k.
+
+A park in cycle c also matches the events of cycles c and c-1, because the
+load decided to park at stage 3 in c-1 from state that did not yet show
+those events. A drain wake may be early, since the SB reports per entry and
+a load waiting on an older store of another line may wake with it. Such a
+load replays and parks again.
+
+Woken loads are picked oldest first across both threads, one per cycle,
+into the re-issue register, which holds the VA, size, sign and split state,
+the entry and its epoch. The register is held until ``rei_ready``, and the
+entry leaves the woken set when it is loaded. A flush of the load's thread
+at or before its ROB id drops it, either from the woken set or from the
+register.
+
+Store CAM
+---------
+
+At S4 the store-address pipe presents the store's thread, ROB id, and per
+half the PA word and byte mask (a zero mask marks an absent half). A load
+matches when it is live, of the same thread, younger than the store, and one
+of its executed halves overlaps one of the store's halves in the same
+doubleword without having forwarded from this store or a younger one. A
+half that forwarded from the store buffer counts as having forwarded from a
+store older than every store in the SQ. The oldest matching load is the
+result. It is registered, so the result is valid at S5 in the next cycle.
+
+Line CAM and snapshots
+----------------------
+
+A line search is judged against the LQ as it stood at its event. The LQ
+keeps four snapshot slots, one per probe queue entry. In the event cycle the
+probe queue writes a slot (``lsnap_valid``, ``lsnap_slot``,
+``lsnap_thread``) and the LQ captures, for that thread:
+
+- the halves that had read their data (the executed bits, plus the loads
+  that the pipes name on ``lsnap_pipe_*`` because they passed a stage 2 hit
+  and have not yet written stage 4),
+- the loads not yet performed (live and not every half executed),
+- the loads marked ordered.
+
+A bit is cleared from every slot when its entry is allocated again, so a
+slot never speaks for a later load in the same entry. A search names the
+slot and the line. A load matches when it is live, one of its halves lies
+on the line and had read its data in the snapshot, and either it was
+ordered in the snapshot or an older load of its thread was not yet performed
+in it. The oldest match is registered and output in the next cycle.
+
+Ports
+-----
+
+All ports use cycle c for the cycle they are presented. Lanes and pipes are
+flattened with lane 0 in the low bits, and per-entry vectors have entry 0 in
+bit 0, with half 1 above half 0 where a vector covers both halves.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Dir
+     - Meaning
+     - Cycle
+   * - ``alloc_thread``, ``alloc_kind``, ``alloc_aq``, ``alloc_rob``, ``alloc_pc``
+     - 4 lanes
+     - in
+     - top alloc lanes
+     - c
+   * - ``alloc_lq_we``, ``alloc_lq``
+     - 4, 4 x LQ index
+     - in
+     - lane writes this entry (allocation unit)
+     - c
+   * - ``fence_busy``
+     - 2
+     - in
+     - a fence or acquire op of the thread is incomplete
+     - c
+   * - ``s2_valid``, ``s2_lq``, ``s2_epoch``, ``s2_half``
+     - per pipe
+     - in
+     - stage 2 write of one half
+     - c
+   * - ``s2_word``, ``s2_mask``
+     - 37, 8 per pipe
+     - in
+     - PA[39:3] and byte mask of the half
+     - c
+   * - ``s2_va``, ``s2_size``, ``s2_signed``, ``s2_split``
+     - 48, 2, 1, 1 per pipe
+     - in
+     - access for re-issue, taken with half 0
+     - c
+   * - ``s3_flt_valid``, ``s3_flt_lq``, ``s3_flt_epoch``, ``s3_flt_half``, ``s3_flt_idx``
+     - per pipe, 2 x filter index
+     - in
+     - filter inserted the half's line with these indices
+     - c
+   * - ``s4_valid``, ``s4_lq``, ``s4_epoch``, ``s4_half``, ``s4_exec``
+     - per pipe
+     - in
+     - stage 4 result of one half
+     - c
+   * - ``s4_fwd_sq``, ``s4_fwd_rob``, ``s4_fwd_sb``
+     - 1, 8, 1 per pipe
+     - in
+     - forwarded from the SQ store with this ROB id, or from the SB
+     - c
+   * - ``park_valid``, ``park_lq``, ``park_epoch``, ``park_reason``, ``park_event``
+     - per pipe
+     - in
+     - park the load on an event
+     - c
+   * - ``wake_std_valid``, ``wake_std_thread``, ``wake_std_rob``
+     - 1, 1, 8
+     - in
+     - store data written
+     - c
+   * - ``wake_drain_valid``, ``wake_drain_thread``, ``wake_drain_rob``
+     - 1, 1, 8
+     - in
+     - store drained to the L1
+     - c
+   * - ``wake_fill_valid``, ``wake_fill_mshr``
+     - 1, 4
+     - in
+     - MSHR filled
+     - c
+   * - ``rei_valid``, ``rei_thread``, ``rei_lq``, ``rei_epoch``, ``rei_rob``
+     - 1, 1, LQ index, 1, 8
+     - out
+     - woken load to re-issue, register
+     - c
+   * - ``rei_va``, ``rei_size``, ``rei_signed``, ``rei_split``
+     - 48, 2, 1, 1
+     - out
+     - its access, register
+     - c
+   * - ``rei_ready``
+     - 1
+     - in
+     - the pipe takes the re-issue register
+     - c
+   * - ``cmt_valid``, ``cmt_thread``, ``cmt_rob``, ``cmt_kind``
+     - 4 lanes
+     - in
+     - top commit lanes, load lanes pop the LQ
+     - c
+   * - ``flush_valid``, ``flush_thread``, ``flush_rob``
+     - 1, 1, 8
+     - in
+     - flush from the flush controller
+     - c
+   * - ``flt_walk_ready``
+     - 1
+     - in
+     - the filter accepts walk removals
+     - c
+   * - ``rm_valid``, ``rm_thread``
+     - 5, 5
+     - out
+     - removal lanes, register
+     - c+1 after the pop or walk pick
+   * - ``rm_flt_valid``, ``rm_flt_idx``
+     - 5 x 2, 5 x 2 x 2 x filter index
+     - out
+     - per half, the indices to decrement, register
+     - c+1
+   * - ``lq_free``
+     - LQ entries
+     - out
+     - entries freed, register (to the allocation unit)
+     - c+1
+   * - ``lq_epoch``
+     - LQ entries
+     - out
+     - epoch bit of every entry, register
+     - c
+   * - ``lq_flt_ins``
+     - 2 x LQ entries
+     - out
+     - half already inserted in the filter, register
+     - c
+   * - ``scam_valid``, ``scam_thread``, ``scam_rob``, ``scam_word``, ``scam_mask``
+     - 1, 1, 8, 2 x 37, 2 x 8
+     - in
+     - store CAM search at S4
+     - c
+   * - ``scam_hit``, ``scam_lq``, ``scam_ld_rob``, ``scam_ld_pc``
+     - 1, LQ index, 8, 48
+     - out
+     - oldest stale load, register
+     - c+1 (S5)
+   * - ``lsnap_valid``, ``lsnap_slot``, ``lsnap_thread``
+     - 1, 2, 1
+     - in
+     - capture a snapshot at a line event
+     - c
+   * - ``lsnap_pipe_valid``, ``lsnap_pipe_lq``, ``lsnap_pipe_half``
+     - 4 lanes
+     - in
+     - loads past a stage 2 hit, not yet at the LQ
+     - c
+   * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
+     - 1, 2, 34
+     - in
+     - line search against a snapshot
+     - c
+   * - ``lcam_hit``, ``lcam_thread``, ``lcam_lq``, ``lcam_ld_rob``, ``lcam_ld_pc``
+     - 1, 1, LQ index, 8, 48
+     - out
+     - oldest load to flush, register
+     - c+1
+
+Rules for the neighbours
+------------------------
+
+- The filter sends ``s3_flt_*`` exactly when it increments counters, and
+  only for a live entry and a half that ``lq_flt_ins`` shows as not yet
+  inserted. An insert in the cycle of the flush that kills the load is
+  recorded and later removed by the walk. An insert in a later cycle would be
+  dropped and the counters would never come down, so the filter must not
+  insert for a pipe stage that a flush has killed.
+- Stage 4 of a half follows stage 2 of the same half, and a load parks only
+  after its stage 2, so that every executed half and every parked load has
+  its PA and VA in the entry.
+- A load parks only for store data, a partial overlap, an atomic or a line
+  fill. The other replay reasons belong to the replay queue.
+- Stage writes for an entry that is not live, or carries an old epoch, are
+  dropped. They are expected after a flush and a reallocation.
+- A commit lane must name the ring head of its thread.
+- The core's own flush never meets alloc or commit traffic of its thread in
+  one cycle, but a violation flush can, and both are handled as above.
+
+Timing
+------
+
+Every output is a register except ``lq_epoch`` and ``lq_flt_ins``, which
+are entry state. A store CAM search takes one cycle: the compares, the age
+select and the result mux run in S4 and the result is registered for S5.
+A line search is the same, one cycle from ``lcam_valid`` to ``lcam_hit``.
+Re-issue picks from the registered woken set and loads the re-issue
+register, so a load woken in cycle c can leave in c+2. The flush kill mask,
+the age select of the oldest killed entry and the tail rollback are done in
+the cycle the flush is seen. Commit reads three ring slots and the entries
+behind them in one cycle and registers the removal lanes.
+
+We synthesized ``lk_lq`` alone at 72 entries with the slow-corner RVT
+libraries of the PDK, taking every input as arriving at the clock edge. It
+met 3.125 ns in the synthesis estimate (about 174,000 cells, 27,700 of them
+flops), and its longest path runs from ``lcam_slot`` through the snapshot
+select, the line compare and the age select to the result register. Inputs
+that the neighbours drive late in the cycle (``flush_*``, the CAM ports) will
+eat into that margin, so the unit has not yet been timed in the full design.
+
+Sizes
+-----
+
+The queue is built at 72 entries and tested at 32, 96 and 8. Each ring has
+as many slots as a thread's cap (56 at 72 entries), which no thread can pass.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/lq``) drives allocation, stage writes,
+commits, flushes, parks and wakes, and both CAM ports against a reference
+model of the queue written from this note. Every output is compared in every
+cycle. Stage writes with a stale epoch, flushes that cut through a cycle's
+alloc lanes, a reset in mid-traffic with traffic in the first cycle after
+it, and a random start state are part of the runs. It covers the forwarded-from
+reuse sequence of the design review (finding R9), a flush that leaves the
+other thread untouched, and the removal walk. The bound checker
+(``lk_lq_chk``) asserts ring consistency, that no entry is lost or held
+twice between the free list and the rings, that a commit names the ring
+head, that a flush changes only its thread, and that filter inserts come
+only for live entries. It runs at 72, 32, 96 and 8 entries on the seeds in
+the test list, and it also builds and passes in Verilator. Formal proofs of
+these properties have not been run yet.

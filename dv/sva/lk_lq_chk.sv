@@ -1,0 +1,264 @@
+module lk_lq_chk #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+    alloc_thread,
+    alloc_lq_we,
+    alloc_lq,
+    s3_flt_valid,
+    s3_flt_lq,
+    s3_flt_epoch,
+    s3_flt_half,
+    park_valid,
+    park_reason,
+    cmt_valid,
+    cmt_thread,
+    cmt_rob,
+    cmt_kind,
+    flush_valid,
+    flush_thread,
+    rei_valid,
+    rei_ready,
+    rei_lq,
+    rm_valid,
+    rm_flt_valid,
+    lq_free,
+    entry_live,
+    entry_removing,
+    entry_parked,
+    entry_woken,
+    entry_thread,
+    entry_epoch,
+    entry_flt_ins,
+    entry_fwd_sq,
+    entry_fwd_sb,
+    entry_rob,
+    entry_slot,
+    kill_mask,
+    pop_mask,
+    head_entry0,
+    head_entry1,
+    rollback_valid0,
+    rollback_valid1,
+    ring_head0,
+    ring_tail0,
+    ring_count0,
+    ring_head1,
+    ring_tail1,
+    ring_count1
+);
+
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+
+  localparam N = LQ_ENTRIES;
+  localparam IW = LK_LQ_IDX_W;
+  localparam SLOT_W = $clog2(LK_LQ_CAP + 1);
+  localparam SLOTS = LK_LQ_CAP;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [3:0] alloc_thread;
+  input logic [3:0] alloc_lq_we;
+  input logic [4*IW-1:0] alloc_lq;
+  input logic [1:0] s3_flt_valid;
+  input logic [2*IW-1:0] s3_flt_lq;
+  input logic [1:0] s3_flt_epoch;
+  input logic [1:0] s3_flt_half;
+  input logic [1:0] park_valid;
+  input logic [5:0] park_reason;
+  input logic [3:0] cmt_valid;
+  input logic [3:0] cmt_thread;
+  input logic [31:0] cmt_rob;
+  input logic [11:0] cmt_kind;
+  input logic flush_valid;
+  input logic flush_thread;
+  input logic rei_valid;
+  input logic rei_ready;
+  input logic [IW-1:0] rei_lq;
+  input logic [4:0] rm_valid;
+  input logic [9:0] rm_flt_valid;
+  input logic [N-1:0] lq_free;
+  input logic [N-1:0] entry_live;
+  input logic [N-1:0] entry_removing;
+  input logic [N-1:0] entry_parked;
+  input logic [N-1:0] entry_woken;
+  input logic [N-1:0] entry_thread;
+  input logic [N-1:0] entry_epoch;
+  input logic [2*N-1:0] entry_flt_ins;
+  input logic [2*N-1:0] entry_fwd_sq;
+  input logic [2*N-1:0] entry_fwd_sb;
+  input logic [N*8-1:0] entry_rob;
+  input logic [N*SLOT_W-1:0] entry_slot;
+  input logic [N-1:0] kill_mask;
+  input logic [N-1:0] pop_mask;
+  input logic [3*IW-1:0] head_entry0;
+  input logic [3*IW-1:0] head_entry1;
+  input logic rollback_valid0;
+  input logic rollback_valid1;
+  input logic [SLOT_W-1:0] ring_head0;
+  input logic [SLOT_W-1:0] ring_tail0;
+  input logic [SLOT_W-1:0] ring_count0;
+  input logic [SLOT_W-1:0] ring_head1;
+  input logic [SLOT_W-1:0] ring_tail1;
+  input logic [SLOT_W-1:0] ring_count1;
+
+  // SHADOW OF HELD ENTRIES
+  // An entry is held from its allocation until the cycle its free is reported.
+  logic [N-1:0] held_q;
+  logic [N-1:0] alloc_hot;
+  always_comb begin
+    alloc_hot = '0;
+    for (int lane = 0; lane < 4; lane++)
+    if (alloc_lq_we[lane]) alloc_hot[alloc_lq[lane*IW+:IW]] = 1'b1;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= '0;
+    else held_q <= (held_q & ~lq_free) | alloc_hot;
+  end
+
+  // NO ENTRY LOST OR HELD TWICE
+  for (genvar entry = 0; entry < N; entry++) begin : g_entry
+    a_one_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      held_q[entry] == (entry_live[entry] || entry_removing[entry] || lq_free[entry]) &&
+      $onehot0({entry_live[entry], entry_removing[entry], lq_free[entry]}));
+
+    // A live entry sits in its own thread's ring, inside the window from head.
+    a_in_ring :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_live[entry] |->
+      (entry_thread[entry] ?
+         (u_ring1.slot_entry_q[entry_slot[entry*SLOT_W+:SLOT_W]] == entry &&
+          (entry_slot[entry*SLOT_W+:SLOT_W] + SLOTS - ring_head1) % SLOTS < ring_count1) :
+         (u_ring0.slot_entry_q[entry_slot[entry*SLOT_W+:SLOT_W]] == entry &&
+          (entry_slot[entry*SLOT_W+:SLOT_W] + SLOTS - ring_head0) % SLOTS < ring_count0)));
+
+    a_wait_state :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(entry_parked[entry] && entry_woken[entry]) &&
+      (!(entry_parked[entry] || entry_woken[entry]) || entry_live[entry]));
+
+    a_forward_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(entry_fwd_sq[entry] && entry_fwd_sb[entry]) &&
+      !(entry_fwd_sq[N+entry] && entry_fwd_sb[N+entry]));
+
+    a_flush_own_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kill_mask[entry] |-> flush_valid && entry_thread[entry] == flush_thread);
+
+    a_pop_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      pop_mask[entry] |-> entry_live[entry] && !kill_mask[entry]);
+
+    // The other thread's entries keep their state across a flush.
+    a_other_thread_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      flush_valid && entry_live[entry] && entry_thread[entry] != flush_thread &&
+      !pop_mask[entry] |=> entry_live[entry] && $stable(entry_rob[entry*8+:8]) &&
+      $stable(entry_thread[entry]));
+  end
+
+  a_alloc_free_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_hot & held_q) == '0);
+  a_free_held_only :
+  assert property (@(posedge clk) disable iff (!rst_n) (lq_free & ~held_q) == '0);
+
+  // RINGS
+  function automatic int live_of(input logic [N-1:0] live, input logic [N-1:0] thread,
+                                 input int t);
+    live_of = 0;
+    for (int i = 0; i < N; i++) if (live[i] && thread[i] == t[0]) live_of++;
+  endfunction
+
+  a_ring0_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_count0 == live_of(entry_live, entry_thread, 0) && ring_count0 <= SLOTS &&
+    (ring_tail0 + SLOTS - ring_head0) % SLOTS == ring_count0 % SLOTS);
+  a_ring1_count :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ring_count1 == live_of(entry_live, entry_thread, 1) && ring_count1 <= SLOTS &&
+    (ring_tail1 + SLOTS - ring_head1) % SLOTS == ring_count1 % SLOTS);
+
+  a_rollback_own_thread :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (!rollback_valid0 || flush_thread == 1'b0) && (!rollback_valid1 || flush_thread == 1'b1));
+
+  // COMMIT NAMES THE HEAD
+  logic [1:0] ordinal[2];
+  logic [3:0] commit_ok;
+  always_comb begin
+    ordinal[0] = 0;
+    ordinal[1] = 0;
+    commit_ok  = '1;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (cmt_valid[lane] && cmt_kind[lane*3+:3] == LK_KIND_LOAD) begin
+        logic [IW-1:0] head;
+        head = cmt_thread[lane] ? head_entry1[ordinal[1]*IW+:IW] : head_entry0[ordinal[0]*IW+:IW];
+        commit_ok[lane] = entry_live[head] && entry_thread[head] == cmt_thread[lane] &&
+            entry_rob[head*8+:8] == cmt_rob[lane*8+:8] &&
+            ordinal[cmt_thread[lane]] < (cmt_thread[lane] ? ring_count1 : ring_count0);
+        ordinal[cmt_thread[lane]]++;
+      end
+    end
+  end
+
+  a_commit_head :
+  assert property (@(posedge clk) disable iff (!rst_n) commit_ok == 4'hf);
+
+  // CAPS AND RESERVATIONS
+  function automatic int held_of(input logic [N-1:0] held, input logic [N-1:0] thread,
+                                 input int t);
+    held_of = 0;
+    for (int i = 0; i < N; i++) if (held[i] && thread[i] == t[0]) held_of++;
+  endfunction
+
+  int held0, held1;
+  assign held0 = held_of(held_q, entry_thread, 0);
+  assign held1 = held_of(held_q, entry_thread, 1);
+
+  a_cap :
+  assert property (@(posedge clk) disable iff (!rst_n) held0 <= LK_LQ_CAP && held1 <= LK_LQ_CAP);
+  a_reservation :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (held0 > LK_LQ_RSV ? held0 - LK_LQ_RSV : 0) + (held1 > LK_LQ_RSV ? held1 - LK_LQ_RSV : 0)
+    <= LK_LQ_SHARED);
+
+  // NEIGHBOUR RULES
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipe
+    a_insert_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      s3_flt_valid[pipe] |->
+      entry_live[s3_flt_lq[pipe*IW+:IW]] &&
+      entry_epoch[s3_flt_lq[pipe*IW+:IW]] == s3_flt_epoch[pipe] &&
+      !entry_flt_ins[s3_flt_half[pipe]*N+s3_flt_lq[pipe*IW+:IW]]);
+    a_park_reason :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      park_valid[pipe] |->
+      park_reason[pipe*3+:3] inside {LK_RPL_STDATA, LK_RPL_PARTIAL, LK_RPL_ATOMIC, LK_RPL_MISS});
+  end
+
+  // OUTPUT HANDSHAKES
+  a_rei_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rei_valid && !rei_ready && !kill_mask[rei_lq] |=> rei_valid && $stable(rei_lq));
+  for (genvar lane = 0; lane < 5; lane++) begin : g_rm
+    a_rm_flt :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rm_flt_valid[2*lane] || rm_flt_valid[2*lane+1]) |-> rm_valid[lane]);
+  end
+
+endmodule
+
+bind lk_lq lk_lq_chk #(
+    .LQ_ENTRIES  (LQ_ENTRIES),
+    .SQ_ENTRIES  (SQ_ENTRIES),
+    .FLT_COUNTERS(FLT_COUNTERS)
+) u_lk_lq_chk (
+    .*
+);

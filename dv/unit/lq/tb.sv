@@ -1,0 +1,1058 @@
+module tb;
+  import lq_model_pkg::*;
+
+  parameter LQ_ENTRIES = 72;
+  parameter SQ_ENTRIES = 56;
+  parameter FLT_COUNTERS = 512;
+  parameter CYCLES = 12000;
+
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+
+  localparam N = LQ_ENTRIES;
+  localparam IW = LK_LQ_IDX_W;
+  localparam FIW = LK_FLT_IDX_W;
+  localparam HIW = 2 * FIW;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #5 clk = ~clk;
+
+  // DUT PORTS
+  logic [3:0] alloc_thread;
+  logic [11:0] alloc_kind;
+  logic [3:0] alloc_aq;
+  logic [31:0] alloc_rob;
+  logic [4*48-1:0] alloc_pc;
+  logic [3:0] alloc_lq_we;
+  logic [4*IW-1:0] alloc_lq;
+  logic [1:0] fence_busy;
+  logic [1:0] s2_valid;
+  logic [2*IW-1:0] s2_lq;
+  logic [1:0] s2_epoch, s2_half;
+  logic [2*37-1:0] s2_word;
+  logic [15:0] s2_mask;
+  logic [95:0] s2_va;
+  logic [3:0] s2_size;
+  logic [1:0] s2_signed, s2_split;
+  logic [1:0] s3_flt_valid;
+  logic [2*IW-1:0] s3_flt_lq;
+  logic [1:0] s3_flt_epoch, s3_flt_half;
+  logic [2*HIW-1:0] s3_flt_idx;
+  logic [1:0] s4_valid;
+  logic [2*IW-1:0] s4_lq;
+  logic [1:0] s4_epoch, s4_half, s4_exec, s4_fwd_sq, s4_fwd_sb;
+  logic [15:0] s4_fwd_rob;
+  logic [1:0] park_valid;
+  logic [2*IW-1:0] park_lq;
+  logic [1:0] park_epoch;
+  logic [5:0] park_reason;
+  logic [15:0] park_event;
+  logic wake_std_valid, wake_std_thread;
+  logic [7:0] wake_std_rob;
+  logic wake_drain_valid, wake_drain_thread;
+  logic [7:0] wake_drain_rob;
+  logic wake_fill_valid;
+  logic [3:0] wake_fill_mshr;
+  wire rei_valid;
+  logic rei_ready;
+  wire rei_thread;
+  wire [IW-1:0] rei_lq;
+  wire rei_epoch;
+  wire [7:0] rei_rob;
+  wire [47:0] rei_va;
+  wire [1:0] rei_size;
+  wire rei_signed, rei_split;
+  logic [3:0] cmt_valid, cmt_thread;
+  logic [31:0] cmt_rob;
+  logic [11:0] cmt_kind;
+  logic flush_valid, flush_thread;
+  logic [7:0] flush_rob;
+  logic flt_walk_ready;
+  wire [4:0] rm_valid, rm_thread;
+  wire [9:0] rm_flt_valid;
+  wire [10*HIW-1:0] rm_flt_idx;
+  wire [N-1:0] lq_free, lq_epoch;
+  wire [2*N-1:0] lq_flt_ins;
+  logic scam_valid, scam_thread;
+  logic [7:0] scam_rob;
+  logic [73:0] scam_word;
+  logic [15:0] scam_mask;
+  wire scam_hit;
+  wire [IW-1:0] scam_lq;
+  wire [7:0] scam_ld_rob;
+  wire [47:0] scam_ld_pc;
+  logic lsnap_valid, lsnap_thread;
+  logic [1:0] lsnap_slot;
+  logic [3:0] lsnap_pipe_valid, lsnap_pipe_half;
+  logic [4*IW-1:0] lsnap_pipe_lq;
+  logic lcam_valid;
+  logic [1:0] lcam_slot;
+  logic [33:0] lcam_line;
+  wire lcam_hit, lcam_thread;
+  wire [IW-1:0] lcam_lq;
+  wire [7:0] lcam_ld_rob;
+  wire [47:0] lcam_ld_pc;
+
+  lk_lq #(
+      .LQ_ENTRIES  (LQ_ENTRIES),
+      .SQ_ENTRIES  (SQ_ENTRIES),
+      .FLT_COUNTERS(FLT_COUNTERS)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .alloc_thread(alloc_thread),
+      .alloc_kind(alloc_kind),
+      .alloc_aq(alloc_aq),
+      .alloc_rob(alloc_rob),
+      .alloc_pc(alloc_pc),
+      .alloc_lq_we(alloc_lq_we),
+      .alloc_lq(alloc_lq),
+      .fence_busy(fence_busy),
+      .s2_valid(s2_valid),
+      .s2_lq(s2_lq),
+      .s2_epoch(s2_epoch),
+      .s2_half(s2_half),
+      .s2_word(s2_word),
+      .s2_mask(s2_mask),
+      .s2_va(s2_va),
+      .s2_size(s2_size),
+      .s2_signed(s2_signed),
+      .s2_split(s2_split),
+      .s3_flt_valid(s3_flt_valid),
+      .s3_flt_lq(s3_flt_lq),
+      .s3_flt_epoch(s3_flt_epoch),
+      .s3_flt_half(s3_flt_half),
+      .s3_flt_idx(s3_flt_idx),
+      .s4_valid(s4_valid),
+      .s4_lq(s4_lq),
+      .s4_epoch(s4_epoch),
+      .s4_half(s4_half),
+      .s4_exec(s4_exec),
+      .s4_fwd_sq(s4_fwd_sq),
+      .s4_fwd_rob(s4_fwd_rob),
+      .s4_fwd_sb(s4_fwd_sb),
+      .park_valid(park_valid),
+      .park_lq(park_lq),
+      .park_epoch(park_epoch),
+      .park_reason(park_reason),
+      .park_event(park_event),
+      .wake_std_valid(wake_std_valid),
+      .wake_std_thread(wake_std_thread),
+      .wake_std_rob(wake_std_rob),
+      .wake_drain_valid(wake_drain_valid),
+      .wake_drain_thread(wake_drain_thread),
+      .wake_drain_rob(wake_drain_rob),
+      .wake_fill_valid(wake_fill_valid),
+      .wake_fill_mshr(wake_fill_mshr),
+      .rei_valid(rei_valid),
+      .rei_ready(rei_ready),
+      .rei_thread(rei_thread),
+      .rei_lq(rei_lq),
+      .rei_epoch(rei_epoch),
+      .rei_rob(rei_rob),
+      .rei_va(rei_va),
+      .rei_size(rei_size),
+      .rei_signed(rei_signed),
+      .rei_split(rei_split),
+      .cmt_valid(cmt_valid),
+      .cmt_thread(cmt_thread),
+      .cmt_rob(cmt_rob),
+      .cmt_kind(cmt_kind),
+      .flush_valid(flush_valid),
+      .flush_thread(flush_thread),
+      .flush_rob(flush_rob),
+      .flt_walk_ready(flt_walk_ready),
+      .rm_valid(rm_valid),
+      .rm_thread(rm_thread),
+      .rm_flt_valid(rm_flt_valid),
+      .rm_flt_idx(rm_flt_idx),
+      .lq_free(lq_free),
+      .lq_epoch(lq_epoch),
+      .lq_flt_ins(lq_flt_ins),
+      .scam_valid(scam_valid),
+      .scam_thread(scam_thread),
+      .scam_rob(scam_rob),
+      .scam_word(scam_word),
+      .scam_mask(scam_mask),
+      .scam_hit(scam_hit),
+      .scam_lq(scam_lq),
+      .scam_ld_rob(scam_ld_rob),
+      .scam_ld_pc(scam_ld_pc),
+      .lsnap_valid(lsnap_valid),
+      .lsnap_slot(lsnap_slot),
+      .lsnap_thread(lsnap_thread),
+      .lsnap_pipe_valid(lsnap_pipe_valid),
+      .lsnap_pipe_lq(lsnap_pipe_lq),
+      .lsnap_pipe_half(lsnap_pipe_half),
+      .lcam_valid(lcam_valid),
+      .lcam_slot(lcam_slot),
+      .lcam_line(lcam_line),
+      .lcam_hit(lcam_hit),
+      .lcam_thread(lcam_thread),
+      .lcam_lq(lcam_lq),
+      .lcam_ld_rob(lcam_ld_rob),
+      .lcam_ld_pc(lcam_ld_pc)
+  );
+
+  // MODEL AND EXPECTATIONS
+  lq_model m;
+  int errors = 0;
+  bit [7:0] next_rob[2];
+  removal_t exp_rm[5];
+  bit [N-1:0] exp_free;
+  int exp_scam;
+  entry_t exp_scam_entry;
+  int exp_lcam;
+  bit exp_lcam_thread;
+  entry_t exp_lcam_entry;
+
+  // Coverage of the interesting events
+  int cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush_lanes, cover_r9;
+  int cover_commit3, cover_park_wake_same, cover_flush;
+
+  task automatic fail(input string what);
+    $error("%s", what);
+    errors++;
+  endtask
+
+  // Line pool: a few lines, so that searches overlap.
+  function automatic bit [36:0] pool_word();
+    bit [33:0] line = 34'h0_1234_5000 + 34'($urandom_range(0, 5));
+    return {line, 3'($urandom_range(0, 7))};
+  endfunction
+
+  function automatic bit [7:0] random_mask();
+    bit [7:0] mask;
+    do mask = 8'($urandom()); while (mask == 0);
+    return mask;
+  endfunction
+
+  // IDLE INPUTS
+  task automatic idle_inputs();
+    alloc_thread = '0;
+    alloc_kind = '0;
+    alloc_aq = '0;
+    alloc_rob = '0;
+    alloc_pc = '0;
+    alloc_lq_we = '0;
+    alloc_lq = '0;
+    s2_valid = '0;
+    s2_lq = '0;
+    s2_epoch = '0;
+    s2_half = '0;
+    s2_word = '0;
+    s2_mask = '0;
+    s2_va = '0;
+    s2_size = '0;
+    s2_signed = '0;
+    s2_split = '0;
+    s3_flt_valid = '0;
+    s3_flt_lq = '0;
+    s3_flt_epoch = '0;
+    s3_flt_half = '0;
+    s3_flt_idx = '0;
+    s4_valid = '0;
+    s4_lq = '0;
+    s4_epoch = '0;
+    s4_half = '0;
+    s4_exec = '0;
+    s4_fwd_sq = '0;
+    s4_fwd_sb = '0;
+    s4_fwd_rob = '0;
+    park_valid = '0;
+    park_lq = '0;
+    park_epoch = '0;
+    park_reason = '0;
+    park_event = '0;
+    wake_std_valid = 0;
+    wake_std_thread = 0;
+    wake_std_rob = 0;
+    wake_drain_valid = 0;
+    wake_drain_thread = 0;
+    wake_drain_rob = 0;
+    wake_fill_valid = 0;
+    wake_fill_mshr = 0;
+    cmt_valid = '0;
+    cmt_thread = '0;
+    cmt_rob = '0;
+    cmt_kind = '0;
+    flush_valid = 0;
+    flush_thread = 0;
+    flush_rob = 0;
+    scam_valid = 0;
+    scam_thread = 0;
+    scam_rob = 0;
+    scam_word = '0;
+    scam_mask = '0;
+    lsnap_valid = 0;
+    lsnap_slot = 0;
+    lsnap_thread = 0;
+    lsnap_pipe_valid = '0;
+    lsnap_pipe_half = '0;
+    lsnap_pipe_lq = '0;
+    lcam_valid = 0;
+    lcam_slot = 0;
+    lcam_line = '0;
+  endtask
+
+  // CHECKS OF ONE CYCLE
+  task automatic check_outputs();
+    for (int i = 0; i < N; i++) begin
+      if (lq_epoch[i] !== m.e[i].epoch) fail($sformatf("lq_epoch[%0d]", i));
+      if (lq_flt_ins[i] !== m.e[i].flt_ins[0] || lq_flt_ins[N+i] !== m.e[i].flt_ins[1])
+        fail($sformatf("lq_flt_ins of entry %0d", i));
+    end
+    if (lq_free !== exp_free) fail($sformatf("lq_free %h, model %h", lq_free, exp_free));
+    for (int lane = 0; lane < 5; lane++) begin
+      if (rm_valid[lane] !== exp_rm[lane].valid) begin
+        fail($sformatf("rm_valid[%0d] %b, model %b", lane, rm_valid[lane], exp_rm[lane].valid));
+        continue;
+      end
+      if (!exp_rm[lane].valid) continue;
+      if (rm_thread[lane] !== exp_rm[lane].thread) fail($sformatf("rm_thread[%0d]", lane));
+      for (int h = 0; h < 2; h++) begin
+        if (rm_flt_valid[lane*2+h] !== exp_rm[lane].flt_valid[h])
+          fail($sformatf("rm_flt_valid[%0d][%0d]", lane, h));
+        else if (exp_rm[lane].flt_valid[h])
+          for (int k = 0; k < 2; k++)
+          if (rm_flt_idx[((lane*2+h)*2+k)*FIW+:FIW] !== FIW'(exp_rm[lane].flt_idx[h][k]))
+            fail($sformatf("rm_flt_idx[%0d][%0d][%0d]", lane, h, k));
+      end
+    end
+    if (scam_hit !== (exp_scam >= 0)) fail($sformatf("scam_hit %b, model lq %0d", scam_hit, exp_scam));
+    else if (exp_scam >= 0 && (scam_lq !== exp_scam || scam_ld_rob !== exp_scam_entry.rob ||
+                               scam_ld_pc !== exp_scam_entry.pc))
+      fail($sformatf("scam result lq %0d rob %h, model lq %0d rob %h", scam_lq, scam_ld_rob,
+                     exp_scam, exp_scam_entry.rob));
+    if (lcam_hit !== (exp_lcam >= 0)) fail($sformatf("lcam_hit %b, model lq %0d", lcam_hit, exp_lcam));
+    else if (exp_lcam >= 0 && (lcam_lq !== exp_lcam || lcam_ld_rob !== exp_lcam_entry.rob ||
+                               lcam_ld_pc !== exp_lcam_entry.pc || lcam_thread !== exp_lcam_thread))
+      fail($sformatf("lcam result lq %0d, model lq %0d", lcam_lq, exp_lcam));
+    if (rei_valid !== m.rei_valid) fail($sformatf("rei_valid %b, model %b", rei_valid, m.rei_valid));
+    else if (m.rei_valid && (rei_lq !== m.rei_lq || rei_thread !== m.rei_entry.thread ||
+                             rei_epoch !== m.rei_entry.epoch || rei_rob !== m.rei_entry.rob ||
+                             rei_va !== m.rei_entry.va || rei_size !== m.rei_entry.size ||
+                             rei_signed !== m.rei_entry.sign || rei_split !== m.rei_entry.split))
+      fail($sformatf("re-issue lq %0d, model %0d", rei_lq, m.rei_lq));
+  endtask
+
+  // MODEL STEP
+  // Applies the inputs of this cycle to the model and predicts the registered outputs of the next.
+  task automatic model_step();
+    bit kill[] = new[N];
+    bit pop[] = new[N];
+    bit walk[] = new[N];
+    bit take[] = new[N];
+    bit lane_kill[4];
+    bit alloc_ordered[4];
+    bit fence_seen[2];
+    events_t now;
+    int removal;
+    int ordinal[2];
+    bit [36:0] sw[2];
+    bit [7:0] smask[2];
+    int walked;
+
+    // Store and line CAM on the state of this cycle
+    for (int p = 0; p < 2; p++) begin
+      sw[p] = scam_word[p*37+:37];
+      smask[p] = scam_mask[p*8+:8];
+    end
+    exp_scam = scam_valid ? m.store_cam(scam_thread, scam_rob, sw, smask) : -1;
+    if (exp_scam >= 0) begin
+      exp_scam_entry = m.e[exp_scam];
+      cover_scam_hit++;
+    end
+    exp_lcam = lcam_valid ? m.line_cam(lcam_slot, lcam_line) : -1;
+    exp_lcam_thread = m.snap_thread[lcam_slot];
+    if (exp_lcam >= 0) begin
+      exp_lcam_entry = m.e[exp_lcam];
+      cover_lcam_hit++;
+    end
+
+    // Flush kills
+    for (int i = 0; i < N; i++)
+    kill[i] = flush_valid && m.live(i) && m.e[i].thread == flush_thread &&
+        at_or_after(m.e[i].rob, flush_rob);
+    for (int lane = 0; lane < 4; lane++) begin
+      lane_kill[lane] = flush_valid && alloc_lq_we[lane] && alloc_thread[lane] == flush_thread &&
+          at_or_after(alloc_rob[lane*8+:8], flush_rob);
+      if (lane_kill[lane]) cover_flush_lanes++;
+    end
+    if (flush_valid) cover_flush++;
+
+    // Commit pops from the ring heads
+    foreach (exp_rm[lane]) exp_rm[lane] = '{default: 0};
+    removal = 0;
+    ordinal = '{0, 0};
+    for (int lane = 0; lane < 4; lane++) begin
+      if (cmt_valid[lane] && cmt_kind[lane*3+:3] == LK_KIND_LOAD) begin
+        int t = cmt_thread[lane];
+        int entry = m.ring[t][ordinal[t]];
+        ordinal[t]++;
+        pop[entry] = 1;
+        exp_rm[removal] = m.removal_of(entry);
+        removal++;
+      end
+    end
+    if (removal == 3) cover_commit3++;
+
+    // Removal walk, two lowest removing entries
+    walked = 0;
+    for (int i = 0; i < N && walked < 2; i++) begin
+      if (flt_walk_ready && m.e[i].state == REMOVING) begin
+        walk[i] = 1;
+        exp_rm[3+walked] = m.removal_of(i);
+        walked++;
+        cover_walk++;
+      end
+    end
+    for (int i = 0; i < N; i++) exp_free[i] = pop[i] || walk[i];
+
+    // Re-issue register
+    begin
+      bit candidates[] = new[N];
+      int pick;
+      for (int i = 0; i < N; i++) candidates[i] = m.e[i].woken && !kill[i];
+      pick = m.oldest(candidates);
+      if (!m.rei_valid || rei_ready) begin
+        m.rei_valid = pick >= 0;
+        if (pick >= 0) begin
+          m.rei_lq = pick;
+          m.rei_entry = m.e[pick];
+          take[pick] = 1;
+          cover_rei++;
+        end
+      end else if (kill[m.rei_lq]) m.rei_valid = 0;
+    end
+
+    // Snapshot capture, taken from the state of this cycle
+    if (lsnap_valid) begin
+      bit pv[4];
+      int pl[4];
+      bit ph[4];
+      for (int k = 0; k < 4; k++) begin
+        pv[k] = lsnap_pipe_valid[k];
+        pl[k] = lsnap_pipe_lq[k*IW+:IW];
+        ph[k] = lsnap_pipe_half[k];
+      end
+      m.capture(lsnap_slot, lsnap_thread, pv, pl, ph);
+    end
+
+    // Entry updates of live entries
+    now = '{wake_std_valid, wake_std_thread, wake_std_rob, wake_drain_valid, wake_drain_thread,
+            wake_drain_rob, wake_fill_valid, wake_fill_mshr};
+    begin
+      entry_t prior[] = new[N];
+      foreach (prior[i]) prior[i] = m.e[i];
+      for (int i = 0; i < N; i++) begin
+        if (m.e[i].state == RETURNING) m.e[i].state = FREE;
+        if (pop[i] || walk[i]) m.e[i].state = RETURNING;
+        if (kill[i]) m.e[i].state = REMOVING;
+        if (!fence_busy[prior[i].thread]) m.e[i].ordered = 0;
+        if (kill[i] || pop[i]) begin
+          m.e[i].parked = 0;
+          m.e[i].woken = 0;
+        end else begin
+          int park_port = -1;
+          for (int p = 0; p < 2; p++)
+          if (park_valid[p] && park_lq[p*IW+:IW] == i && prior[i].state == LIVE &&
+              park_epoch[p] == prior[i].epoch)
+            park_port = p;
+          if (park_port >= 0) begin
+            bit w;
+            m.e[i].reason = park_reason[park_port*3+:3];
+            m.e[i].event_id = park_event[park_port*8+:8];
+            w = wakes(m.e[i].reason, m.e[i].event_id, prior[i].thread, now) ||
+                wakes(m.e[i].reason, m.e[i].event_id, prior[i].thread, m.previous);
+            if (w) cover_park_wake_same++;
+            m.e[i].parked = !w;
+            m.e[i].woken = w;
+          end else if (prior[i].parked &&
+                       wakes(prior[i].reason, prior[i].event_id, prior[i].thread, now)) begin
+            m.e[i].parked = 0;
+            m.e[i].woken  = 1;
+          end else if (take[i]) m.e[i].woken = 0;
+        end
+        for (int p = 0; p < 2; p++) begin
+          int h;
+          if (s2_valid[p] && s2_lq[p*IW+:IW] == i && prior[i].state == LIVE &&
+              s2_epoch[p] == prior[i].epoch) begin
+            h = s2_half[p];
+            m.e[i].word[h] = s2_word[p*37+:37];
+            m.e[i].mask[h] = s2_mask[p*8+:8];
+            m.e[i].s2_done[h] = 1;
+            if (h == 0) begin
+              m.e[i].va = s2_va[p*48+:48];
+              m.e[i].size = s2_size[p*2+:2];
+              m.e[i].sign = s2_signed[p];
+              m.e[i].split = s2_split[p];
+            end
+          end
+          if (s3_flt_valid[p] && s3_flt_lq[p*IW+:IW] == i && prior[i].state == LIVE &&
+              s3_flt_epoch[p] == prior[i].epoch) begin
+            h = s3_flt_half[p];
+            m.e[i].flt_ins[h] = 1;
+            m.e[i].flt_idx[h][0] = s3_flt_idx[p*HIW+:FIW];
+            m.e[i].flt_idx[h][1] = s3_flt_idx[p*HIW+FIW+:FIW];
+          end
+          if (s4_valid[p] && s4_lq[p*IW+:IW] == i && prior[i].state == LIVE &&
+              s4_epoch[p] == prior[i].epoch) begin
+            h = s4_half[p];
+            m.e[i].exec[h] = s4_exec[p];
+            m.e[i].fwd_sq[h] = s4_fwd_sq[p];
+            m.e[i].fwd_sb[h] = s4_fwd_sb[p];
+            m.e[i].fwd_rob[h] = s4_fwd_rob[p*8+:8];
+          end
+        end
+      end
+    end
+    m.previous = now;
+
+    // Rings: pops, kills, then pushes
+    for (int t = 0; t < 2; t++) begin
+      for (int k = 0; k < ordinal[t]; k++) void'(m.ring[t].pop_front());
+      while (m.ring[t].size() > 0 && kill[m.ring[t][$]]) void'(m.ring[t].pop_back());
+      for (int k = 0; k < m.ring[t].size(); k++)
+      if (kill[m.ring[t][k]]) fail("model: flush kill not a ring suffix");
+    end
+
+    // Allocation
+    fence_seen[0] = fence_busy[0];
+    fence_seen[1] = fence_busy[1];
+    for (int lane = 0; lane < 4; lane++) begin
+      int t = alloc_thread[lane];
+      bit [2:0] kind = alloc_kind[lane*3+:3];
+      alloc_ordered[lane] = fence_seen[t];
+      if (kind == LK_KIND_FENCE || (alloc_aq[lane] &&
+          (kind == LK_KIND_LR || kind == LK_KIND_SC || kind == LK_KIND_AMO)))
+        fence_seen[t] = 1;
+    end
+    for (int lane = 0; lane < 4; lane++) begin
+      if (alloc_lq_we[lane]) begin
+        int i = alloc_lq[lane*IW+:IW];
+        int t = alloc_thread[lane];
+        m.e[i].state = lane_kill[lane] ? REMOVING : LIVE;
+        m.e[i].thread = t;
+        m.e[i].rob = alloc_rob[lane*8+:8];
+        m.e[i].pc = alloc_pc[lane*48+:48];
+        m.e[i].epoch = !m.e[i].epoch;
+        m.e[i].ordered = alloc_ordered[lane];
+        m.e[i].split = 0;
+        m.e[i].exec = 0;
+        m.e[i].fwd_sq = 0;
+        m.e[i].fwd_sb = 0;
+        m.e[i].flt_ins = 0;
+        m.e[i].s2_done = 0;
+        m.e[i].parked = 0;
+        m.e[i].woken = 0;
+        m.e[i].seq = m.next_seq++;
+        m.clear_snapshots(i);
+        if (!lane_kill[lane]) m.ring[t].push_back(i);
+      end
+    end
+  endtask
+
+  // ONE CYCLE
+  task automatic step();
+    #1;
+    check_outputs();
+    model_step();
+    @(negedge clk);
+    idle_inputs();
+  endtask
+
+  // RANDOM STIMULUS
+  int fence_rate;
+  bit [7:0] rob_limit[2];
+
+  function automatic bit entry_busy(int i);
+    return m.e[i].parked || m.e[i].woken || (m.rei_valid && m.rei_lq == i);
+  endfunction
+
+  function automatic int random_live(int tries = 8);
+    for (int k = 0; k < tries; k++) begin
+      int i = $urandom_range(0, N - 1);
+      if (m.live(i)) return i;
+    end
+    return -1;
+  endfunction
+
+  // Caps and reservations as the allocation unit applies them, counting entries until their free.
+  function automatic bit alloc_fits(int t);
+    int held[2];
+    int over;
+    held = '{0, 0};
+    for (int i = 0; i < N; i++) if (m.e[i].state != FREE) held[m.e[i].thread]++;
+    for (int lane = 0; lane < 4; lane++) if (alloc_lq_we[lane]) held[alloc_thread[lane]]++;
+    held[t]++;
+    over = (held[0] > LK_LQ_RSV ? held[0] - LK_LQ_RSV : 0) +
+        (held[1] > LK_LQ_RSV ? held[1] - LK_LQ_RSV : 0);
+    return held[t] <= LK_LQ_CAP && over <= LK_LQ_SHARED;
+  endfunction
+
+  task automatic random_inputs(input int profile);
+    bit used_entry[] = new[N];
+    int loads_left;
+    bit flushed[2];
+    bit [7:0] flush_point;
+    bit free_taken[] = new[N];
+    int window;
+    bit [7:0] oldest_rob;
+
+    // Flush now and then
+    flushed = '{0, 0};
+    if ($urandom_range(0, 99) < (profile == 2 ? 8 : 2)) begin
+      int t = $urandom_range(0, 1);
+      int choice = $urandom_range(0, 3);
+      flush_valid = 1;
+      flush_thread = t;
+      if (choice < 2 && m.ring[t].size() > 0)
+        flush_rob = m.e[m.ring[t][$urandom_range(0, m.ring[t].size() - 1)]].rob;
+      else if (choice == 2) flush_rob = next_rob[t] + 8'($urandom_range(0, 2));
+      else if (m.ring[t].size() > 0) flush_rob = m.e[m.ring[t][0]].rob;
+      else flush_rob = next_rob[t];
+      flushed[t] = 1;
+    end
+
+    // Commits of heads that are not waiting, older than a same-thread flush
+    begin
+      int taken[2];
+      int lanes_used = 0;
+      taken = '{0, 0};
+      for (int lane = 0; lane < 4; lane++) begin
+        int t = $urandom_range(0, 1);
+        int entry;
+        if (lanes_used >= 3 || $urandom_range(0, 99) < 35) begin
+          if ($urandom_range(0, 3) == 0) begin
+            cmt_valid[lane] = 1;
+            cmt_thread[lane] = t;
+            cmt_kind[lane*3+:3] = LK_KIND_STORE;
+            cmt_rob[lane*8+:8] = 8'hee;
+          end
+          continue;
+        end
+        if (taken[t] >= m.ring[t].size()) continue;
+        entry = m.ring[t][taken[t]];
+        if (entry_busy(entry)) continue;
+        if (flushed[t] && at_or_after(m.e[entry].rob, flush_rob)) continue;
+        cmt_valid[lane] = 1;
+        cmt_thread[lane] = t;
+        cmt_kind[lane*3+:3] = LK_KIND_LOAD;
+        cmt_rob[lane*8+:8] = m.e[entry].rob;
+        taken[t]++;
+        lanes_used++;
+        used_entry[entry] = 1;
+      end
+    end
+
+    // Allocation lanes
+    loads_left = 3;
+    for (int lane = 0; lane < 4; lane++) begin
+      int t = $urandom_range(0, 1);
+      int pick = -1;
+      if ($urandom_range(0, 99) < (profile == 1 ? 10 : 45)) continue;
+      oldest_rob = m.ring[t].size() > 0 ? m.e[m.ring[t][0]].rob : next_rob[t];
+      window = 8'(next_rob[t] - oldest_rob);
+      if (window > 100) continue;
+      if ($urandom_range(0, 4) == 0 || loads_left == 0) begin
+        // A store-kind op takes a ROB id and may order later loads.
+        alloc_thread[lane] = t;
+        alloc_kind[lane*3+:3] = 3'($urandom_range(1, 5));
+        alloc_aq[lane] = $urandom_range(0, 1);
+        alloc_rob[lane*8+:8] = next_rob[t];
+        next_rob[t]++;
+        continue;
+      end
+      if (!alloc_fits(t)) continue;
+      for (int k = 0; k < 16 && pick < 0; k++) begin
+        int i = $urandom_range(0, N - 1);
+        if (m.e[i].state == FREE && !free_taken[i]) pick = i;
+      end
+      if (pick < 0) continue;
+      free_taken[pick] = 1;
+      alloc_lq_we[lane] = 1;
+      alloc_lq[lane*IW+:IW] = pick;
+      alloc_thread[lane] = t;
+      alloc_kind[lane*3+:3] = LK_KIND_LOAD;
+      alloc_rob[lane*8+:8] = next_rob[t];
+      alloc_pc[lane*48+:48] = {$urandom(), 16'($urandom())};
+      next_rob[t]++;
+      loads_left--;
+    end
+    if (flush_valid && at_or_after(next_rob[flush_thread], flush_rob))
+      next_rob[flush_thread] = flush_rob;
+
+    // Stage writes on distinct entries per port
+    for (int p = 0; p < 2; p++) begin
+      int i;
+      if ($urandom_range(0, 99) < 60 && (i = random_live()) >= 0 && !used_entry[i]) begin
+        bit half = m.e[i].split && $urandom_range(0, 1);
+        s2_valid[p] = 1;
+        s2_lq[p*IW+:IW] = i;
+        s2_epoch[p] = $urandom_range(0, 19) == 0 ? !m.e[i].epoch : m.e[i].epoch;
+        s2_half[p] = half;
+        s2_word[p*37+:37] = pool_word();
+        s2_mask[p*8+:8] = random_mask();
+        s2_va[p*48+:48] = {$urandom(), 16'($urandom())};
+        s2_size[p*2+:2] = $urandom_range(0, 3);
+        s2_signed[p] = $urandom_range(0, 1);
+        s2_split[p] = $urandom_range(0, 2) == 0;
+        used_entry[i] = 1;
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      int i;
+      if ($urandom_range(0, 99) < 40 && (i = random_live()) >= 0) begin
+        int h = m.e[i].split ? $urandom_range(0, 1) : 0;
+        if (!m.e[i].flt_ins[h] && !(s3_flt_valid[0] && s3_flt_lq[0+:IW] == i) &&
+            !(cmt_valid != 0 && used_entry[i])) begin
+          s3_flt_valid[p] = 1;
+          s3_flt_lq[p*IW+:IW] = i;
+          s3_flt_epoch[p] = m.e[i].epoch;
+          s3_flt_half[p] = h;
+          s3_flt_idx[p*HIW+:HIW] = HIW'({$urandom(), $urandom()});
+        end
+      end
+    end
+    for (int p = 0; p < 2; p++) begin
+      int i;
+      if ($urandom_range(0, 99) < 60 && (i = random_live()) >= 0) begin
+        int h = m.e[i].split ? $urandom_range(0, 1) : 0;
+        if (m.e[i].s2_done[h] && !(s4_valid[0] && s4_lq[0+:IW] == i)) begin
+          int source = $urandom_range(0, 9);
+          s4_valid[p] = 1;
+          s4_lq[p*IW+:IW] = i;
+          s4_epoch[p] = $urandom_range(0, 19) == 0 ? !m.e[i].epoch : m.e[i].epoch;
+          s4_half[p] = h;
+          s4_exec[p] = $urandom_range(0, 9) != 0;
+          s4_fwd_sq[p] = source < 3;
+          s4_fwd_sb[p] = source == 3;
+          s4_fwd_rob[p*8+:8] = m.e[i].rob - 8'($urandom_range(1, 6));
+        end
+      end
+    end
+
+    // Parks and wakes
+    for (int p = 0; p < 2; p++) begin
+      int i;
+      if ($urandom_range(0, 99) < 15 && (i = random_live()) >= 0 && !entry_busy(i) &&
+          !used_entry[i] && m.e[i].s2_done[0] && !(park_valid[0] && park_lq[0+:IW] == i)) begin
+        int kind = $urandom_range(0, 3);
+        park_valid[p] = 1;
+        park_lq[p*IW+:IW] = i;
+        park_epoch[p] = m.e[i].epoch;
+        park_reason[p*3+:3] = kind == 0 ? R_STDATA : kind == 1 ? R_PARTIAL :
+            kind == 2 ? R_ATOMIC : R_MISS;
+        park_event[p*8+:8] = kind == 3 ? 8'($urandom_range(0, 11)) :
+            m.e[i].rob - 8'($urandom_range(1, 4));
+      end
+    end
+    begin
+      int i = random_live();
+      if ($urandom_range(0, 99) < 25) begin
+        wake_std_valid = 1;
+        wake_std_thread = $urandom_range(0, 1);
+        wake_std_rob = $urandom();
+        if (i >= 0 && m.e[i].parked) begin
+          wake_std_thread = m.e[i].thread;
+          wake_std_rob = m.e[i].event_id;
+        end
+      end
+      if ($urandom_range(0, 99) < 15) begin
+        wake_drain_valid = 1;
+        wake_drain_thread = $urandom_range(0, 1);
+        wake_drain_rob = next_rob[wake_drain_thread] - 8'($urandom_range(0, 40));
+      end
+      if ($urandom_range(0, 99) < 15) begin
+        wake_fill_valid = 1;
+        wake_fill_mshr = $urandom_range(0, 11);
+      end
+    end
+    rei_ready = $urandom_range(0, 99) < 60;
+    flt_walk_ready = $urandom_range(0, 99) < 70;
+    if ($urandom_range(0, 99) < fence_rate) fence_busy = 2'($urandom());
+
+    // CAM searches
+    if ($urandom_range(0, 99) < 50) begin
+      int i = random_live();
+      scam_valid = 1;
+      scam_thread = $urandom_range(0, 1);
+      scam_rob = next_rob[scam_thread] - 8'($urandom_range(0, 60));
+      scam_word[0+:37] = pool_word();
+      scam_mask[0+:8] = random_mask();
+      if (i >= 0 && $urandom_range(0, 1)) begin
+        int h = m.e[i].split ? $urandom_range(0, 1) : 0;
+        scam_thread = m.e[i].thread;
+        scam_rob = m.e[i].rob - 8'($urandom_range(1, 5));
+        scam_word[0+:37] = m.e[i].word[h];
+      end
+      if ($urandom_range(0, 1)) begin
+        scam_word[37+:37] = pool_word();
+        scam_mask[8+:8] = random_mask();
+      end
+    end
+    if ($urandom_range(0, 99) < 10) begin
+      lsnap_valid = 1;
+      lsnap_slot = $urandom_range(0, 3);
+      lsnap_thread = $urandom_range(0, 1);
+      for (int k = 0; k < 4; k++) begin
+        int i = random_live();
+        bit half = $urandom_range(0, 1);
+        if (i >= 0 && $urandom_range(0, 2) == 0 && m.e[i].s2_done[half]) begin
+          lsnap_pipe_valid[k] = 1;
+          lsnap_pipe_lq[k*IW+:IW] = i;
+          lsnap_pipe_half[k] = half;
+        end
+      end
+    end
+    if ($urandom_range(0, 99) < 30) begin
+      lcam_valid = 1;
+      lcam_slot = $urandom_range(0, 3);
+      lcam_line = pool_word() >> 3;
+    end
+  endtask
+
+  // RESET
+  task automatic apply_reset();
+    idle_inputs();
+    rei_ready = 0;
+    flt_walk_ready = 0;
+    fence_busy = 0;
+    rst_n = 0;
+    repeat (2) @(negedge clk);
+    m.reset();
+    next_rob = '{8'h00, 8'h80};
+    foreach (exp_rm[lane]) exp_rm[lane] = '{default: 0};
+    exp_free = '0;
+    exp_scam = -1;
+    exp_lcam = -1;
+    rst_n = 1;
+  endtask
+
+  // Empties the queue by flushing both threads and walking every removal.
+  task automatic quiesce();
+    for (int t = 0; t < 2; t++) begin
+      if (m.ring[t].size() > 0) begin
+        flush_valid = 1;
+        flush_thread = t;
+        flush_rob = m.e[m.ring[t][0]].rob;
+        next_rob[t] = flush_rob;
+        step();
+      end
+    end
+    for (int k = 0; k < N + 4; k++) begin
+      flt_walk_ready = 1;
+      rei_ready = 1;
+      step();
+    end
+    for (int i = 0; i < N; i++)
+    if (m.e[i].state != FREE) fail("queue not empty after flushes and walk");
+  endtask
+
+  // DIRECTED: FORWARDED-FROM REUSE
+  // S1 (rob 10) forwards to L (rob 12). S1 leaves the SQ and its index goes to a younger store,
+  // which the LQ never sees. S2 (rob 11) then resolves onto L, which must be flagged.
+  task automatic directed_forward_reuse();
+    int entry = -1;
+    quiesce();
+    for (int i = 0; i < N && entry < 0; i++) if (m.e[i].state == FREE) entry = i;
+    alloc_lq_we[0] = 1;
+    alloc_lq[0+:IW] = entry;
+    alloc_thread[0] = 0;
+    alloc_kind[0+:3] = LK_KIND_LOAD;
+    alloc_rob[0+:8] = next_rob[0] + 8'd2;
+    alloc_pc[0+:48] = 48'h0000_0040_1000;
+    step();
+    s2_valid[0] = 1;
+    s2_lq[0+:IW] = entry;
+    s2_epoch[0] = m.e[entry].epoch;
+    s2_word[0+:37] = 37'h0_2000_0010;
+    s2_mask[0+:8] = 8'h0f;
+    step();
+    s4_valid[0] = 1;
+    s4_lq[0+:IW] = entry;
+    s4_epoch[0] = m.e[entry].epoch;
+    s4_exec[0] = 1;
+    s4_fwd_sq[0] = 1;
+    s4_fwd_rob[0+:8] = next_rob[0];
+    step();
+    scam_valid = 1;
+    scam_thread = 0;
+    scam_rob = next_rob[0] + 8'd1;
+    scam_word[0+:37] = 37'h0_2000_0010;
+    scam_mask[0+:8] = 8'h01;
+    step();
+    if (!(scam_hit && scam_lq == entry)) fail("R9: store between source and load not flagged");
+    else cover_r9++;
+    scam_valid = 1;
+    scam_thread = 0;
+    scam_rob = next_rob[0];
+    scam_word[0+:37] = 37'h0_2000_0010;
+    scam_mask[0+:8] = 8'h01;
+    step();
+    if (scam_hit) fail("R9: the forwarding store itself flagged the load");
+    step();
+    flush_valid = 1;
+    flush_thread = 0;
+    flush_rob = next_rob[0];
+    step();
+    next_rob[0] = next_rob[0] + 8'd3;
+    repeat (4) begin
+      flt_walk_ready = 1;
+      step();
+    end
+  endtask
+
+  // DIRECTED: FLUSH ISOLATION
+  // Both threads hold loads. A flush of thread 0 at its oldest load leaves thread 1 whole, which
+  // then commits every load through the ring.
+  task automatic directed_flush_isolation();
+    int thread1_loads;
+    for (int round = 0; round < 6; round++) begin
+      int lane = 0;
+      for (int i = 0; i < N && lane < 2; i++) begin
+        if (m.e[i].state == FREE && alloc_fits(lane)) begin
+          alloc_lq_we[lane] = 1;
+          alloc_lq[lane*IW+:IW] = i;
+          alloc_thread[lane] = lane[0];
+          alloc_kind[lane*3+:3] = LK_KIND_LOAD;
+          alloc_rob[lane*8+:8] = next_rob[lane];
+          next_rob[lane]++;
+          lane++;
+        end
+      end
+      step();
+    end
+    thread1_loads = m.ring[1].size();
+    if (m.ring[0].size() > 0) begin
+      flush_valid = 1;
+      flush_thread = 0;
+      flush_rob = m.e[m.ring[0][0]].rob;
+      next_rob[0] = flush_rob;
+      step();
+    end
+    if (m.ring[1].size() != thread1_loads) fail("flush of thread 0 changed thread 1");
+    while (m.ring[1].size() > 0) begin
+      int count = 0;
+      for (int lane = 0; lane < 3 && count < m.ring[1].size(); lane++) begin
+        if (entry_busy(m.ring[1][count])) break;
+        cmt_valid[lane] = 1;
+        cmt_thread[lane] = 1;
+        cmt_kind[lane*3+:3] = LK_KIND_LOAD;
+        cmt_rob[lane*8+:8] = m.e[m.ring[1][count]].rob;
+        count++;
+      end
+      if (count == 0) begin
+        rei_ready = 1;
+        wake_fill_valid = 1;
+        wake_fill_mshr = $urandom_range(0, 11);
+      end
+      flt_walk_ready = 1;
+      step();
+    end
+  endtask
+
+  // DIRECTED: OLDEST PARKED PICK
+  // Three loads park on one MSHR and wake together; they must leave oldest first.
+  task automatic directed_oldest_pick();
+    int entries[3];
+    for (int k = 0; k < 3; k++) begin
+      entries[k] = -1;
+      for (int i = N - 1; i >= 0 && entries[k] < 0; i--)
+      if (m.e[i].state == FREE && !(alloc_lq_we != 0 && i inside {entries[0], entries[1]}))
+        entries[k] = i;
+      if (entries[k] < 0 || !alloc_fits(0)) begin
+        idle_inputs();
+        return;
+      end
+      alloc_lq_we[k] = 1;
+      alloc_lq[k*IW+:IW] = entries[k];
+      alloc_thread[k] = 0;
+      alloc_kind[k*3+:3] = LK_KIND_LOAD;
+      alloc_rob[k*8+:8] = next_rob[0];
+      next_rob[0]++;
+    end
+    step();
+    for (int k = 0; k < 3; k++) begin
+      int p = k % 2;
+      s2_valid[p] = 1;
+      s2_lq[p*IW+:IW] = entries[k];
+      s2_epoch[p] = m.e[entries[k]].epoch;
+      s2_word[p*37+:37] = pool_word();
+      s2_mask[p*8+:8] = 8'hff;
+      s2_va[p*48+:48] = 48'h7f80_1040 + 48'(k * 8);
+      s2_size[p*2+:2] = 2'd3;
+      if (p == 1 || k == 2) step();
+    end
+    for (int k = 0; k < 2; k++) begin
+      park_valid[k] = 1;
+      park_lq[k*IW+:IW] = entries[2-k];
+      park_epoch[k] = m.e[entries[2-k]].epoch;
+      park_reason[k*3+:3] = R_MISS;
+      park_event[k*8+:8] = 8'd9;
+    end
+    step();
+    park_valid[0] = 1;
+    park_lq[0+:IW] = entries[0];
+    park_epoch[0] = m.e[entries[0]].epoch;
+    park_reason[0+:3] = R_MISS;
+    park_event[0+:8] = 8'd9;
+    step();
+    wake_fill_valid = 1;
+    wake_fill_mshr = 4'd9;
+    rei_ready = 1;
+    step();
+    for (int k = 0; k < 3; k++) begin
+      rei_ready = 1;
+      step();
+      if (!(rei_valid && rei_lq == entries[k])) fail($sformatf("parked load %0d not picked in order", k));
+    end
+    rei_ready = 1;
+    step();
+  endtask
+
+  // MAIN
+  initial begin
+    m = new(N, LK_LQ_CAP);
+    fence_rate = 5;
+    apply_reset();
+    @(negedge clk);
+    idle_inputs();
+
+    directed_forward_reuse();
+    directed_oldest_pick();
+    directed_flush_isolation();
+
+    for (int cycle = 0; cycle < CYCLES; cycle++) begin
+      int profile;
+      profile = (cycle / 500) % 3;  // 0 mixed, 1 drain, 2 flush heavy
+
+      // Reset in mid-traffic, then traffic in the first cycle after it.
+      if (cycle == CYCLES / 2) apply_reset();
+      random_inputs(profile);
+      step();
+    end
+
+    directed_forward_reuse();
+
+    $display("scam %0d lcam %0d walk %0d rei %0d flush %0d lanes %0d r9 %0d commit3 %0d same %0d",
+             cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush,
+             cover_flush_lanes, cover_r9, cover_commit3, cover_park_wake_same);
+    if (cover_scam_hit == 0 || cover_lcam_hit == 0 || cover_walk == 0 || cover_rei == 0 ||
+        cover_flush_lanes == 0 || cover_r9 < 2 || cover_commit3 == 0 || cover_park_wake_same == 0) begin
+      fail("an interesting case was never reached");
+    end
+    if (errors == 0) $display("TEST PASSED");
+    else $fatal(1, "%0d errors", errors);
+    $finish;
+  end
+
+  // WATCHDOG
+  initial begin
+    #(10 * (CYCLES + 2000) * 2);
+    $fatal(1, "watchdog expired");
+  end
+
+endmodule

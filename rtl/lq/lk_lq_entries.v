@@ -1,0 +1,509 @@
+// Load queue entry storage and per-entry state updates.
+module lk_lq_entries #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    alloc_we,
+    alloc_index,
+    alloc_kill,
+    alloc_slot,
+    alloc_thread,
+    alloc_kind,
+    alloc_aq,
+    alloc_rob,
+    alloc_pc,
+    fence_busy,
+
+    kill_mask,
+    pop_mask,
+    walk_mask,
+    take_mask,
+
+    s2_valid,
+    s2_lq,
+    s2_epoch,
+    s2_half,
+    s2_word,
+    s2_mask,
+    s2_va,
+    s2_size,
+    s2_signed,
+    s2_split,
+
+    s3_flt_valid,
+    s3_flt_lq,
+    s3_flt_epoch,
+    s3_flt_half,
+    s3_flt_idx,
+
+    s4_valid,
+    s4_lq,
+    s4_epoch,
+    s4_half,
+    s4_exec,
+    s4_fwd_sq,
+    s4_fwd_rob,
+    s4_fwd_sb,
+
+    park_valid,
+    park_lq,
+    park_epoch,
+    park_reason,
+    park_event,
+
+    wake_std_valid,
+    wake_std_thread,
+    wake_std_rob,
+    wake_drain_valid,
+    wake_drain_thread,
+    wake_drain_rob,
+    wake_fill_valid,
+    wake_fill_mshr,
+
+    entry_live,
+    entry_removing,
+    entry_thread,
+    entry_epoch,
+    entry_ordered,
+    entry_split,
+    entry_parked,
+    entry_woken,
+    entry_exec,
+    entry_fwd_sq,
+    entry_fwd_sb,
+    entry_flt_ins,
+    entry_rob,
+    entry_pc,
+    entry_slot,
+    entry_va,
+    entry_size,
+    entry_signed,
+    entry_word,
+    entry_mask,
+    entry_fwd_rob,
+    entry_flt_idx
+);
+
+  // Shared include files declare more constants than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LQ_ENTRIES;
+  localparam IW = LK_LQ_IDX_W;
+  localparam SLOT_W = $clog2(LK_LQ_CAP + 1);
+  localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
+  localparam FIW = LK_FLT_IDX_W;
+  localparam EVENT_W = LK_ROB_W;
+  localparam L = LK_ALLOC_LANES;
+  localparam P = LK_LD_PIPES;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [L-1:0] alloc_we;
+  input wire [L*IW-1:0] alloc_index;
+  input wire [L-1:0] alloc_kill;
+  input wire [L*SLOT_W-1:0] alloc_slot;
+  input wire [L*LK_TID_W-1:0] alloc_thread;
+  input wire [L*LK_KIND_W-1:0] alloc_kind;
+  input wire [L-1:0] alloc_aq;
+  input wire [L*LK_ROB_W-1:0] alloc_rob;
+  input wire [L*LK_PC_W-1:0] alloc_pc;
+  input wire [LK_THREADS-1:0] fence_busy;
+
+  input wire [N-1:0] kill_mask;
+  input wire [N-1:0] pop_mask;
+  input wire [N-1:0] walk_mask;
+  input wire [N-1:0] take_mask;
+
+  input wire [P-1:0] s2_valid;
+  input wire [P*IW-1:0] s2_lq;
+  input wire [P-1:0] s2_epoch;
+  input wire [P-1:0] s2_half;
+  input wire [P*WORD_W-1:0] s2_word;
+  input wire [P*LK_WORD_BYTES-1:0] s2_mask;
+  input wire [P*LK_VA_W-1:0] s2_va;
+  input wire [P*LK_SIZE_W-1:0] s2_size;
+  input wire [P-1:0] s2_signed;
+  input wire [P-1:0] s2_split;
+
+  input wire [P-1:0] s3_flt_valid;
+  input wire [P*IW-1:0] s3_flt_lq;
+  input wire [P-1:0] s3_flt_epoch;
+  input wire [P-1:0] s3_flt_half;
+  input wire [P*LK_FLT_HASHES*FIW-1:0] s3_flt_idx;
+
+  input wire [P-1:0] s4_valid;
+  input wire [P*IW-1:0] s4_lq;
+  input wire [P-1:0] s4_epoch;
+  input wire [P-1:0] s4_half;
+  input wire [P-1:0] s4_exec;
+  input wire [P-1:0] s4_fwd_sq;
+  input wire [P*LK_ROB_W-1:0] s4_fwd_rob;
+  input wire [P-1:0] s4_fwd_sb;
+
+  input wire [P-1:0] park_valid;
+  input wire [P*IW-1:0] park_lq;
+  input wire [P-1:0] park_epoch;
+  input wire [P*LK_REASON_W-1:0] park_reason;
+  input wire [P*EVENT_W-1:0] park_event;
+
+  input wire wake_std_valid;
+  input wire [LK_TID_W-1:0] wake_std_thread;
+  input wire [LK_ROB_W-1:0] wake_std_rob;
+  input wire wake_drain_valid;
+  input wire [LK_TID_W-1:0] wake_drain_thread;
+  input wire [LK_ROB_W-1:0] wake_drain_rob;
+  input wire wake_fill_valid;
+  input wire [LK_MSHR_IDX_W-1:0] wake_fill_mshr;
+
+  output wire [N-1:0] entry_live;
+  output wire [N-1:0] entry_removing;
+  output wire [N-1:0] entry_thread;
+  output wire [N-1:0] entry_epoch;
+  output wire [N-1:0] entry_ordered;
+  output wire [N-1:0] entry_split;
+  output wire [N-1:0] entry_parked;
+  output wire [N-1:0] entry_woken;
+  output wire [2*N-1:0] entry_exec;  // half 1 above half 0
+  output wire [2*N-1:0] entry_fwd_sq;
+  output wire [2*N-1:0] entry_fwd_sb;
+  output wire [2*N-1:0] entry_flt_ins;
+  output wire [N*LK_ROB_W-1:0] entry_rob;
+  output wire [N*LK_PC_W-1:0] entry_pc;
+  output wire [N*SLOT_W-1:0] entry_slot;
+  output wire [N*LK_VA_W-1:0] entry_va;
+  output wire [N*LK_SIZE_W-1:0] entry_size;
+  output wire [N-1:0] entry_signed;
+  output wire [2*N*WORD_W-1:0] entry_word;
+  output wire [2*N*LK_WORD_BYTES-1:0] entry_mask;
+  output wire [2*N*LK_ROB_W-1:0] entry_fwd_rob;
+  output wire [2*N*LK_FLT_HASHES*FIW-1:0] entry_flt_idx;
+
+  // ORDERING AT ALLOCATION
+  // A load is ordered when its thread has an incomplete fence or acquire, or when an earlier
+  // lane of the same cycle and thread is one.
+  reg [L-1:0] lane_ordered;
+  reg [LK_THREADS-1:0] fence_seen;
+  reg [LK_KIND_W-1:0] lane_kind;
+  integer lane;
+
+  always @(*) begin
+    fence_seen = fence_busy;
+    for (lane = 0; lane < L; lane = lane + 1) begin
+      lane_kind = alloc_kind[lane*LK_KIND_W+:LK_KIND_W];
+      lane_ordered[lane] = fence_seen[alloc_thread[lane*LK_TID_W+:LK_TID_W]];
+      if (lane_kind == LK_KIND_FENCE ||
+          (alloc_aq[lane] && (lane_kind == LK_KIND_LR || lane_kind == LK_KIND_SC ||
+                              lane_kind == LK_KIND_AMO)))
+        fence_seen[alloc_thread[lane*LK_TID_W+:LK_TID_W]] = 1'b1;
+    end
+  end
+
+  // EVENTS OF THE LAST CYCLE
+  reg wake_std_valid_q;
+  reg [LK_TID_W-1:0] wake_std_thread_q;
+  reg [LK_ROB_W-1:0] wake_std_rob_q;
+  reg wake_drain_valid_q;
+  reg [LK_TID_W-1:0] wake_drain_thread_q;
+  reg [LK_ROB_W-1:0] wake_drain_rob_q;
+  reg wake_fill_valid_q;
+  reg [LK_MSHR_IDX_W-1:0] wake_fill_mshr_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wake_std_valid_q   <= 1'b0;
+      wake_drain_valid_q <= 1'b0;
+      wake_fill_valid_q  <= 1'b0;
+    end else begin
+      wake_std_valid_q   <= wake_std_valid;
+      wake_drain_valid_q <= wake_drain_valid;
+      wake_fill_valid_q  <= wake_fill_valid;
+    end
+  end
+
+  always @(posedge clk) begin
+    wake_std_thread_q   <= wake_std_thread;
+    wake_std_rob_q      <= wake_std_rob;
+    wake_drain_thread_q <= wake_drain_thread;
+    wake_drain_rob_q    <= wake_drain_rob;
+    wake_fill_mshr_q    <= wake_fill_mshr;
+  end
+
+  function wakes;
+    input [LK_REASON_W-1:0] reason;
+    input [EVENT_W-1:0] event_id;
+    input thread;
+    input std_valid;
+    input std_thread;
+    input [LK_ROB_W-1:0] std_rob;
+    input drain_valid;
+    input drain_thread;
+    input [LK_ROB_W-1:0] drain_rob;
+    input fill_valid;
+    input [LK_MSHR_IDX_W-1:0] fill_mshr;
+    reg [LK_ROB_W-1:0] distance;
+    begin
+      distance = drain_rob - event_id;
+      wakes = (std_valid && reason == LK_RPL_STDATA && std_thread == thread &&
+               std_rob == event_id) ||
+          (drain_valid && (reason == LK_RPL_PARTIAL || reason == LK_RPL_ATOMIC) &&
+           drain_thread == thread && !distance[LK_ROB_W-1]) ||
+          (fill_valid && reason == LK_RPL_MISS && fill_mshr == event_id[LK_MSHR_IDX_W-1:0]);
+    end
+  endfunction
+
+  // ENTRIES
+  genvar entry;
+  generate
+    for (entry = 0; entry < N; entry = entry + 1) begin : g_entry
+      reg live_q;
+      reg removing_q;
+      reg epoch_q;
+      reg ordered_q;
+      reg split_q;
+      reg parked_q;
+      reg woken_q;
+      reg [1:0] exec_q;
+      reg [1:0] fwd_sq_q;
+      reg [1:0] fwd_sb_q;
+      reg [1:0] flt_ins_q;
+      reg thread_q;
+      reg [LK_ROB_W-1:0] rob_q;
+      reg [LK_PC_W-1:0] pc_q;
+      reg [SLOT_W-1:0] slot_q;
+      reg [LK_VA_W-1:0] va_q;
+      reg [LK_SIZE_W-1:0] size_q;
+      reg signed_q;
+      reg [WORD_W-1:0] word_q[0:1];
+      reg [LK_WORD_BYTES-1:0] mask_q[0:1];
+      reg [LK_ROB_W-1:0] fwd_rob_q[0:1];
+      reg [LK_FLT_HASHES*FIW-1:0] flt_idx_q[0:1];
+      reg [LK_REASON_W-1:0] reason_q;
+      reg [EVENT_W-1:0] event_q;
+
+      // Port decode
+      reg alloc_hit;
+      reg alloc_hit_kill;
+      reg alloc_hit_ordered;
+      reg [LK_TID_W-1:0] alloc_hit_thread;
+      reg [LK_ROB_W-1:0] alloc_hit_rob;
+      reg [LK_PC_W-1:0] alloc_hit_pc;
+      reg [SLOT_W-1:0] alloc_hit_slot;
+      reg [P-1:0] s2_hit;
+      reg [P-1:0] s3_hit;
+      reg [P-1:0] s4_hit;
+      reg [P-1:0] park_hit;
+      reg [LK_REASON_W-1:0] park_hit_reason;
+      reg [EVENT_W-1:0] park_hit_event;
+      integer port;
+
+      always @(*) begin
+        alloc_hit = 1'b0;
+        alloc_hit_kill = 1'b0;
+        alloc_hit_ordered = 1'b0;
+        alloc_hit_thread = {LK_TID_W{1'b0}};
+        alloc_hit_rob = {LK_ROB_W{1'b0}};
+        alloc_hit_pc = {LK_PC_W{1'b0}};
+        alloc_hit_slot = {SLOT_W{1'b0}};
+        for (port = 0; port < L; port = port + 1) begin
+          if (alloc_we[port] && alloc_index[port*IW+:IW] == entry) begin
+            alloc_hit = 1'b1;
+            alloc_hit_kill = alloc_kill[port];
+            alloc_hit_ordered = lane_ordered[port];
+            alloc_hit_thread = alloc_thread[port*LK_TID_W+:LK_TID_W];
+            alloc_hit_rob = alloc_rob[port*LK_ROB_W+:LK_ROB_W];
+            alloc_hit_pc = alloc_pc[port*LK_PC_W+:LK_PC_W];
+            alloc_hit_slot = alloc_slot[port*SLOT_W+:SLOT_W];
+          end
+        end
+        park_hit_reason = {LK_REASON_W{1'b0}};
+        park_hit_event  = {EVENT_W{1'b0}};
+        for (port = 0; port < P; port = port + 1) begin
+          s2_hit[port] = s2_valid[port] && s2_lq[port*IW+:IW] == entry && live_q &&
+              s2_epoch[port] == epoch_q;
+          s3_hit[port] = s3_flt_valid[port] && s3_flt_lq[port*IW+:IW] == entry && live_q &&
+              s3_flt_epoch[port] == epoch_q;
+          s4_hit[port] = s4_valid[port] && s4_lq[port*IW+:IW] == entry && live_q &&
+              s4_epoch[port] == epoch_q;
+          park_hit[port] = park_valid[port] && park_lq[port*IW+:IW] == entry && live_q &&
+              park_epoch[port] == epoch_q;
+          if (park_hit[port]) begin
+            park_hit_reason = park_reason[port*LK_REASON_W+:LK_REASON_W];
+            park_hit_event  = park_event[port*EVENT_W+:EVENT_W];
+          end
+        end
+      end
+
+      wire wake_now = parked_q && wakes(
+          reason_q,
+          event_q,
+          thread_q,
+          wake_std_valid,
+          wake_std_thread,
+          wake_std_rob,
+          wake_drain_valid,
+          wake_drain_thread,
+          wake_drain_rob,
+          wake_fill_valid,
+          wake_fill_mshr
+      );
+      wire park_wakes = wakes(
+          park_hit_reason,
+          park_hit_event,
+          thread_q,
+          wake_std_valid,
+          wake_std_thread,
+          wake_std_rob,
+          wake_drain_valid,
+          wake_drain_thread,
+          wake_drain_rob,
+          wake_fill_valid,
+          wake_fill_mshr
+      ) || wakes(
+          park_hit_reason,
+          park_hit_event,
+          thread_q,
+          wake_std_valid_q,
+          wake_std_thread_q,
+          wake_std_rob_q,
+          wake_drain_valid_q,
+          wake_drain_thread_q,
+          wake_drain_rob_q,
+          wake_fill_valid_q,
+          wake_fill_mshr_q
+      );
+
+      // Control state
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          live_q <= 1'b0;
+          removing_q <= 1'b0;
+          epoch_q <= 1'b0;
+          ordered_q <= 1'b0;
+          split_q <= 1'b0;
+          parked_q <= 1'b0;
+          woken_q <= 1'b0;
+          exec_q <= 2'b00;
+          fwd_sq_q <= 2'b00;
+          fwd_sb_q <= 2'b00;
+          flt_ins_q <= 2'b00;
+          thread_q <= 1'b0;
+        end else if (alloc_hit) begin
+          live_q <= !alloc_hit_kill;
+          removing_q <= alloc_hit_kill;
+          epoch_q <= !epoch_q;
+          ordered_q <= alloc_hit_ordered;
+          split_q <= 1'b0;
+          parked_q <= 1'b0;
+          woken_q <= 1'b0;
+          exec_q <= 2'b00;
+          fwd_sq_q <= 2'b00;
+          fwd_sb_q <= 2'b00;
+          flt_ins_q <= 2'b00;
+          thread_q <= alloc_hit_thread;
+        end else begin
+          if (kill_mask[entry]) begin
+            live_q <= 1'b0;
+            removing_q <= 1'b1;
+          end else if (pop_mask[entry]) begin
+            live_q <= 1'b0;
+          end
+          if (walk_mask[entry]) removing_q <= 1'b0;
+          if (!fence_busy[thread_q]) ordered_q <= 1'b0;
+
+          // Park and wake
+          if (kill_mask[entry] || pop_mask[entry]) begin
+            parked_q <= 1'b0;
+            woken_q  <= 1'b0;
+          end else if (|park_hit) begin
+            parked_q <= !park_wakes;
+            woken_q  <= park_wakes;
+          end else if (wake_now) begin
+            parked_q <= 1'b0;
+            woken_q  <= 1'b1;
+          end else if (take_mask[entry]) begin
+            woken_q <= 1'b0;
+          end
+
+          // Stage writes, one half each
+          for (port = 0; port < P; port = port + 1) begin
+            if (s2_hit[port] && !s2_half[port]) split_q <= s2_split[port];
+            if (s3_hit[port]) flt_ins_q[s3_flt_half[port]] <= 1'b1;
+            if (s4_hit[port]) begin
+              exec_q[s4_half[port]]   <= s4_exec[port];
+              fwd_sq_q[s4_half[port]] <= s4_fwd_sq[port];
+              fwd_sb_q[s4_half[port]] <= s4_fwd_sb[port];
+            end
+          end
+        end
+      end
+
+      // Datapath fields
+      always @(posedge clk) begin
+        if (alloc_hit) begin
+          rob_q  <= alloc_hit_rob;
+          pc_q   <= alloc_hit_pc;
+          slot_q <= alloc_hit_slot;
+        end
+        for (port = 0; port < P; port = port + 1) begin
+          if (s2_hit[port]) begin
+            word_q[s2_half[port]] <= s2_word[port*WORD_W+:WORD_W];
+            mask_q[s2_half[port]] <= s2_mask[port*LK_WORD_BYTES+:LK_WORD_BYTES];
+            if (!s2_half[port]) begin
+              va_q <= s2_va[port*LK_VA_W+:LK_VA_W];
+              size_q <= s2_size[port*LK_SIZE_W+:LK_SIZE_W];
+              signed_q <= s2_signed[port];
+            end
+          end
+          if (s3_hit[port])
+            flt_idx_q[s3_flt_half[port]] <= s3_flt_idx[port*LK_FLT_HASHES*FIW+:LK_FLT_HASHES*FIW];
+          if (s4_hit[port]) fwd_rob_q[s4_half[port]] <= s4_fwd_rob[port*LK_ROB_W+:LK_ROB_W];
+          if (park_hit[port]) begin
+            reason_q <= park_reason[port*LK_REASON_W+:LK_REASON_W];
+            event_q  <= park_event[port*EVENT_W+:EVENT_W];
+          end
+        end
+      end
+
+      // Outputs
+      assign entry_live[entry] = live_q;
+      assign entry_removing[entry] = removing_q;
+      assign entry_thread[entry] = thread_q;
+      assign entry_epoch[entry] = epoch_q;
+      assign entry_ordered[entry] = ordered_q;
+      assign entry_split[entry] = split_q;
+      assign entry_parked[entry] = parked_q;
+      assign entry_woken[entry] = woken_q;
+      assign entry_exec[entry] = exec_q[0];
+      assign entry_exec[N+entry] = exec_q[1];
+      assign entry_fwd_sq[entry] = fwd_sq_q[0];
+      assign entry_fwd_sq[N+entry] = fwd_sq_q[1];
+      assign entry_fwd_sb[entry] = fwd_sb_q[0];
+      assign entry_fwd_sb[N+entry] = fwd_sb_q[1];
+      assign entry_flt_ins[entry] = flt_ins_q[0];
+      assign entry_flt_ins[N+entry] = flt_ins_q[1];
+      assign entry_rob[entry*LK_ROB_W+:LK_ROB_W] = rob_q;
+      assign entry_pc[entry*LK_PC_W+:LK_PC_W] = pc_q;
+      assign entry_slot[entry*SLOT_W+:SLOT_W] = slot_q;
+      assign entry_va[entry*LK_VA_W+:LK_VA_W] = va_q;
+      assign entry_size[entry*LK_SIZE_W+:LK_SIZE_W] = size_q;
+      assign entry_signed[entry] = signed_q;
+      assign entry_word[entry*WORD_W+:WORD_W] = word_q[0];
+      assign entry_word[(N+entry)*WORD_W+:WORD_W] = word_q[1];
+      assign entry_mask[entry*LK_WORD_BYTES+:LK_WORD_BYTES] = mask_q[0];
+      assign entry_mask[(N+entry)*LK_WORD_BYTES+:LK_WORD_BYTES] = mask_q[1];
+      assign entry_fwd_rob[entry*LK_ROB_W+:LK_ROB_W] = fwd_rob_q[0];
+      assign entry_fwd_rob[(N+entry)*LK_ROB_W+:LK_ROB_W] = fwd_rob_q[1];
+      assign entry_flt_idx[entry*LK_FLT_HASHES*FIW+:LK_FLT_HASHES*FIW] = flt_idx_q[0];
+      assign entry_flt_idx[(N+entry)*LK_FLT_HASHES*FIW+:LK_FLT_HASHES*FIW] = flt_idx_q[1];
+    end
+  endgenerate
+
+endmodule

@@ -1,0 +1,200 @@
+// Line CAM of the load queue, judged against snapshots taken at the line events.
+module lk_lq_lcam #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    lsnap_valid,
+    lsnap_slot,
+    lsnap_thread,
+    lsnap_pipe_valid,
+    lsnap_pipe_lq,
+    lsnap_pipe_half,
+
+    lcam_valid,
+    lcam_slot,
+    lcam_line,
+
+    alloc_hot,
+    entry_live,
+    entry_thread,
+    entry_ordered,
+    entry_split,
+    entry_exec,
+    entry_word,
+    entry_rob,
+    entry_pc,
+    older,
+
+    lcam_hit,
+    lcam_thread,
+    lcam_lq,
+    lcam_ld_rob,
+    lcam_ld_pc
+);
+
+  // Shared include files declare more constants than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LQ_ENTRIES;
+  localparam IW = LK_LQ_IDX_W;
+  localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
+  localparam SLOTS = LK_PROBE_QUEUE;
+  localparam SLOT_IW = $clog2(LK_PROBE_QUEUE);
+  localparam PIPE_LOADS = 2 * LK_LD_PIPES;  // stages 3 and 4 of each pipe
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire lsnap_valid;
+  input wire [SLOT_IW-1:0] lsnap_slot;
+  input wire [LK_TID_W-1:0] lsnap_thread;
+  input wire [PIPE_LOADS-1:0] lsnap_pipe_valid;
+  input wire [PIPE_LOADS*IW-1:0] lsnap_pipe_lq;
+  input wire [PIPE_LOADS-1:0] lsnap_pipe_half;
+
+  input wire lcam_valid;
+  input wire [SLOT_IW-1:0] lcam_slot;
+  input wire [LK_LINE_W-1:0] lcam_line;
+
+  input wire [N-1:0] alloc_hot;
+  input wire [N-1:0] entry_live;
+  input wire [N-1:0] entry_thread;
+  input wire [N-1:0] entry_ordered;
+  input wire [N-1:0] entry_split;
+  input wire [2*N-1:0] entry_exec;
+  input wire [2*N*WORD_W-1:0] entry_word;
+  input wire [N*LK_ROB_W-1:0] entry_rob;
+  input wire [N*LK_PC_W-1:0] entry_pc;
+  input wire [N*N-1:0] older;
+
+  output reg lcam_hit;
+  output reg [LK_TID_W-1:0] lcam_thread;
+  output reg [IW-1:0] lcam_lq;
+  output reg [LK_ROB_W-1:0] lcam_ld_rob;
+  output reg [LK_PC_W-1:0] lcam_ld_pc;
+
+  // SNAPSHOT SLOTS
+  reg [2*N-1:0] read_q[0:SLOTS-1];
+  reg [N-1:0] unperformed_q[0:SLOTS-1];
+  reg [N-1:0] ordered_q[0:SLOTS-1];
+  reg [LK_TID_W-1:0] thread_q[0:SLOTS-1];
+
+  // Sets of the event cycle
+  reg [N-1:0] mine;
+  reg [2*N-1:0] read_now;
+  reg [N-1:0] unperformed_now;
+  reg [N-1:0] ordered_now;
+  integer entry;
+  integer load;
+  integer slot;
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1)
+    mine[entry] = entry_live[entry] && entry_thread[entry] == lsnap_thread;
+    read_now = entry_exec & {mine, mine};
+    for (load = 0; load < PIPE_LOADS; load = load + 1)
+    for (entry = 0; entry < N; entry = entry + 1)
+    if (lsnap_pipe_valid[load] && lsnap_pipe_lq[load*IW+:IW] == entry[IW-1:0]) begin
+      if (lsnap_pipe_half[load]) read_now[N+entry] = mine[entry];
+      else read_now[entry] = mine[entry];
+    end
+    unperformed_now = mine & ~(entry_exec[N-1:0] & (entry_exec[2*N-1:N] | ~entry_split));
+    ordered_now = mine & entry_ordered;
+  end
+
+  // A reallocated entry leaves every slot, so a slot never speaks for a later load.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        read_q[slot] <= {2 * N{1'b0}};
+        unperformed_q[slot] <= {N{1'b0}};
+        ordered_q[slot] <= {N{1'b0}};
+        thread_q[slot] <= {LK_TID_W{1'b0}};
+      end
+    end else begin
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (lsnap_valid && lsnap_slot == slot[SLOT_IW-1:0]) begin
+          read_q[slot] <= read_now & ~{alloc_hot, alloc_hot};
+          unperformed_q[slot] <= unperformed_now & ~alloc_hot;
+          ordered_q[slot] <= ordered_now & ~alloc_hot;
+          thread_q[slot] <= lsnap_thread;
+        end else begin
+          read_q[slot] <= read_q[slot] & ~{alloc_hot, alloc_hot};
+          unperformed_q[slot] <= unperformed_q[slot] & ~alloc_hot;
+          ordered_q[slot] <= ordered_q[slot] & ~alloc_hot;
+        end
+      end
+    end
+  end
+
+  // SEARCH
+  reg [2*N-1:0] search_read;
+  reg [N-1:0] search_unperformed;
+  reg [N-1:0] search_ordered;
+  reg [N-1:0] match;
+  reg on_line;
+
+  always @(*) begin
+    search_read = read_q[lcam_slot];
+    search_unperformed = unperformed_q[lcam_slot];
+    search_ordered = ordered_q[lcam_slot];
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      on_line = (search_read[entry] &&
+                 entry_word[entry*WORD_W+LK_WORD_OFF_W+:LK_LINE_W] == lcam_line) ||
+          (search_read[N+entry] && entry_split[entry] &&
+           entry_word[(N+entry)*WORD_W+LK_WORD_OFF_W+:LK_LINE_W] == lcam_line);
+      match[entry] = lcam_valid && entry_live[entry] && on_line &&
+          (search_ordered[entry] || |(search_unperformed & older[entry*N+:N]));
+    end
+  end
+
+  wire [N-1:0] oldest_hot;
+  wire [IW-1:0] oldest_index;
+  wire any_match;
+
+  lk_lq_oldest #(
+      .ENTRIES(N),
+      .INDEX_W(IW)
+  ) u_oldest (
+      .candidates  (match),
+      .older       (older),
+      .oldest_hot  (oldest_hot),
+      .oldest_index(oldest_index),
+      .any         (any_match)
+  );
+
+  reg [LK_ROB_W-1:0] oldest_rob;
+  reg [ LK_PC_W-1:0] oldest_pc;
+
+  always @(*) begin
+    oldest_rob = {LK_ROB_W{1'b0}};
+    oldest_pc  = {LK_PC_W{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (oldest_hot[entry]) begin
+        oldest_rob = oldest_rob | entry_rob[entry*LK_ROB_W+:LK_ROB_W];
+        oldest_pc  = oldest_pc | entry_pc[entry*LK_PC_W+:LK_PC_W];
+      end
+    end
+  end
+
+  // RESULT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) lcam_hit <= 1'b0;
+    else lcam_hit <= any_match;
+  end
+
+  always @(posedge clk) begin
+    lcam_thread <= thread_q[lcam_slot];
+    lcam_lq     <= oldest_index;
+    lcam_ld_rob <= oldest_rob;
+    lcam_ld_pc  <= oldest_pc;
+  end
+
+endmodule

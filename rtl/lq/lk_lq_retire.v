@@ -1,0 +1,273 @@
+// Commit pops, flush kills and the filter removal walk of the load queue.
+module lk_lq_retire #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    cmt_valid,
+    cmt_thread,
+    cmt_kind,
+    flush_valid,
+    flush_thread,
+    flush_rob,
+    flt_walk_ready,
+
+    alloc_we,
+    alloc_thread,
+    alloc_rob,
+    alloc_kill,
+
+    head_entry0,
+    head_entry1,
+    pop_count0,
+    pop_count1,
+    rollback_valid0,
+    rollback_valid1,
+    rollback_slot,
+
+    entry_live,
+    entry_removing,
+    entry_thread,
+    entry_rob,
+    entry_slot,
+    entry_flt_ins,
+    entry_flt_idx,
+    older,
+
+    kill_mask,
+    pop_mask,
+    walk_mask,
+
+    rm_valid,
+    rm_thread,
+    rm_flt_valid,
+    rm_flt_idx,
+    lq_free
+);
+
+  // Shared include files declare more constants than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LQ_ENTRIES;
+  localparam IW = LK_LQ_IDX_W;
+  localparam SLOT_W = $clog2(LK_LQ_CAP + 1);
+  localparam FIW = LK_FLT_IDX_W;
+  localparam HALF_IDX_W = LK_FLT_HASHES * FIW;
+  localparam L = LK_ALLOC_LANES;
+  localparam RM_LANES = LK_CMT_LOADS_MAX + 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [LK_CMT_LANES-1:0] cmt_valid;
+  input wire [LK_CMT_LANES*LK_TID_W-1:0] cmt_thread;
+  input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
+  input wire flush_valid;
+  input wire [LK_TID_W-1:0] flush_thread;
+  input wire [LK_ROB_W-1:0] flush_rob;
+  input wire flt_walk_ready;
+
+  input wire [L-1:0] alloc_we;
+  input wire [L*LK_TID_W-1:0] alloc_thread;
+  input wire [L*LK_ROB_W-1:0] alloc_rob;
+  output reg [L-1:0] alloc_kill;
+
+  input wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry0;
+  input wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
+  output reg [1:0] pop_count0;
+  output reg [1:0] pop_count1;
+  output wire rollback_valid0;
+  output wire rollback_valid1;
+  output reg [SLOT_W-1:0] rollback_slot;
+
+  input wire [N-1:0] entry_live;
+  input wire [N-1:0] entry_removing;
+  input wire [N-1:0] entry_thread;
+  input wire [N*LK_ROB_W-1:0] entry_rob;
+  input wire [N*SLOT_W-1:0] entry_slot;
+  input wire [2*N-1:0] entry_flt_ins;
+  input wire [2*N*HALF_IDX_W-1:0] entry_flt_idx;
+  input wire [N*N-1:0] older;
+
+  output reg [N-1:0] kill_mask;
+  output reg [N-1:0] pop_mask;
+  output wire [N-1:0] walk_mask;
+
+  output reg [RM_LANES-1:0] rm_valid;
+  output reg [RM_LANES-1:0] rm_thread;
+  output reg [RM_LANES*2-1:0] rm_flt_valid;
+  output reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx;
+  output reg [N-1:0] lq_free;
+
+  integer entry;
+  integer lane;
+
+  // FLUSH KILL
+  reg [LK_ROB_W-1:0] distance;
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      distance = entry_rob[entry*LK_ROB_W+:LK_ROB_W] - flush_rob;
+      kill_mask[entry] = flush_valid && entry_live[entry] &&
+          entry_thread[entry] == flush_thread && !distance[LK_ROB_W-1];
+    end
+    for (lane = 0; lane < L; lane = lane + 1) begin
+      distance = alloc_rob[lane*LK_ROB_W+:LK_ROB_W] - flush_rob;
+      alloc_kill[lane] = flush_valid && alloc_we[lane] &&
+          alloc_thread[lane*LK_TID_W+:LK_TID_W] == flush_thread && !distance[LK_ROB_W-1];
+    end
+  end
+
+  // TAIL ROLLBACK
+  wire [N-1:0] oldest_killed_hot;
+  wire [IW-1:0] oldest_killed_index_unused;
+  wire any_killed;
+
+  lk_lq_oldest #(
+      .ENTRIES(N),
+      .INDEX_W(IW)
+  ) u_oldest_killed (
+      .candidates  (kill_mask),
+      .older       (older),
+      .oldest_hot  (oldest_killed_hot),
+      .oldest_index(oldest_killed_index_unused),
+      .any         (any_killed)
+  );
+
+  always @(*) begin
+    rollback_slot = {SLOT_W{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1)
+    if (oldest_killed_hot[entry]) rollback_slot = rollback_slot | entry_slot[entry*SLOT_W+:SLOT_W];
+  end
+
+  assign rollback_valid0 = any_killed && flush_thread == 1'b0;
+  assign rollback_valid1 = any_killed && flush_thread == 1'b1;
+
+  // COMMIT POPS
+  function [IW-1:0] head_pick;
+    input [LK_CMT_LOADS_MAX*IW-1:0] heads;
+    input [1:0] ordinal;
+    begin
+      case (ordinal)
+        2'd0: head_pick = heads[0+:IW];
+        2'd1: head_pick = heads[IW+:IW];
+        default: head_pick = heads[2*IW+:IW];
+      endcase
+    end
+  endfunction
+
+  reg [1:0] ordinal0;
+  reg [1:0] ordinal1;
+  reg [1:0] removal;
+  reg [IW-1:0] popped;
+  reg [LK_CMT_LOADS_MAX-1:0] pop_lane_valid;
+  reg [LK_CMT_LOADS_MAX*IW-1:0] pop_lane_entry;
+
+  always @(*) begin
+    ordinal0 = 2'd0;
+    ordinal1 = 2'd0;
+    removal = 2'd0;
+    popped = {IW{1'b0}};
+    pop_mask = {N{1'b0}};
+    pop_lane_valid = {LK_CMT_LOADS_MAX{1'b0}};
+    pop_lane_entry = {LK_CMT_LOADS_MAX * IW{1'b0}};
+    for (lane = 0; lane < LK_CMT_LANES; lane = lane + 1) begin
+      if (cmt_valid[lane] && cmt_kind[lane*LK_KIND_W+:LK_KIND_W] == LK_KIND_LOAD &&
+          removal != 2'd3) begin
+        if (cmt_thread[lane*LK_TID_W+:LK_TID_W] == 1'b0) begin
+          popped   = head_pick(head_entry0, ordinal0);
+          ordinal0 = ordinal0 + 2'd1;
+        end else begin
+          popped   = head_pick(head_entry1, ordinal1);
+          ordinal1 = ordinal1 + 2'd1;
+        end
+        for (entry = 0; entry < N; entry = entry + 1)
+        if (popped == entry[IW-1:0]) pop_mask[entry] = 1'b1;
+        pop_lane_valid[removal] = 1'b1;
+        pop_lane_entry[removal*IW+:IW] = popped;
+        removal = removal + 2'd1;
+      end
+    end
+    pop_count0 = ordinal0;
+    pop_count1 = ordinal1;
+  end
+
+  // REMOVAL WALK
+  // Two removing entries per cycle, lowest numbers first.
+  wire [N-1:0] walk_pool = flt_walk_ready ? entry_removing : {N{1'b0}};
+  wire [N-1:0] walk_first = walk_pool & (~walk_pool + {{(N - 1) {1'b0}}, 1'b1});
+  wire [N-1:0] walk_rest = walk_pool & ~walk_first;
+  wire [N-1:0] walk_second = walk_rest & (~walk_rest + {{(N - 1) {1'b0}}, 1'b1});
+  assign walk_mask = walk_first | walk_second;
+
+  // REMOVAL LANES
+  reg [RM_LANES-1:0] rm_valid_d;
+  reg [RM_LANES-1:0] rm_thread_d;
+  reg [RM_LANES*2-1:0] rm_flt_valid_d;
+  reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx_d;
+  reg [IW-1:0] picked;
+  reg [N-1:0] read_hot;  // entry that the lane reads
+  wire [N-1:0] flt_ins0 = entry_flt_ins[N-1:0];
+  wire [N-1:0] flt_ins1 = entry_flt_ins[2*N-1:N];
+  wire [N*HALF_IDX_W-1:0] flt_idx0 = entry_flt_idx[N*HALF_IDX_W-1:0];
+  wire [N*HALF_IDX_W-1:0] flt_idx1 = entry_flt_idx[2*N*HALF_IDX_W-1:N*HALF_IDX_W];
+
+  always @(*) begin
+    rm_valid_d = {RM_LANES{1'b0}};
+    rm_thread_d = {RM_LANES{1'b0}};
+    rm_flt_valid_d = {RM_LANES * 2{1'b0}};
+    rm_flt_idx_d = {RM_LANES * 2 * HALF_IDX_W{1'b0}};
+    picked = {IW{1'b0}};
+    read_hot = {N{1'b0}};
+    for (lane = 0; lane < RM_LANES; lane = lane + 1) begin
+      if (lane < LK_CMT_LOADS_MAX) begin
+        rm_valid_d[lane] = pop_lane_valid[lane];
+        picked = pop_lane_entry[lane*IW+:IW];
+        for (entry = 0; entry < N; entry = entry + 1)
+        read_hot[entry] = pop_lane_valid[lane] && picked == entry[IW-1:0];
+      end else begin
+        read_hot = (lane == LK_CMT_LOADS_MAX) ? walk_first : walk_second;
+        rm_valid_d[lane] = |read_hot;
+      end
+
+      // One-hot read of the removed entry
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (read_hot[entry]) begin
+          rm_thread_d[lane] = rm_thread_d[lane] | entry_thread[entry];
+          rm_flt_valid_d[lane*2] = rm_flt_valid_d[lane*2] | flt_ins0[entry];
+          rm_flt_valid_d[lane*2+1] = rm_flt_valid_d[lane*2+1] | flt_ins1[entry];
+          rm_flt_idx_d[(lane*2)*HALF_IDX_W+:HALF_IDX_W] =
+              rm_flt_idx_d[(lane*2)*HALF_IDX_W+:HALF_IDX_W] |
+              flt_idx0[entry*HALF_IDX_W+:HALF_IDX_W];
+          rm_flt_idx_d[(lane*2+1)*HALF_IDX_W+:HALF_IDX_W] =
+              rm_flt_idx_d[(lane*2+1)*HALF_IDX_W+:HALF_IDX_W] |
+              flt_idx1[entry*HALF_IDX_W+:HALF_IDX_W];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      rm_valid <= {RM_LANES{1'b0}};
+      rm_flt_valid <= {RM_LANES * 2{1'b0}};
+      lq_free <= {N{1'b0}};
+    end else begin
+      rm_valid <= rm_valid_d;
+      rm_flt_valid <= rm_flt_valid_d;
+      lq_free <= pop_mask | walk_mask;
+    end
+  end
+
+  always @(posedge clk) begin
+    rm_thread  <= rm_thread_d;
+    rm_flt_idx <= rm_flt_idx_d;
+  end
+
+endmodule
