@@ -1,0 +1,332 @@
+Test plan
+=========
+
+We test the LSU at three levels. Unit testbenches cover the units whose
+rules are hardest to reach from the ports. The top-level testbench drives
+``lk_lsu`` through its ports only, with a core model, an L2 model and a walker
+model, and checks every load value against a transaction-level RVWMO model
+written from the interface specification. Formal proofs and two protocol
+models cover what simulation reaches least easily. Expected values always
+come from a reference model or an independent instruction-set simulator,
+never from the design.
+
+Each entry below is marked **exists** (in the repository and listed for
+its make target) or **planned**. Every test prints ``TEST PASSED`` as its last
+line, calls ``$error`` on a mismatch, and has a cycle watchdog. Runs are
+listed in ``dv/unit/tests.list`` with their seeds and size variants, and
+``make test`` runs them all with assertions on.
+
+Unit tests
+----------
+
+============== ======= ============================================================
+Test           Status  Checks
+============== ======= ============================================================
+alloc          exists  indices, readies, counts, caps and reservations against a
+                       reference model, at the default sizes, LQ 32 and 96, SQ 24
+                       and 64, and LQ 8 with SQ 6
+ram_sp         exists  single-port RAM wrapper and macro model at every shape the
+                       design uses
+ram_1r1w       exists  1R1W RAM wrapper and macro model at every shape the design
+                       uses
+reset_sync     exists  assertion, release two edges after ``rst_n`` rises
+h3_hash        exists  hash table at 256, 512 and 2048 counters
+regs           exists  register block fields, reset values, counters
+lq             exists  rings, age matrix, store CAM, line CAM against snapshots,
+                       the forwarded-from reuse case (R9), flush of one thread,
+                       removal walk
+sq             exists  S1 and S2 writes, misses and faults, re-issue after a walk,
+                       store data, commit, release order, flush, at 56, 24, 64 and
+                       6 entries
+fwd_ref        exists  the forwarding reference model itself
+fwd_directed   exists  forwarding select, extraction and sign extension, partial
+                       cover, missing data, atomics, store buffer fallback, a
+                       page-crossing load forwarded on one half, store S2 from
+                       three cycles before to three after the load's stage 2
+sb             exists  write combining, drain order by fence epoch, sub-word
+                       read-modify-write, leaving lines, ordered completions, LR/SC
+                       reservation and hold, AMO results
+tlb_ref        exists  random lookups, walks, SFENCE.VMA and generations against a
+                       TLB reference model
+tlb_directed   exists  every page size and permission rule, access faults, stale
+                       walks after SFENCE.VMA, ASID and privilege changes (R8),
+                       held faults, the 40-entry limit
+rpl            planned each replay reason and its wake, caps and the wait limit
+                       (R6), oldest-first re-issue, core flush and violation in one
+                       cycle, reset in mid-traffic
+dis            planned filter counts, saturation and drain, probe queue, snapshot
+                       capture, needless-search count
+dc             planned tags, banks, MSHRs, fills, writebacks and snoops against an
+                       L2 model, pinned ways (R4), leaving lines (S1)
+============== ======= ============================================================
+
+The AGU and the MDP are tested at the top level only. A unit test listed
+as existing is in ``dv/unit/tests.list``. ``make test`` reports whether it
+passes, and a failing one is listed in the known issues.
+
+Top-level testbench
+-------------------
+
+The testbench (planned) contains:
+
+- a core model that allocates in program order over the four lanes, issues
+  out of order with random delays, honours or ignores the dependence
+  prediction by a knob, commits in order, and flushes,
+- an L2 model (20 cycles, 40 for the isolation run) acting as the directory
+  for other cores, with snoops and outside writes, and a walker model over
+  page tables in its memory image,
+- a scoreboard holding the RVWMO model, fed with each thread's program
+  order, the L1 writes seen by a monitor bound to the L1 write port, and the
+  L2 model's outside writes,
+- the port checker (``lk_lsu_chk``) with every check of the interface
+  specification, and the units' bound checkers.
+
+Transactions use the language of the interface specification and can be
+read from files in ``dv/tests/cases/``, so a directed test is a case file
+plus the generic testbench.
+
+Directed tests
+--------------
+
+The corner cases of the requirements:
+
+===================== ======= ============================================================
+Test                  Status  Case
+===================== ======= ============================================================
+dir_sta_ld_race       planned a store resolves while a younger load to the same line is in
+                              the other pipe, at load offsets -3 to +3 from the store's
+                              S2, for overlapping and disjoint bytes and for both halves
+                              of a split store. Violation exactly three cycles after S2
+                              for offsets -1 and below, forwarding or the stated replay
+                              for 0 and above (R1, S2)
+dir_flt_saturate      planned a counter passes 7, every probe then searches, results are
+                              unchanged, and the mode ends when the thread's
+                              filter-resident loads have left
+dir_page_cross_fwd    planned a page-crossing load with one half forwarded from the SQ or
+                              store buffer and the other from the L1, both ways round (R3)
+dir_lr_sibling        planned the sibling's store to a reserved line makes the SC fail. A
+                              sibling store to another line and the thread's own store to
+                              the line leave it
+dir_flush_on_fill     planned a flush lands on a missing load at fill return offsets -2 to
+                              +2, and its LQ entry is reused at once
+===================== ======= ============================================================
+
+The design review findings and the second reading:
+
+======================== ======= ============================================================
+Test                     Status  Case
+======================== ======= ============================================================
+dir_line_snapshot        planned both R2 cases with the probe queue held busy, and a sibling
+                                 drain that writes several words of the line
+dir_page_cross_store     planned a page-crossing store drains to two frames (R3)
+dir_split_between_halves planned a store resolves between the halves of a split load (R3)
+dir_fill_pinned_set      planned a fill into a set whose other ways have an UPGRADE pending,
+                                 an LR hold and a read-modify-write lock (R4)
+dir_replay_credit        planned the R6 sequence at LQ 32 and the default
+dir_fence_litmus         planned fenced store buffering with a sibling writer and an outside
+                                 writer (R7)
+dir_acquire_amo          planned loads after ``amoswap.w.aq`` that ran ahead (R7)
+dir_sfence_walk          planned walker response delayed past SFENCE.VMA and past a satp
+                                 change (R8)
+dir_fwd_reuse            planned the R9 sequence at SQ 24 and the default
+dir_drain_leaving        planned a drain meets an eviction copy and a dirty snoop copy of its
+                                 line (S1)
+dir_fwd_sb_age           planned a load forwarded from the store buffer, the window moves
+                                 past 128 ids, an older store resolves (S3). Also a committed
+                                 store waiting in the SQ whose ROB id the core has reused
+dir_probe_commit         planned a delayed line search with an older same-line load replaying
+                                 PROBE and a fence waiting (S4)
+dir_lr_spin_snoop        planned the core spins on LR and the snoop is answered within 64
+                                 cycles of the first hold (S5)
+dir_reset                planned reset alone, in mid-traffic with every queue busy, release
+                                 timing, and an access of every port in the first cycle after
+                                 reset (S6)
+======================== ======= ============================================================
+
+The remaining cases of the interface specification:
+
+================= ======= ============================================================
+Test              Status  Case
+================= ======= ============================================================
+dir_bank          planned two loads in one bank on the same row and on different rows,
+                          and an urgent background request
+dir_fwd_rules     planned partial and data-less older stores, an atomic in the SQ, a
+                          fence in the SQ, partial store buffer overlap
+dir_flush_rules   planned commit and flush of different threads in one cycle, a core
+                          flush in the cycle of a violation with an older, equal and
+                          younger ROB id, and transfers in the violation cycle
+dir_alloc_limits  planned full queue, cap, miss cap, and the reservation held against
+                          a sibling that has used the shared pool
+dir_snoop         planned a snoop meets an UPGRADE, a writeback buffer, a
+                          read-modify-write and an LR hold. Both snoop kinds on every
+                          line state
+dir_exceptions    planned causes 4, 5, 6, 7, 13 and 15, the permission matrix,
+                          non-canonical and bare-mode addresses, tval of each split
+                          half, both halves faulting, held faults
+dir_atomics       planned LR, SC and every AMO operation at both sizes, aq and rl
+================= ======= ============================================================
+
+Each counterexample of the protocol models is a case file in
+``dv/tests/cases/`` (these exist), replayed by the directed test of the same
+name (planned): ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
+``dir_fill_pinned_set``, ``dir_fwd_sb_age``, ``dir_grantack_channel``,
+``dir_lr_spin_snoop``, ``dir_probe_commit``, ``dir_probe_commit_backward``,
+``dir_probe_other_line``, ``dir_probe_stage2`` and ``dir_sta_ld_race``. A
+case file holds one transaction per line, led by the cycle in which the
+testbench drives it, and ``expect`` lines with the outcomes the test checks,
+given a cycle where the outcome is exact. A directed test may add cycles and
+variants around its case file, as ``dir_sta_ld_race`` does for the offsets.
+
+Those of these tests not listed above:
+
+========================= ======= ====================================================
+Test                      Status  Case
+========================= ======= ====================================================
+dir_drain_leaving_snoop   planned a drain meets a dirty snoop copy of its line, both
+                                  snoop kinds (S1)
+dir_grantack_channel      planned a GRANTACK behind a request to a line that the L2
+                                  holds busy
+dir_probe_commit_backward planned a sibling drain between two same-line loads, the
+                                  older one replaying PROBE (R2, S4)
+dir_probe_other_line      planned an older load on another line does not make a
+                                  younger one stale (S4)
+dir_probe_stage2          planned a load in stage 2 at a sibling write counts as not
+                                  yet read (R2)
+========================= ======= ====================================================
+
+Random tests
+------------
+
+============ ======= ============================================================
+Test         Status  Stimulus
+============ ======= ============================================================
+rnd_mix      planned constrained-random transactions of both threads with every
+                     kind of op, run on fixed seeds at the default sizes and at
+                     LQ 32 and 96, SQ 24 and 64, and filters of 256 and 2048
+                     counters
+rnd_isa      planned per-thread programs over disjoint data, compiled with the
+                     RISC-V GCC, traced by the instruction-set simulator and
+                     replayed out of order with random delays, checked against
+                     the traced values
+rnd_reset    planned ``rnd_mix`` with resets at random points
+============ ======= ============================================================
+
+Knobs of ``rnd_mix``:
+
+=================== ============================================================
+Knob                Meaning
+=================== ============================================================
+threads             one or both threads active
+mix                 weights of loads, stores, fences, LR/SC pairs and AMOs
+lines               size of the address pool in lines, small for collisions
+misaligned          share of accesses crossing 8 bytes, and of those crossing a
+                    page
+issue_delay         range of the random delay between alloc and issue
+follow_prediction   whether the core model holds loads behind predicted stores
+flush_rate          core flushes per thousand cycles
+l2_latency          cycles from request to first DATA beat
+l2_backpressure     share of cycles with ``l2_req_ready`` or ``snp_rsp_ready``
+                    low
+snoop_rate          SNPINV and SNPSHARED and outside writes per thousand cycles
+walk_latency        walker latency range, and walker fault share
+pages               pages in the pool, to press the TLB
+xlat_changes        SFENCE.VMA and satp changes per thousand cycles
+registers           predictor enable, forced full search, SSIT clear interval
+random_start        random initial state of the design
+=================== ============================================================
+
+Measured targets
+----------------
+
+Each measurement is a test that fails when its target is missed. ``make
+perf`` runs them (planned) and prints the measured values.
+
+==================== ======================================================== ============
+Test                 Target                                                   Make target
+==================== ======================================================== ============
+perf_throughput      both threads, random L1 hits without bank conflicts,     ``make perf``
+                     20,000 cycles: at least 1.85 loads and 0.9 stores per
+                     cycle
+perf_isolation       thread 1 misses on every load at 40-cycle L2 latency:    ``make perf``
+                     thread 0 keeps at least 85 % of its solo throughput
+perf_filter          36 random-line loads per thread in flight: at most 4 %   ``make perf``
+                     of filter probes trigger a needless search, read from
+                     the register block counters
+perf_violation       a violation reaches ``viol_valid`` within 3 cycles of    ``make perf``
+                     the store's address resolving
+perf_latency         a load accepted in c writes back in c+3, and a           ``make perf``
+                     dependant issued in c+4 receives the value
+==================== ======================================================== ============
+
+Formal properties
+-----------------
+
+``make formal`` (planned) proves these at LQ 8 and SQ 6 with SymbiYosys. Each
+is also written as concurrent SVA in the bound checkers and runs in every
+simulation. A bounded proof states its depth in its log.
+
+===================== ======= ============================================================
+Property              Status  Statement
+===================== ======= ============================================================
+f_filter_complete     planned the filter never gives a false negative: every load that has
+                              inserted a line and not left the filter has both of its
+                              counters above zero, or its thread is in full-search mode
+f_flush_isolation     planned a flush of one thread changes no LQ, SQ, replay or pipe
+                              state of the other thread
+f_lq_conserved        planned every LQ entry is exactly once free, in a thread's ring, or
+                              in the removal walk
+f_sq_conserved        planned every SQ entry is exactly once free, in a thread's ring, or
+                              leaving for the store buffer
+===================== ======= ============================================================
+
+Protocol models
+---------------
+
+``make model`` runs the two Murphi models in Rumur, outside CI. The L1
+message model (``model/l1_mesi.m``, exists) checks single writer, data
+values, drain ownership, SC atomicity, the LR hold bound and that every
+transaction completes. The pipeline model (``model/lsu_pipe.m``, exists)
+checks the store and load pipes, SQ, LQ, filter and line events cycle by
+cycle against the values RVWMO allows, and that no violation names a
+committed load. The notes *L1 protocol model* and *Pipeline ordering model*
+give what each model leaves out and the choices it settled. What they leave
+out is covered here by directed tests: fences and acquires against pending
+searches (``dir_probe_commit``, ``dir_fence_litmus``), the sibling's write
+to a reserved line (``dir_lr_sibling``), multi-word drains
+(``dir_line_snapshot``) and reset (``dir_reset``).
+
+Coverage and mutants
+--------------------
+
+``make coverage`` (planned) runs the tests in Verilator for line and branch
+coverage, with a target of 90 % and a reason for every exclusion, and
+collects the cover points below. ``make mutants`` (exists, no rows yet) runs
+the 30 one-line mutants of ``dv/mutants/mutants.tsv`` against their catching
+tests.
+
+Cover points (planned, in the bound checkers):
+
+- every writeback outcome and replay reason on each pipe
+- each store-load race offset from -3 to +3, split and not split
+- bank conflict on the same row and on different rows, urgent background
+  request
+- filter saturation entered and left, needless search
+- violation from the store check, a snoop, an eviction and a sibling write,
+  and each with a core flush in the same cycle (older, equal, younger)
+- alloc ready low for a full queue, the cap and the miss cap, both threads
+  allocating in one cycle, a full group of three loads and one store
+- replay queue at 8 entries with the sibling active and 16 alone, the wait
+  limit of 4 reached, parked loads woken
+- all 12 MSHRs in use, a thread at its quota of 6, a merge into an MSHR
+- UPGRADE answered with DATA, a snoop served from a writeback buffer, a
+  snoop held by a read-modify-write and by an LR hold until expiry, a PUTM
+  overtaken by a snoop, both writeback buffers busy
+- store buffer full, a thread at 12 entries, write combining, a drain held
+  by an older fence epoch, sub-word read-modify-write
+- TLB hit on every page size, a thread at 40 entries, a stale walk, a held
+  fault, each SFENCE.VMA form
+- every exception cause, an upper-half fault, both halves faulting
+- SC success, SC failure after a sibling write, a snoop and an eviction, SC
+  without a reservation
+- reset asserted with every queue non-empty
+- probe queue full with the event source held
