@@ -1,0 +1,517 @@
+Store buffer
+============
+
+The store buffer (``lk_sb``) holds committed stores until they are written
+into the L1, and executes fences, LR, SC and AMO. It has 16 line entries
+(``LK_SB_ENTRIES``), each holding one 64-byte line of one thread with its
+data, byte mask, fence epoch and drain state. A thread holds at most 12
+entries (``LK_SB_THREAD_MAX``). Every entry compares and updates in
+parallel. There is no search loop and no RAM.
+
+Stores arrive from the SQ one per cycle at commit, merge into an open entry
+of their line or take a new one, and drain to the L1 one entry per cycle
+under a line lock that the L1 grants. Entries stay visible to the
+forwarding search until their bytes can be read from the L1.
+
+Entries
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - valid
+     - 1
+     - entry holds a store or an atomic (reset)
+   * - thread
+     - 1
+     - owning thread
+   * - line
+     - 34
+     - PA[39:6]
+   * - mask, data
+     - 64, 512
+     - bytes written and their values, byte 0 in the low bits
+   * - epoch
+     - 2
+     - the thread's fence epoch when the entry was taken
+   * - open
+     - 1
+     - stores of the thread, line and epoch merge into it
+   * - state
+     - 3
+     - drain state (table below, reset)
+   * - kind, AMO op, size, aq
+     - 3, 4, 2, 1
+     - store, LR, SC or AMO
+   * - ROB id
+     - 8
+     - youngest store merged into the entry
+   * - retry
+     - 3
+     - cycles left before a line found leaving is tried again
+
+Two matrices are kept beside the entries. The age matrix has bit ``e*16+f``
+set when entry ``e`` was taken after entry ``f``. The line matrix has bit
+``e*16+f`` set when both hold the same line. Both are written when an entry
+is taken, from the compares that the merge needs anyway, so no line compare
+runs in the drain select.
+
+Release and merge
+-----------------
+
+The SQ offers its ring heads on ``sq_rel_*`` (see *Store queue*, section
+Commit and release). The store buffer registers the transfer in cycle ``r``
+and applies it in ``r+1``, so the bytes are on ``sb_fwd_*`` from ``r+2``.
+
+A store has half 0 in doubleword ``sq_rel_word0`` with bytes
+``sq_rel_mask0`` and, when split, half 1 in ``sq_rel_word1`` with bytes
+``sq_rel_mask1``. Byte lane ``k`` of ``sq_rel_data`` belongs to whichever
+half has bit ``k`` set. Each half with a non-zero mask goes to the line
+PA[39:6] of its doubleword. When both halves fall in one line they form one
+line update. When they fall in two lines (a line or page crossing, with two
+frames in the second case) each line is merged or taken on its own, in the
+same cycle.
+
+A line update merges into the thread's open entry of that line and of the
+thread's current epoch, if there is one. Otherwise it takes the free entry
+of lowest index (the second line of a split store takes the free entry of
+highest index). The merged bytes overwrite older bytes, and the entry's ROB
+id becomes the store's. At most one entry of a thread is open for a line and
+epoch at any time.
+
+``sq_rel_ready`` is a register. It is high in a cycle when, counting the
+store being applied and the one taken in the cycle before as two new entries
+each of their thread, at least two entries are free and each thread holds at
+most 10. Any offer then fits, including a store that needs two entries. A
+thread therefore reaches 12 entries only through a store across two lines.
+
+Note that the ready is one bit for both threads and the SQ holds an offer
+that was not taken. A thread at or near its cap, for example with every
+entry waiting for ownership, therefore holds back the releases of the
+sibling until one of its entries drains. The sibling's entries already in
+the store buffer keep draining. Removing this needs a ready per thread and
+an SQ that may withdraw an offer.
+
+A fence takes no entry. It advances the thread's epoch and is held as the
+thread's pending fence. LR, SC and AMO each take a new entry, never merge and
+are never open. Their mask is the bytes of the access and their data holds
+the rs2 operand in place (unused for LR).
+
+Drain
+-----
+
+Each entry moves through these states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Open
+     - Meaning
+   * - IDLE
+     - yes
+     - waiting to be picked
+   * - LOCKREQ
+     - no
+     - lock requested, waiting for the answer
+   * - OWNREQ
+     - yes
+     - line not owned, ownership request to be sent
+   * - OWNWAIT
+     - yes
+     - ownership requested, waiting for ``dc_sb_own_done``
+   * - BACKOFF
+     - yes
+     - line was leaving, waits ``retry`` cycles
+   * - WRREADY
+     - no
+     - line locked and data merged, waiting for the write port
+   * - WRWAIT
+     - no
+     - write sent, waiting for ``dc_sb_wr_done``
+   * - AMOEXEC
+     - no
+     - atomic line locked, result being computed
+
+A store entry can be picked for drain when it is IDLE and:
+
+- no older entry of its thread has another epoch, so it belongs to the
+  thread's oldest epoch,
+- no older entry of its thread holds the same line,
+- no entry of either thread holding the same line is between LOCKREQ and
+  WRWAIT, so the store buffer holds at most one lock per line.
+
+An LR, SC or AMO can be picked when it is IDLE, no older entry of its thread
+exists, no other atomic is executing, no entry of its line is locked and,
+for an LR, its line is not being yielded to a snoop (see LR hold).
+
+An entry whose line the release register updates in the same cycle is not
+picked in that cycle, so a merge never races the pick.
+
+Each cycle one entry is picked and placed in the lock request register. The
+threads alternate when both have a candidate. Within a thread, the oldest
+candidate whose banks are all free by ``dc_sb_bank_busy`` is taken, else the
+oldest candidate. The entry closes (clears open) when it is picked, so no
+store merges between the lock request and the write.
+
+The lock request names the words to be read (``sb_dc_lock_rd_banks``): the
+doublewords whose mask is neither all zero nor all ones, or the doubleword
+of an LR, SC or AMO. The L1 answers each request once, naming the entry:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Answer
+     - L1 state of the line
+     - Entry goes to
+   * - GRANT
+     - M, or E (the L1 moves it to M)
+     - WRREADY (store) or AMOEXEC (atomic), with the read words merged under
+       the entry's mask
+   * - NOTOWN
+     - S, I or a pending fill
+     - OWNREQ, open again
+   * - LEAVING
+     - marked leaving for an eviction or a dirty snoop
+     - BACKOFF for 7 cycles, open again
+
+An entry opens again only when no younger entry of its thread holds its
+line, because a store that arrived meanwhile took a new entry. A granted
+line is locked in the L1 until the entry's write is done: it is not evicted,
+not marked leaving and no snoop is answered for it.
+
+OWNREQ entries send ``sb_own_*`` one per cycle, oldest first, and wait in
+OWNWAIT. The L1 chooses GetM or Upgrade. Every accepted ownership request
+gets one ``dc_sb_own_done`` for its line, which returns every OWNWAIT entry
+of that line to IDLE. The line may have been taken away again by then, in
+which case the next lock answer is NOTOWN once more. An entry waiting for
+ownership keeps merging, and entries of other lines and of the other thread
+keep draining.
+
+The write request carries the whole doublewords of every touched bank with
+the merged data, because the data macros have no write mask. A write ends
+the entry's lock. An entry whose write is done (``dc_sb_wr_done``) in cycle
+``d`` is freed at the end of ``d``, its bytes can be read by a stage 3 read
+from ``d+1``, and the store buffer reports it on ``sb_drain_*`` and, when it
+wrote any byte, on ``sb_lev_*`` in ``d+1``. At most two writes are
+outstanding, and a write is sent only while ``dis_sb_ready`` is high, so a
+full probe queue holds back the drain.
+
+Fences
+------
+
+A fence released in cycle ``r`` becomes the thread's pending fence in
+``r+1``. Every store of the thread in the store buffer is then older than
+the fence, because the core commits nothing younger before the fence
+completes. The fence completes when the thread holds no entry and
+``dis_probe_pending`` of the thread is low. All fence kinds are treated as
+rw,rw. Its ordered completion carries data 0.
+
+The epoch field is still kept and checked, so that drain order stays right
+if the core ever commits past a fence. Two epoch bits cover the at most two
+epochs that the ordered completion rule leaves live.
+
+Atomics
+-------
+
+An atomic executes when it is the oldest entry of its thread, one atomic at
+a time over both threads. It locks its line as a drain does, reading its
+doubleword. In AMOEXEC it computes in one cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Write
+     - ``ord_data``
+   * - LR
+     - none
+     - loaded value, sign-extended for WORD
+   * - SC, reservation valid on its line
+     - rs2
+     - 0
+   * - SC, otherwise
+     - none
+     - 1
+   * - AMO
+     - ``op(loaded, rs2)``
+     - loaded value, sign-extended for WORD
+
+WORD operations use the 32 bits at the access's address and leave the other
+half of the doubleword unchanged. MIN and MAX compare signed, MINU and MAXU
+unsigned. An atomic without a write sends a write request with no banks,
+which only ends the lock. The ordered completion is sent after the write is
+done, and for an acquire (aq) only while ``dis_probe_pending`` of the thread
+is low. The entry is freed and reported on ``sb_drain_*`` like a store.
+
+Reservation
+~~~~~~~~~~~
+
+Each thread has one reservation (a line). An LR sets it when it executes,
+in the cycle after its line is granted. It is cleared by:
+
+- an SC of the thread, which checks it first,
+- ``dc_sb_lev_valid`` with ``dc_sb_lev_inv`` for the line (snoop invalidation
+  or eviction),
+- a write of the other thread into the line, at its ``dc_sb_wr_done``.
+
+Stores of the thread itself leave it.
+
+LR hold
+~~~~~~~
+
+When an LR executes and neither thread holds its line, the thread's hold
+starts: ``sb_dc_hold_valid`` and ``sb_dc_hold_line`` tell the L1 to answer
+no snoop, choose no victim and mark no leaving for that line. The hold is
+set before the LR's write ends the lock, so the line stays protected. It
+lasts 64 cycles (``LK_LR_HOLD_CYCLES``) and ends earlier at the thread's
+next SC or when the reservation is cleared. A repeated LR to the
+held line leaves the hold and its count unchanged. An LR to another line
+ends the hold and starts one for its own line.
+
+The L1 raises ``dc_sb_hold_snoop`` of a thread while a snoop waits for its
+held line. When a hold ends with that bit high, the line is yielded (one
+yield register per thread): no LR to it is picked, and no LR starts a hold
+on it, until a line event for it (``dc_sb_lev_valid``) shows that the snoop
+was answered. The second rule covers an LR that was granted as a repeated
+LR just before the hold expired and executes just after. The hold does not
+delay drains of either thread to the line, which lock it as usual.
+
+Ordered completion
+------------------
+
+``ord_*`` is a register. An atomic result has priority over fences, and the
+two threads' fences alternate. ``sb_order_busy`` of a thread is high from
+the cycle after the store buffer applies a fence or an atomic with aq
+(``r+2``) through the cycle after its ordered completion. The SQ covers the
+cycles before.
+
+Ports
+-----
+
+``B`` is 16. Per-entry vectors have entry 0 in the low bits, thread vectors
+thread 0 in bit 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - 1, 1
+     - in
+     - clock, active-low asynchronous reset
+   * - ``sq_rel_valid``, ``sq_rel_thread``, ``sq_rel_kind``, ``sq_rel_amo_op``, ``sq_rel_aq``, ``sq_rel_rob``, ``sq_rel_size``
+     - 1, 1, 3, 4, 1, 8, 2
+     - in
+     - SQ release, op fields
+   * - ``sq_rel_word0``, ``sq_rel_mask0``, ``sq_rel_word1``, ``sq_rel_mask1``, ``sq_rel_data``
+     - 37, 8, 37, 8, 64
+     - in
+     - PA[39:3] and bytes of each half, data in place
+   * - ``sq_rel_ready``
+     - 1
+     - out
+     - release taken, register (low in reset)
+   * - ``sb_dc_lock_valid``, ``sb_dc_lock_entry``, ``sb_dc_lock_thread``, ``sb_dc_lock_line``, ``sb_dc_lock_rd_banks``
+     - 1, 4, 1, 34, 8
+     - out
+     - lock request, register, held until taken
+   * - ``dc_sb_lock_ready``
+     - 1
+     - in
+     - L1 takes the lock request
+   * - ``dc_sb_lock_rsp_valid``, ``dc_sb_lock_rsp_entry``, ``dc_sb_lock_rsp_status``
+     - 1, 4, 2
+     - in
+     - lock answer: GRANT 0, NOTOWN 1, LEAVING 2 (no ready)
+   * - ``dc_sb_lock_rsp_data``
+     - 512
+     - in
+     - the requested doublewords with GRANT
+   * - ``sb_dc_wr_valid``, ``sb_dc_wr_entry``, ``sb_dc_wr_thread``, ``sb_dc_wr_line``
+     - 1, 4, 1, 34
+     - out
+     - write request, register, held until taken
+   * - ``sb_dc_wr_banks``, ``sb_dc_wr_mask``, ``sb_dc_wr_data``
+     - 8, 64, 512
+     - out
+     - doublewords written, store bytes among them, line data
+   * - ``dc_sb_wr_ready``
+     - 1
+     - in
+     - L1 takes the write request
+   * - ``dc_sb_wr_done_valid``, ``dc_sb_wr_done_entry``
+     - 1, 4
+     - in
+     - write is in the data macros and the lock is released
+   * - ``sb_own_valid``, ``sb_own_thread``, ``sb_own_line``
+     - 1, 1, 34
+     - out
+     - ownership request, register, held until taken
+   * - ``dc_sb_own_ready``
+     - 1
+     - in
+     - L1 takes it
+   * - ``dc_sb_own_done_valid``, ``dc_sb_own_done_line``
+     - 1, 34
+     - in
+     - an ownership request for the line has ended
+   * - ``dc_sb_bank_busy``
+     - 8
+     - in
+     - bank hint for the drain select
+   * - ``sb_dc_hold_valid``, ``sb_dc_hold_line``
+     - 2, 2 x 34
+     - out
+     - LR hold per thread, register
+   * - ``dc_sb_hold_snoop``
+     - 2
+     - in
+     - a snoop waits for the thread's held line
+   * - ``dc_sb_lev_valid``, ``dc_sb_lev_line``, ``dc_sb_lev_inv``
+     - 1, 34, 1
+     - in
+     - the L1 answered a snoop or evicted a line, ``inv`` when the line left
+   * - ``sb_lev_valid``, ``sb_lev_thread``, ``sb_lev_line``
+     - 1, 1, 34
+     - out
+     - store buffer write into the L1 (line event for the other thread's
+       filter), register
+   * - ``dis_sb_ready``
+     - 1
+     - in
+     - probe queue has room for the writes in flight
+   * - ``sb_drain_valid``, ``sb_drain_thread``, ``sb_drain_rob``
+     - 1, 1, 8
+     - out
+     - entry drained or atomic done, youngest ROB id in it, register
+   * - ``sb_fwd_valid``, ``sb_fwd_thread``, ``sb_fwd_line``, ``sb_fwd_mask``, ``sb_fwd_data``
+     - B, B, B x 34, B x 64, B x 512
+     - out
+     - entry state for the forwarding search, registers
+   * - ``sb_fwd_atomic``, ``sb_fwd_rob``, ``sb_fwd_younger``
+     - B, B x 8, B x B
+     - out
+     - atomic entry, youngest ROB id, age matrix, registers
+   * - ``ord_valid``, ``ord_thread``, ``ord_rob``, ``ord_data``
+     - 1, 1, 8, 64
+     - out
+     - ordered completion, register
+   * - ``dis_probe_pending``
+     - 2
+     - in
+     - a line search of the thread is pending
+   * - ``sb_order_busy``
+     - 2
+     - out
+     - a fence or acquire of the thread is held, register
+
+The module takes ``LQ_ENTRIES``, ``SQ_ENTRIES`` and ``FLT_COUNTERS`` and uses
+none of them.
+
+Rules for the L1
+----------------
+
+- Ready inputs must not depend on the matching valid in the same cycle.
+- A lock answer comes in a cycle after the request was taken, once per
+  request. GRANT means the line is M, is locked, and the data of the
+  requested doublewords is the line's current content.
+- A write request names a locked entry. The L1 writes the banks in any
+  order and raises ``dc_sb_wr_done`` when every bank is written, at most
+  once per cycle. From the next cycle a stage 3 read returns the new data,
+  and the line is unlocked. The order of ``dc_sb_wr_done`` is the global
+  order of the store buffer's L1 writes for the memory model.
+- A line under a lock or an LR hold is never a victim, never marked leaving
+  and no snoop is answered for it. When a hold ends, a waiting snoop for the
+  line is answered before the L1 grants a new lock to that line.
+- A line event is reported for every snoop answered and every line
+  evicted.
+
+Timing
+------
+
+Every output is a register: the request registers, ``sq_rel_ready``,
+``ord_*``, ``sb_drain_*``, ``sb_lev_*``, ``sb_order_busy``, the holds, and
+``sb_fwd_*``, which are the entry registers and the age matrix themselves.
+The release applies in the cycle after it is taken: two 34-bit compares per
+entry, the free-entry picks and the byte merge. The drain select is one
+AND-OR over 16 bits per entry for each condition (age, line and epoch
+matrices), an oldest pick over the same matrix, and a thread alternation.
+The AMO ALU has its own cycle (AMOEXEC) because a 64-bit add and compare
+with the doubleword select do not fit behind the lock answer.
+
+Synthesis of the unit alone for the ASAP7 RVT cells at the slow corner, with
+a 3.125 ns clock and 600 ps of input and output delay, gave about 77,000
+cells (12,100 registers, most of them line data) and met the clock with
+57 ps to spare by the synthesis estimate of wires and buffers. The longest
+path runs from an entry's valid bit through the release compare and merge
+into the data of another entry. The unit has not been placed and routed.
+
+Reset
+-----
+
+Reset empties the store buffer. Entries, states, epochs, the pending fences,
+reservations and holds are cleared, and committed stores not yet written
+are lost. The L1 side is reset with the store buffer, so answers for
+requests sent before the reset never arrive after it. A flush never touches
+the store buffer, whose entries are committed.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/sb``) drives the release port as the SQ does
+(offers held until taken, threads alternating, nothing younger than a fence
+or atomic before its completion) and models the L1 behind the drain port.
+The L1 model answers locks and writes after random delays with random
+readies, grants ownership in M or E after 3 to 30 cycles, marks lines
+leaving while a dirty snoop or eviction copies them, snoops and evicts lines
+that are neither locked nor held, makes outside writes to snooped lines, and
+raises random bank hints, probe queue stalls and pending line searches. A
+reference model written from this note keeps, per thread, the stores
+released and not yet written and the reservation, and checks:
+
+- every L1 write: its mask, banks and every byte of every written
+  doubleword, including the bytes kept by the read-modify-write,
+- that a write goes only to a locked line in M that is not leaving,
+- the forwarding view every third cycle, and that every store is visible
+  from the second cycle after its release until its write,
+- every ordered completion (fence after all older writes and with no
+  pending line search, LR and AMO values, SC results), ``sb_order_busy``,
+  the drained and line events,
+- that a snoop waits for a hold at most 72 cycles and that no LR to a
+  yielded line is requested.
+
+Directed phases cover a release in the first cycle after reset, merging of
+twelve stores to one unowned line into at most two writes, one thread
+draining 40 stores while eight entries of the other wait for ownership, the
+cap of 12 reached through a store across two lines, fences, LR/SC success,
+SC without a reservation, the sibling's store breaking a reservation, every
+AMO operation on a doubleword and on both words, an SC that succeeds because
+the hold keeps a snoop away, a hold expiring with a waiting snoop and
+repeated LRs, stores across a page into two frames, and a reset in the
+middle of traffic followed by a release in the first cycle after it. A
+random phase of 4,000 ops (stores of every size and alignment, fences and
+atomics on ten lines) follows, and the final memory is compared.
+
+The test list runs seeds 1 to 4, each in under a second in the simulator.
+Eight single-line faults (merge byte order, the read-modify-write fill, the
+MIN compare, the same-line drain order, the sibling's reservation clear, the
+probe wait of a fence, the hold start after a yield and the release cap)
+were each caught at seed 1. The same testbench also passes in Verilator,
+where seeds 1, 2 and 4 together cover every line and branch point of the
+four RTL files except the default arm of the AMO operation case, which no
+defined operation reaches. Three runs from a random register state (seeds 7
+to 9) passed as well.
+
+The bound checker (``lk_sb_chk``) asserts the per-thread cap, one open entry
+per thread, line and epoch, the drain conditions with lines compared
+directly, writes only under a granted lock (so never after a LEAVING
+answer), write banks that match the mask, one atomic at a time, the request
+handshakes, quiet outputs in reset, holds of at most 64 cycles and never
+two holds on one line.

@@ -1,0 +1,258 @@
+// Bound checker of the store buffer.
+module lk_sb_chk #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic sq_rel_ready,
+    input logic [15:0] ent_valid,
+    input logic [15:0] ent_thread,
+    input logic [16*34-1:0] ent_line,
+    input logic [16*2-1:0] ent_epoch,
+    input logic [15:0] ent_open,
+    input logic [16*3-1:0] ent_state,
+    input logic [15:0] ent_atomic,
+    input logic [15:0] ent_inflight,
+    input logic [15:0] older_row[0:15],
+    input logic [15:0] pick,
+    input logic sb_dc_lock_valid,
+    input logic dc_sb_lock_ready,
+    input logic [3:0] sb_dc_lock_entry,
+    input logic [33:0] sb_dc_lock_line,
+    input logic [7:0] sb_dc_lock_rd_banks,
+    input logic dc_sb_lock_rsp_valid,
+    input logic [3:0] dc_sb_lock_rsp_entry,
+    input logic [1:0] dc_sb_lock_rsp_status,
+    input logic sb_dc_wr_valid,
+    input logic dc_sb_wr_ready,
+    input logic [3:0] sb_dc_wr_entry,
+    input logic [33:0] sb_dc_wr_line,
+    input logic [7:0] sb_dc_wr_banks,
+    input logic [63:0] sb_dc_wr_mask,
+    input logic dc_sb_wr_done_valid,
+    input logic [3:0] dc_sb_wr_done_entry,
+    input logic sb_own_valid,
+    input logic dc_sb_own_ready,
+    input logic [33:0] sb_own_line,
+    input logic [1:0] sb_dc_hold_valid,
+    input logic [2*34-1:0] sb_dc_hold_line,
+    input logic ord_valid,
+    input logic sb_drain_valid
+);
+
+  localparam int B = 16;
+  localparam int THREAD_MAX = 12;
+  localparam int HOLD_MAX = 64;
+  localparam logic [2:0] LOCKREQ = 3'd1;
+  localparam logic [2:0] WRREADY = 3'd5;
+  localparam logic [2:0] WRWAIT = 3'd6;
+  localparam logic [2:0] AMOEXEC = 3'd7;
+
+  function automatic logic [33:0] line_of(int e);
+    return ent_line[e*34+:34];
+  endfunction
+
+  // PER-THREAD CAP
+  function automatic int count_of(int t);
+    int n = 0;
+    for (int e = 0; e < B; e++) if (ent_valid[e] && ent_thread[e] == t) n++;
+    return n;
+  endfunction
+
+  thread_cap0 :
+  assert property (@(posedge clk) disable iff (!rst_n) count_of(0) <= THREAD_MAX);
+  thread_cap1 :
+  assert property (@(posedge clk) disable iff (!rst_n) count_of(1) <= THREAD_MAX);
+
+  // ONE OPEN ENTRY PER THREAD, LINE AND EPOCH
+  for (genvar e = 0; e < B; e++) begin : g_pair
+    for (genvar f = e + 1; f < B; f++) begin : g_other
+      one_open :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !(ent_valid[e] && ent_valid[f] && ent_open[e] && ent_open[f] &&
+            ent_thread[e] == ent_thread[f] && line_of(
+          e
+      ) == line_of(
+          f
+      ) && ent_epoch[e*2+:2] == ent_epoch[f*2+:2]));
+    end
+  end
+
+  // DRAIN CONDITIONS
+  // Lines are compared here directly rather than through the line matrix of the design.
+  for (genvar e = 0; e < B; e++) begin : g_pick
+    logic [B-1:0] older_same_thread;
+    logic [B-1:0] blocking;
+    logic [B-1:0] line_busy;
+    for (genvar f = 0; f < B; f++) begin : g_cmp
+      assign older_same_thread[f] = ent_valid[f] && older_row[e][f] && ent_thread[f] == ent_thread[e];
+      assign blocking[f] = older_same_thread[f] && (ent_atomic[e] || line_of(
+          f
+      ) == line_of(
+          e
+      ) || ent_epoch[f*2+:2] != ent_epoch[e*2+:2]);
+      assign line_busy[f] = (f != e) && ent_inflight[f] && line_of(f) == line_of(e);
+    end
+
+    drain_order :
+    assert property (@(posedge clk) disable iff (!rst_n) pick[e] |-> blocking == '0);
+    one_lock_per_line :
+    assert property (@(posedge clk) disable iff (!rst_n) pick[e] |-> line_busy == '0);
+  end
+
+  // LOCKS
+  // An entry is locked from a GRANT of its own request until its write is done.
+  logic [B-1:0] requested_q;
+  logic [B-1:0] locked_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      requested_q <= '0;
+      locked_q <= '0;
+    end else begin
+      if (sb_dc_lock_valid && dc_sb_lock_ready) requested_q[sb_dc_lock_entry] <= 1'b1;
+      if (dc_sb_lock_rsp_valid) begin
+        requested_q[dc_sb_lock_rsp_entry] <= 1'b0;
+        if (dc_sb_lock_rsp_status == 2'd0) locked_q[dc_sb_lock_rsp_entry] <= 1'b1;
+      end
+      if (dc_sb_wr_done_valid) locked_q[dc_sb_wr_done_entry] <= 1'b0;
+    end
+  end
+
+  write_under_lock :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_dc_wr_valid |-> locked_q[sb_dc_wr_entry] && line_of(
+      sb_dc_wr_entry
+  ) == sb_dc_wr_line);
+  lock_not_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_dc_lock_valid |-> !locked_q[sb_dc_lock_entry]);
+  lock_answer_expected :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      dc_sb_lock_rsp_valid |-> requested_q[dc_sb_lock_rsp_entry]);
+  write_banks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_dc_wr_valid |-> (sb_dc_wr_banks == {|sb_dc_wr_mask[63:56], |sb_dc_wr_mask[55:48],
+                                             |sb_dc_wr_mask[47:40], |sb_dc_wr_mask[39:32],
+                                             |sb_dc_wr_mask[31:24], |sb_dc_wr_mask[23:16],
+                                             |sb_dc_wr_mask[15:8], |sb_dc_wr_mask[7:0]}));
+
+  // No write reaches a line that the last answer called leaving, because only GRANT locks.
+  for (genvar e = 0; e < B; e++) begin : g_leave
+    no_write_after_leaving :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        dc_sb_lock_rsp_valid && dc_sb_lock_rsp_entry == e && dc_sb_lock_rsp_status == 2'd2 |=>
+        !locked_q[e]);
+  end
+
+  one_atomic :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      {ent_valid[15] && ent_state[45+:3] == AMOEXEC, ent_valid[14] && ent_state[42+:3] == AMOEXEC,
+                  ent_valid[13] && ent_state[39+:3] == AMOEXEC, ent_valid[12] && ent_state[36+:3] == AMOEXEC,
+                  ent_valid[11] && ent_state[33+:3] == AMOEXEC, ent_valid[10] && ent_state[30+:3] == AMOEXEC,
+                  ent_valid[9] && ent_state[27+:3] == AMOEXEC, ent_valid[8] && ent_state[24+:3] == AMOEXEC,
+                  ent_valid[7] && ent_state[21+:3] == AMOEXEC, ent_valid[6] && ent_state[18+:3] == AMOEXEC,
+                  ent_valid[5] && ent_state[15+:3] == AMOEXEC, ent_valid[4] && ent_state[12+:3] == AMOEXEC,
+                  ent_valid[3] && ent_state[9+:3] == AMOEXEC, ent_valid[2] && ent_state[6+:3] == AMOEXEC,
+                  ent_valid[1] && ent_state[3+:3] == AMOEXEC, ent_valid[0] && ent_state[0+:3] == AMOEXEC}
+  ) <= 1);
+
+  // HANDSHAKES
+  lock_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_dc_lock_valid && !dc_sb_lock_ready |=>
+      sb_dc_lock_valid && $stable(
+      sb_dc_lock_entry
+  ) && $stable(
+      sb_dc_lock_line
+  ) && $stable(
+      sb_dc_lock_rd_banks
+  ));
+  write_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_dc_wr_valid && !dc_sb_wr_ready |=>
+      sb_dc_wr_valid && $stable(
+      sb_dc_wr_entry
+  ) && $stable(
+      sb_dc_wr_line
+  ) && $stable(
+      sb_dc_wr_mask
+  ));
+  own_hold :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_own_valid && !dc_sb_own_ready |=> sb_own_valid && $stable(
+      sb_own_line
+  ));
+  reset_quiet :
+  assert property (@(posedge clk)
+      !rst_n |-> !sq_rel_ready && !sb_dc_lock_valid && !sb_dc_wr_valid && !sb_own_valid && !ord_valid &&
+      !sb_drain_valid && ent_valid == '0);
+
+  // LR HOLD BOUND
+  for (genvar t = 0; t < 2; t++) begin : g_hold
+    int run_q;
+    logic [33:0] line_q;
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        run_q  <= 0;
+        line_q <= '0;
+      end else begin
+        line_q <= sb_dc_hold_line[t*34+:34];
+        if (!sb_dc_hold_valid[t]) run_q <= 0;
+        else if (run_q != 0 && sb_dc_hold_line[t*34+:34] == line_q) run_q <= run_q + 1;
+        else run_q <= 1;
+      end
+    end
+    hold_bound :
+    assert property (@(posedge clk) disable iff (!rst_n) run_q <= HOLD_MAX);
+    holds_apart :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !(sb_dc_hold_valid == 2'b11 && sb_dc_hold_line[0+:34] == sb_dc_hold_line[34+:34]));
+  end
+
+endmodule
+
+bind lk_sb lk_sb_chk #(
+    .LQ_ENTRIES  (LQ_ENTRIES),
+    .SQ_ENTRIES  (SQ_ENTRIES),
+    .FLT_COUNTERS(FLT_COUNTERS)
+) u_lk_sb_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .sq_rel_ready         (sq_rel_ready),
+    .ent_valid            (ent_valid),
+    .ent_thread           (ent_thread),
+    .ent_line             (ent_line),
+    .ent_epoch            (ent_epoch),
+    .ent_open             (ent_open),
+    .ent_state            (ent_state),
+    .ent_atomic           (ent_atomic),
+    .ent_inflight         (ent_inflight),
+    .older_row            (older_q),
+    .pick                 (pick),
+    .sb_dc_lock_valid     (sb_dc_lock_valid),
+    .dc_sb_lock_ready     (dc_sb_lock_ready),
+    .sb_dc_lock_entry     (sb_dc_lock_entry),
+    .sb_dc_lock_line      (sb_dc_lock_line),
+    .sb_dc_lock_rd_banks  (sb_dc_lock_rd_banks),
+    .dc_sb_lock_rsp_valid (dc_sb_lock_rsp_valid),
+    .dc_sb_lock_rsp_entry (dc_sb_lock_rsp_entry),
+    .dc_sb_lock_rsp_status(dc_sb_lock_rsp_status),
+    .sb_dc_wr_valid       (sb_dc_wr_valid),
+    .dc_sb_wr_ready       (dc_sb_wr_ready),
+    .sb_dc_wr_entry       (sb_dc_wr_entry),
+    .sb_dc_wr_line        (sb_dc_wr_line),
+    .sb_dc_wr_banks       (sb_dc_wr_banks),
+    .sb_dc_wr_mask        (sb_dc_wr_mask),
+    .dc_sb_wr_done_valid  (dc_sb_wr_done_valid),
+    .dc_sb_wr_done_entry  (dc_sb_wr_done_entry),
+    .sb_own_valid         (sb_own_valid),
+    .dc_sb_own_ready      (dc_sb_own_ready),
+    .sb_own_line          (sb_own_line),
+    .sb_dc_hold_valid     (sb_dc_hold_valid),
+    .sb_dc_hold_line      (sb_dc_hold_line),
+    .ord_valid            (ord_valid),
+    .sb_drain_valid       (sb_drain_valid)
+);
