@@ -1,0 +1,386 @@
+Replay queue and flush controller
+=================================
+
+The replay unit (``lk_rpl``) holds loads that a load pipe could not finish
+and that wait for an event inside the LSU, and it runs them again when the
+event has happened. It also merges the core's flush with the LSU's own
+violation flush and sends one kill per thread to every queue and pipe stage.
+
+The queue has ``LK_RPL_ENTRIES`` (16) entries of flops. Every entry is
+written, woken, killed and checked in parallel, and the oldest ready load of
+each thread is found with an age matrix. Loads that wait on the core's
+progress beyond a small cap, and every load waiting on a line fill, are not
+kept here but park in their LQ entry (see the load queue note).
+
+Entries
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - valid
+     - 1
+     - entry holds a load (reset)
+   * - woken
+     - 1
+     - the load's event has happened, it can run again (reset)
+   * - issuing
+     - 1
+     - the load sits in a re-issue register (reset)
+   * - thread, ROB id
+     - 1, 8
+     - of the load
+   * - LQ index, epoch
+     - LQ index, 1
+     - the load's LQ entry and that entry's epoch at insert
+   * - reason, event
+     - 3, 8
+     - ``LK_RPL_*`` and its event (store ROB id or probe slot)
+   * - VA, size, signed, split
+     - 48, 2, 1, 1
+     - the access, for re-issue
+
+The age matrix holds, for every pair of entries of one thread, which load is
+older by wrap-aware ROB compare. It is written when an entry is inserted and
+relates no entries of different threads.
+
+Insert and park
+---------------
+
+A load that replays is presented on ``ins_*`` by its pipe in stage 4, from
+the stage 4 registers, with the reason decided in stage 3. Both pipes can
+present one load per cycle. In that cycle the unit drops the load, inserts
+it, or parks it, in this order of rules:
+
+#. A load of a thread that is killed in this cycle (see `Flush`_) is dropped.
+#. A load with reason ``LK_RPL_MISS`` parks.
+#. A load with reason STDATA, PARTIAL or ATOMIC (a wait) parks when its
+   thread already holds ``LK_RPL_WAIT_MAX`` (4) wait entries. The count is
+   taken over the entries held at the start of the cycle, including one that
+   leaves in it, plus a wait inserted by pipe 0 in the same cycle.
+#. Any other load takes the lowest-numbered free entry, pipe 0 before
+   pipe 1.
+
+The park outputs drive the LQ's park port directly, with the load's entry,
+epoch, reason and event. An insert that finds no free entry is a breach of
+the credit rule below. The load is then lost, and the bound checker fails.
+
+Wake events
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Event field
+     - Woken by
+   * - ``LK_RPL_BANK``
+     - 0
+     - nothing, the entry is inserted woken
+   * - ``LK_RPL_TLB``
+     - 0
+     - ``tlb_walk_done`` of its thread
+   * - ``LK_RPL_MSHR``
+     - 0
+     - ``dc_mshr_free`` of its thread (one waiter), or the thread holding no
+       MSHR (every waiter)
+   * - ``LK_RPL_STDATA``
+     - store ROB id
+     - ``sq_wake_std_*`` of its thread with that ROB id
+   * - ``LK_RPL_PARTIAL``, ``LK_RPL_ATOMIC``
+     - store ROB id
+     - ``sq_wake_drain_*`` of its thread with a ROB id at or after the event
+   * - ``LK_RPL_PROBE``
+     - probe slot (bits 1:0)
+     - ``dis_probe_done`` of that slot
+
+A ``dc_mshr_free`` pulse wakes only the oldest unwoken MSHR waiter of its
+thread, so a freed MSHR costs one replay. Because a woken waiter can find its
+line present and take no MSHR, the thread could run out of MSHRs with
+waiters left. We therefore wake every MSHR waiter of a thread in any cycle in
+which ``dc_mshr_count`` of that thread is zero.
+
+An entry inserted in cycle c also matches the events of cycles c and c-1,
+because its stage 3 decided in c-1 from state that did not yet show them.
+For the MSHR reason that means a ``dc_mshr_free`` of its thread in c or c-1,
+or a zero count in c. A wait may end early, and the load then replays with
+the same reason. The wake is written at the end of the event cycle, so the
+entry is ready from the next cycle.
+
+Every entry compares its epoch with the LQ's ``lq_epoch`` bit of its entry in
+every cycle. An entry whose epoch differs is dropped in that cycle. It is
+never woken or re-issued, and a re-issue register that holds it is cleared.
+
+Re-issue
+--------
+
+Woken entries run again ahead of new issue. Each pipe has a re-issue
+register (``rpl_rei_*``) that holds one load until the pipe takes it with
+``agu_rei_ready``. A register that is empty, taken in this cycle or holding
+a load dropped in this cycle loads a new load at the end of the cycle from the ready entries (woken and
+not issuing). The taken entry leaves the queue at the end of the cycle of
+the transfer and the load is in stage 1 of that pipe in the next cycle.
+
+Within a thread the oldest ready load goes first, by ROB age. The threads
+share the registers by round robin:
+
+- with both registers loading and ready loads in both threads, each thread
+  gets one register, and the round-robin thread gets pipe 0,
+- with one register loading and ready loads in both threads, the
+  round-robin thread gets it,
+- with ready loads in one thread only, its oldest goes to pipe 0 (or to the
+  one register loading) and its second oldest to pipe 1.
+
+The round-robin thread changes in every cycle in which both threads had
+ready loads and a register was free to load. A pick whose entry is dropped
+in that cycle leaves its register empty. A load woken in cycle c can be in a
+re-issue register in c+2 and in stage 1 in c+3 or later.
+
+Credits
+-------
+
+The unit gives each thread a credit (``rpl_credit``, a register), the
+number of replay entries that the thread's loads may still claim. Let
+``N_t(c)`` be the number of loads of thread ``t`` in stages 1 to 4 of both
+pipes in cycle c, of any origin. The pipe control must accept at most
+``rpl_credit_t(c) - N_t(c)`` new loads of thread ``t`` into stage 1 in cycle
+c+1, counting core issues and the LQ's re-issues. A re-issue from this queue
+needs no credit, because its entry leaves as the load enters stage 1. Then
+no insert ever finds the queue full, so a replaying load never has to wait
+for space.
+
+A thread is active when ``thr_active`` is high. The allocation unit must
+drive it high in every cycle in which the thread holds an LQ or SQ entry, so
+an inactive thread has no load in the pipes and no replay entry. Thread
+``t`` may hold ``LK_RPL_SHARED_MAX`` (8) entries while its sibling ``s`` is
+active and all ``LK_RPL_ENTRIES`` (16) otherwise. The credit loaded at the
+end of cycle c is
+
+``credit_t = max(0, 16 - O_t - B_s)``
+
+where ``O_t`` and ``O_s`` are the entries held at the end of the cycle and
+``B_s`` bounds every entry the sibling can still come to hold:
+
+- ``B_s = 0`` when ``s`` is inactive,
+- otherwise ``B_s = max(8, O_s + X_s)``, plus 8 when ``t`` was inactive,
+  so that ``s`` could hold 16, in any of the cycles c-6 to c.
+
+``X_s`` is the number of re-issues of ``s`` taken in cycles c-3 to c, which
+are in stages 1 to 4 in c+1 and can insert again without a credit. The
+extra 8 covers a full pipe load issued against a cap of 16, which has
+inserted or left after 7 cycles. Since ``B_s`` is at least 8 while the
+sibling is active, the credit also enforces the cap of 8. While both threads
+stay active and within their caps it gives ``8 - O_t`` and costs nothing.
+A thread that becomes active while its sibling runs alone gets no credit in
+its first 7 cycles, and two threads that become active in the same cycle
+both get none for 7 cycles.
+
+A thread that holds more entries than its cap (its sibling has just become
+active) gets no credit and keeps its entries until its loads finish, and
+its sibling can use only what is left. Waits hold at most 4 entries, so the
+thread keeps at least 4 credits for the load that will produce a store's
+data (design review, finding R6), once its other entries have woken and
+left.
+
+Flush
+-----
+
+The flush controller merges, per thread, the core flush (``flush_*``) and
+the violation of the disambiguation unit (``dis_viol_*``) in the cycle they
+arrive. Thread ``t`` is killed when either names it. When both name the same
+thread, the kill takes the older of the two ROB ids. A core flush of one
+thread and a violation of the other kill both threads in that cycle, each
+with its own ROB id.
+
+``kill_valid[t]`` and ``kill_rob[t]`` go to every queue and pipe stage. An
+op of thread ``t`` with ROB id ``r`` is killed when
+``(r - kill_rob[t]) mod 256 < 128``. In the same cycle the unit clears every
+matching replay entry and re-issue register, and drops a matching insert.
+Nothing of the other thread changes.
+
+The violation is reported on ``viol_*`` in the cycle it arrives, whether or
+not a core flush in the same cycle was older (the core then ignores it). The
+disambiguation unit presents at most one violation per cycle, from its S5
+register.
+
+Ports
+-----
+
+Per-pipe and per-thread vectors are flattened with pipe 0 or thread 0 in the
+low bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Dir
+     - Meaning
+   * - ``thr_active``
+     - 2
+     - in
+     - the thread holds an LQ or SQ entry (allocation unit)
+   * - ``ins_valid_s4``, ``ins_thread_s4``, ``ins_rob_s4``
+     - 2, 2 x 1, 2 x 8
+     - in
+     - the load in stage 4 replays
+   * - ``ins_lq_s4``, ``ins_epoch_s4``
+     - 2 x LQ index, 2
+     - in
+     - its LQ entry and epoch
+   * - ``ins_reason_s4``, ``ins_event_s4``
+     - 2 x 3, 2 x 8
+     - in
+     - ``LK_RPL_*``, event (store ROB id, MSHR id or probe slot)
+   * - ``ins_va_s4``, ``ins_size_s4``, ``ins_signed_s4``, ``ins_split_s4``
+     - 2 x 48, 2 x 2, 2, 2
+     - in
+     - the access
+   * - ``rpl_park_valid``, ``rpl_park_lq``, ``rpl_park_epoch``
+     - 2, 2 x LQ index, 2
+     - out
+     - park the load in its LQ entry (LQ park port)
+   * - ``rpl_park_reason``, ``rpl_park_event``
+     - 2 x 3, 2 x 8
+     - out
+     - reason and event of the park
+   * - ``tlb_walk_done``
+     - 2
+     - in
+     - a walk of the thread has ended (TLB)
+   * - ``dc_mshr_free``
+     - 2
+     - in
+     - an MSHR of the thread was freed, at most one per thread and cycle (L1)
+   * - ``dc_mshr_count``
+     - 2 x 4
+     - in
+     - MSHRs held by the thread (L1)
+   * - ``sq_wake_std_valid``, ``sq_wake_std_thread``, ``sq_wake_std_rob``
+     - 1, 1, 8
+     - in
+     - store data written (SQ)
+   * - ``sq_wake_drain_valid``, ``sq_wake_drain_thread``, ``sq_wake_drain_rob``
+     - 1, 1, 8
+     - in
+     - store drained to the L1 (SQ)
+   * - ``dis_probe_done``
+     - 4
+     - in
+     - the line search of a probe queue slot has ended, its violation
+       included (disambiguation)
+   * - ``lq_epoch``
+     - LQ entries
+     - in
+     - epoch bit of every LQ entry
+   * - ``rpl_rei_valid``, ``rpl_rei_thread``, ``rpl_rei_rob``
+     - 2, 2 x 1, 2 x 8
+     - out
+     - re-issue register of the pipe
+   * - ``rpl_rei_lq``, ``rpl_rei_epoch``
+     - 2 x LQ index, 2
+     - out
+     - LQ entry and epoch of the load
+   * - ``rpl_rei_va``, ``rpl_rei_size``, ``rpl_rei_signed``, ``rpl_rei_split``
+     - 2 x 48, 2 x 2, 2, 2
+     - out
+     - the access
+   * - ``agu_rei_ready``
+     - 2
+     - in
+     - the pipe takes its re-issue register in this cycle
+   * - ``rpl_credit``
+     - 2 x 5
+     - out
+     - replay entries the thread may still claim
+   * - ``flush_valid``, ``flush_thread``, ``flush_rob``
+     - 1, 1, 8
+     - in
+     - core flush (top port)
+   * - ``dis_viol_valid``, ``dis_viol_thread``, ``dis_viol_rob``, ``dis_viol_pc``
+     - 1, 1, 8, 48
+     - in
+     - oldest stale load of a violation, S5 register (disambiguation)
+   * - ``kill_valid``, ``kill_rob``
+     - 2, 2 x 8
+     - out
+     - kill of each thread from this ROB id on
+   * - ``viol_valid``, ``viol_thread``, ``viol_rob``, ``viol_pc``
+     - 1, 1, 8, 48
+     - out
+     - violation (top port)
+
+Rules for the neighbours
+------------------------
+
+- The pipe presents a replaying load at stage 4 only, never one that a kill
+  of an earlier cycle covers, and never a load with an exception.
+- The pipe takes a re-issue ahead of its core issue and of the LQ's re-issue
+  register. ``agu_rei_ready`` is low only when the stage 1 slot of the next
+  cycle belongs to the second half of a split.
+- The pipe applies the kill of the cycle to a re-issue it takes in that
+  cycle, as it does for a core issue.
+- A re-issued split load runs both halves again.
+- The LQ and SQ need one kill per thread. Their notes describe a single
+  flush port, which cannot carry a core flush and a violation of different
+  threads in one cycle.
+
+Timing
+------
+
+``rpl_rei_*`` and ``rpl_credit`` are registers. ``rpl_park_*`` are
+combinational from the stage 4 inputs, the wait counts and the kill, and the
+LQ writes them at the end of the cycle. ``kill_*`` and ``viol_*`` are
+combinational from ``flush_*`` and the disambiguation unit's S5 register
+through a thread compare and one ROB compare, because a violation must reach
+the port three cycles after the store resolves.
+
+The long paths are the kill compare into the next state of the entries,
+followed by the occupancy count and the credit, the two-step oldest select
+(the second oldest is the oldest after the first is removed) into the
+re-issue registers, and the free-slot pick into the age matrix update. All
+run over 16 entries.
+
+We synthesized ``lk_rpl`` alone at 72 LQ entries with the slow-corner RVT
+libraries of the PDK, taking every input as arriving at the clock edge. It
+met 3.125 ns in the synthesis estimate (12,307 cells, 1,779 of them flops).
+Synthesis spends spare time on area, so it reports 14 ps of slack, and its
+estimate for a build for speed leaves about 1.7 ns. The longest path runs
+from the entry thread flops through the insert compare into the age matrix.
+The flush and stage 4 inputs will arrive later than the edge in the full
+design, so the unit has not yet been timed there.
+
+Reset
+-----
+
+Reset empties the queue and both re-issue registers and sets the credits to
+zero. They show the real value from the first cycle after reset, and an
+insert in that cycle is taken.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/rpl``) drives both pipes through a pipe model
+that obeys the credit rule, together with the event sources, ``lq_epoch``,
+thread activity and flushes. It compares every output in every cycle
+against a reference model written from this note. Directed phases cover
+each reason and its wake, the caps with and without an active sibling, a
+sibling that becomes active while the other thread has loads in flight
+against a cap of 16 (at every occupancy from 4 to 14), the wait cap with
+parks, the hang case of design review finding R6, oldest-first re-issue, an
+epoch drop, a flush of one thread, a core flush and a violation in one cycle
+(older, equal and younger ROB id, and of the other thread), and a reset in
+mid-traffic with inserts in the first cycle after it. Random phases with
+both threads, flushes and violations follow. The test runs at 72, 32 and
+96 LQ entries. The R6 phase needs 13 LQ entries per thread, so it does not
+run at 8.
+
+The testbench also builds and passes in Verilator. The bound checker
+(``lk_rpl_chk``) asserts the caps, the wait cap, that an
+insert always finds a free entry, that no killed or stale entry is woken or
+re-issued, and that a kill changes only its thread. The reference model and
+the RTL were written by the same designer from this note. No formal proof
+has been run on the unit.

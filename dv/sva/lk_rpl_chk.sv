@@ -1,0 +1,199 @@
+module lk_rpl_chk #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [1:0] thr_active,
+    input logic [1:0] rpl_park_valid,
+    input logic [1:0] ins_valid_s4,
+    input logic flush_valid,
+    input logic flush_thread,
+    input logic [7:0] flush_rob,
+    input logic dis_viol_valid,
+    input logic dis_viol_thread,
+    input logic [7:0] dis_viol_rob,
+    input logic [1:0] kill_valid,
+    input logic [15:0] kill_rob,
+    input logic [15:0] entry_valid,
+    input logic [15:0] entry_woken,
+    input logic [15:0] entry_drop,
+    input logic [15:0] entry_thread,
+    input logic [16*8-1:0] entry_rob,
+    input logic [16*3-1:0] entry_reason,
+    input logic [15:0] entry_epoch,
+    input logic [15:0] take_mask,
+    input logic [1:0] ins_lost,
+    input logic [1:0] rpl_rei_valid,
+    input logic [1:0] agu_rei_ready,
+    input logic [1:0] rpl_rei_thread,
+    input logic [15:0] rpl_rei_rob,
+    input logic [1:0] rpl_rei_epoch,
+    input logic [7:0] rei_entry,
+    input logic [9:0] rpl_credit
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LK_RPL_ENTRIES;
+
+  function automatic logic at_or_after(logic [7:0] rob, logic [7:0] from);
+    logic [7:0] distance;
+    distance = rob - from;
+    return !distance[7];
+  endfunction
+
+  function automatic logic is_wait(logic [2:0] reason);
+    return reason == LK_RPL_STDATA || reason == LK_RPL_PARTIAL || reason == LK_RPL_ATOMIC;
+  endfunction
+
+  // OCCUPANCY AND WAITS
+  int occupancy[2];
+  int waits[2];
+
+  always_comb begin
+    for (int thread = 0; thread < 2; thread++) begin
+      occupancy[thread] = 0;
+      waits[thread] = 0;
+      for (int entry = 0; entry < N; entry++) begin
+        if (entry_valid[entry] && entry_thread[entry] == thread) begin
+          occupancy[thread]++;
+          if (is_wait(entry_reason[entry*3+:3])) waits[thread]++;
+        end
+      end
+    end
+  end
+
+  // Sibling activity over this cycle and the seven before it, and the
+  // re-issues taken in the last four cycles, which may still insert again.
+  logic [7:0] active_history[2];
+  int takes[2][4];
+  int reissued[2];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      active_history[0] <= '0;
+      active_history[1] <= '0;
+      takes <= '{default: 0};
+    end else begin
+      active_history[0] <= {active_history[0][6:0], thr_active[0]};
+      active_history[1] <= {active_history[1][6:0], thr_active[1]};
+      for (int thread = 0; thread < 2; thread++) begin
+        takes[thread][3] <= takes[thread][2];
+        takes[thread][2] <= takes[thread][1];
+        takes[thread][1] <= takes[thread][0];
+        takes[thread][0] <= (rpl_rei_valid[0] && agu_rei_ready[0] && rpl_rei_thread[0] == thread) +
+            (rpl_rei_valid[1] && agu_rei_ready[1] && rpl_rei_thread[1] == thread);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int thread = 0; thread < 2; thread++)
+      reissued[thread] = takes[thread][0] + takes[thread][1] + takes[thread][2] + takes[thread][3];
+  end
+
+  for (genvar thread = 0; thread < 2; thread++) begin : g_thread
+    localparam int SIBLING = 1 - thread;
+
+    // PER-THREAD CAP
+    // Once the sibling has been active long enough, a thread grows beyond 8
+    // only by its own re-issues coming back.
+    int growth_limit;
+    int held;
+    logic sibling_settled;
+
+    always_comb begin
+      held = occupancy[thread];
+      growth_limit = occupancy[thread] + reissued[thread];
+      if (growth_limit < LK_RPL_SHARED_MAX) growth_limit = LK_RPL_SHARED_MAX;
+      sibling_settled = &{active_history[SIBLING][6:0], thr_active[SIBLING]};
+    end
+
+    a_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      sibling_settled |=> held <= $past(growth_limit));
+
+    a_wait_cap :
+    assert property (@(posedge clk) disable iff (!rst_n) waits[thread] <= LK_RPL_WAIT_MAX);
+
+    a_credit_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      thr_active[SIBLING] |=> rpl_credit[thread*5+:5] <= LK_RPL_SHARED_MAX);
+
+    a_credit_range :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_credit[thread*5+:5] <= LK_RPL_ENTRIES);
+
+    // KILL SOURCES
+    a_kill_source :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid[thread] == ((flush_valid && flush_thread == thread) ||
+                             (dis_viol_valid && dis_viol_thread == thread)));
+
+    a_kill_merge :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (flush_valid && flush_thread == thread && dis_viol_valid && dis_viol_thread == thread) |->
+      kill_rob[thread*8+:8] == (at_or_after(dis_viol_rob, flush_rob) ? flush_rob : dis_viol_rob));
+  end
+
+  // NO INSERT BEYOND CREDITS
+  a_no_lost_insert :
+  assert property (@(posedge clk) disable iff (!rst_n) ins_lost == 2'b00);
+
+  a_park_only_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) (rpl_park_valid & ~ins_valid_s4) == 2'b00);
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_entry
+    // NO WAKE OR RE-ISSUE OF A DROPPED ENTRY
+    a_drop_gone :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_drop[entry] |=> !(entry_valid[entry] && entry_woken[entry] &&
+                              entry_rob[entry*8+:8] == $past(entry_rob[entry*8+:8]) &&
+                              entry_epoch[entry] == $past(entry_epoch[entry])));
+
+    // KILL TOUCHES ONLY ITS THREAD
+    a_other_thread_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid[entry] && !kill_valid[entry_thread[entry]] && !take_mask[entry] &&
+       !entry_drop[entry]) |=>
+      entry_valid[entry] && entry_rob[entry*8+:8] == $past(entry_rob[entry*8+:8]));
+
+    a_kill_hits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (entry_valid[entry] && kill_valid[entry_thread[entry]] &&
+       at_or_after(entry_rob[entry*8+:8], kill_rob[entry_thread[entry]*8+:8])) |->
+      entry_drop[entry]);
+  end
+
+  // RE-ISSUE REGISTERS NAME LIVE ENTRIES
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_pipe
+    a_rei_live :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_rei_valid[pipe] |->
+      entry_valid[rei_entry[pipe*4+:4]] &&
+      entry_thread[rei_entry[pipe*4+:4]] == rpl_rei_thread[pipe] &&
+      entry_rob[rei_entry[pipe*4+:4]*8+:8] == rpl_rei_rob[pipe*8+:8] &&
+      entry_epoch[rei_entry[pipe*4+:4]] == rpl_rei_epoch[pipe]);
+
+    a_rei_not_killed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (rpl_rei_valid[pipe] && kill_valid[rpl_rei_thread[pipe]] &&
+       at_or_after(rpl_rei_rob[pipe*8+:8], kill_rob[rpl_rei_thread[pipe]*8+:8])) |=>
+      !(rpl_rei_valid[pipe] && rpl_rei_rob[pipe*8+:8] == $past(rpl_rei_rob[pipe*8+:8]) &&
+        rpl_rei_thread[pipe] == $past(rpl_rei_thread[pipe])));
+  end
+
+endmodule
+
+bind lk_rpl lk_rpl_chk #(
+    .LQ_ENTRIES  (LQ_ENTRIES),
+    .SQ_ENTRIES  (SQ_ENTRIES),
+    .FLT_COUNTERS(FLT_COUNTERS)
+) u_lk_rpl_chk (
+    .*
+);

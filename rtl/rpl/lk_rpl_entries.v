@@ -1,0 +1,524 @@
+// Replay entries with insert, park decision, wake-up, kill and age matrix.
+module lk_rpl_entries #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    ins_valid_s4,
+    ins_thread_s4,
+    ins_rob_s4,
+    ins_lq_s4,
+    ins_epoch_s4,
+    ins_reason_s4,
+    ins_event_s4,
+    ins_va_s4,
+    ins_size_s4,
+    ins_signed_s4,
+    ins_split_s4,
+
+    rpl_park_valid,
+    rpl_park_lq,
+    rpl_park_epoch,
+    rpl_park_reason,
+    rpl_park_event,
+
+    tlb_walk_done,
+    dc_mshr_free,
+    dc_mshr_count,
+    sq_wake_std_valid,
+    sq_wake_std_thread,
+    sq_wake_std_rob,
+    sq_wake_drain_valid,
+    sq_wake_drain_thread,
+    sq_wake_drain_rob,
+    dis_probe_done,
+    lq_epoch,
+
+    kill_valid,
+    kill_rob,
+
+    load_mask,
+    take_mask,
+
+    entry_valid,
+    entry_woken,
+    entry_ready,
+    entry_drop,
+    entry_thread,
+    entry_rob,
+    entry_lq,
+    entry_epoch,
+    entry_reason,
+    entry_va,
+    entry_size,
+    entry_signed,
+    entry_split,
+    older,
+    next_valid,
+    next_thread,
+    ins_lost
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = LK_RPL_ENTRIES;
+  localparam P = LK_LD_PIPES;
+  localparam T = LK_THREADS;
+  localparam IW = LK_LQ_IDX_W;
+  localparam RW = LK_ROB_W;
+  localparam CW = LK_RPL_IDX_W + 1;
+  localparam PROBE_W = 2;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [P-1:0] ins_valid_s4;
+  input wire [P*LK_TID_W-1:0] ins_thread_s4;
+  input wire [P*RW-1:0] ins_rob_s4;
+  input wire [P*IW-1:0] ins_lq_s4;
+  input wire [P-1:0] ins_epoch_s4;
+  input wire [P*LK_REASON_W-1:0] ins_reason_s4;
+  input wire [P*RW-1:0] ins_event_s4;
+  input wire [P*LK_VA_W-1:0] ins_va_s4;
+  input wire [P*LK_SIZE_W-1:0] ins_size_s4;
+  input wire [P-1:0] ins_signed_s4;
+  input wire [P-1:0] ins_split_s4;
+
+  output reg [P-1:0] rpl_park_valid;
+  output wire [P*IW-1:0] rpl_park_lq;
+  output wire [P-1:0] rpl_park_epoch;
+  output wire [P*LK_REASON_W-1:0] rpl_park_reason;
+  output wire [P*RW-1:0] rpl_park_event;
+
+  input wire [T-1:0] tlb_walk_done;
+  input wire [T-1:0] dc_mshr_free;
+  input wire [T*LK_MSHR_IDX_W-1:0] dc_mshr_count;
+  input wire sq_wake_std_valid;
+  input wire [LK_TID_W-1:0] sq_wake_std_thread;
+  input wire [RW-1:0] sq_wake_std_rob;
+  input wire sq_wake_drain_valid;
+  input wire [LK_TID_W-1:0] sq_wake_drain_thread;
+  input wire [RW-1:0] sq_wake_drain_rob;
+  input wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
+  input wire [LQ_ENTRIES-1:0] lq_epoch;
+
+  input wire [T-1:0] kill_valid;
+  input wire [T*RW-1:0] kill_rob;
+
+  input wire [N-1:0] load_mask;
+  input wire [N-1:0] take_mask;
+
+  output reg [N-1:0] entry_valid;
+  output reg [N-1:0] entry_woken;
+  output wire [N-1:0] entry_ready;
+  output reg [N-1:0] entry_drop;
+  output reg [N*LK_TID_W-1:0] entry_thread;
+  output reg [N*RW-1:0] entry_rob;
+  output reg [N*IW-1:0] entry_lq;
+  output reg [N-1:0] entry_epoch;
+  output reg [N*LK_REASON_W-1:0] entry_reason;
+  output reg [N*LK_VA_W-1:0] entry_va;
+  output reg [N*LK_SIZE_W-1:0] entry_size;
+  output reg [N-1:0] entry_signed;
+  output reg [N-1:0] entry_split;
+  output reg [N*N-1:0] older;
+  output reg [N-1:0] next_valid;
+  output reg [N*LK_TID_W-1:0] next_thread;
+  output reg [P-1:0] ins_lost;
+
+  reg [N-1:0] entry_issuing;
+  reg [N*RW-1:0] entry_event;
+
+  integer entry;
+  integer other;
+  integer pipe;
+  integer thread;
+
+  // ROB AGE
+  // Wrap-aware: a is older than b when b lies less than half the ROB space after a.
+  function older_rob;
+    input [RW-1:0] a;
+    input [RW-1:0] b;
+    reg [RW-1:0] distance;
+    begin
+      distance  = b - a;
+      older_rob = (distance != {RW{1'b0}}) && !distance[RW-1];
+    end
+  endfunction
+
+  function at_or_after;
+    input [RW-1:0] rob;
+    input [RW-1:0] from;
+    reg [RW-1:0] distance;
+    begin
+      distance = rob - from;
+      at_or_after = !distance[RW-1];
+    end
+  endfunction
+
+  function is_wait;
+    input [LK_REASON_W-1:0] reason;
+    begin
+      is_wait = (reason == LK_RPL_STDATA) || (reason == LK_RPL_PARTIAL) ||
+          (reason == LK_RPL_ATOMIC);
+    end
+  endfunction
+
+  // EVENTS OF THE PREVIOUS CYCLE
+  // An insert also matches these, because its stage 3 did not see them.
+  reg [T-1:0] walk_done_q;
+  reg [T-1:0] mshr_free_q;
+  reg std_valid_q;
+  reg [LK_TID_W-1:0] std_thread_q;
+  reg [RW-1:0] std_rob_q;
+  reg drain_valid_q;
+  reg [LK_TID_W-1:0] drain_thread_q;
+  reg [RW-1:0] drain_rob_q;
+  reg [LK_PROBE_QUEUE-1:0] probe_done_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_done_q <= {T{1'b0}};
+      mshr_free_q <= {T{1'b0}};
+      std_valid_q <= 1'b0;
+      std_thread_q <= {LK_TID_W{1'b0}};
+      std_rob_q <= {RW{1'b0}};
+      drain_valid_q <= 1'b0;
+      drain_thread_q <= {LK_TID_W{1'b0}};
+      drain_rob_q <= {RW{1'b0}};
+      probe_done_q <= {LK_PROBE_QUEUE{1'b0}};
+    end else begin
+      walk_done_q <= tlb_walk_done;
+      mshr_free_q <= dc_mshr_free;
+      std_valid_q <= sq_wake_std_valid;
+      std_thread_q <= sq_wake_std_thread;
+      std_rob_q <= sq_wake_std_rob;
+      drain_valid_q <= sq_wake_drain_valid;
+      drain_thread_q <= sq_wake_drain_thread;
+      drain_rob_q <= sq_wake_drain_rob;
+      probe_done_q <= dis_probe_done;
+    end
+  end
+
+  reg [T-1:0] mshr_none;
+
+  always @(*) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      mshr_none[thread] = (dc_mshr_count[thread*LK_MSHR_IDX_W+:LK_MSHR_IDX_W] == 0);
+    end
+  end
+
+  // Event match for one wait against one cycle's events.
+  function event_hit;
+    input [LK_TID_W-1:0] thread_id;
+    input [LK_REASON_W-1:0] reason;
+    input [RW-1:0] event_id;
+    input [T-1:0] walk_done;
+    input std_valid;
+    input [LK_TID_W-1:0] std_thread;
+    input [RW-1:0] std_rob;
+    input drain_valid;
+    input [LK_TID_W-1:0] drain_thread;
+    input [RW-1:0] drain_rob;
+    input [LK_PROBE_QUEUE-1:0] probe_done;
+    begin
+      case (reason)
+        LK_RPL_BANK: event_hit = 1'b1;
+        LK_RPL_TLB: event_hit = walk_done[thread_id];
+        LK_RPL_STDATA: event_hit = std_valid && (std_thread == thread_id) && (std_rob == event_id);
+        LK_RPL_PARTIAL, LK_RPL_ATOMIC:
+        event_hit = drain_valid && (drain_thread == thread_id) && at_or_after(drain_rob, event_id);
+        LK_RPL_PROBE: event_hit = probe_done[event_id[PROBE_W-1:0]];
+        default: event_hit = 1'b0;
+      endcase
+    end
+  endfunction
+
+  // KILL AND EPOCH
+  // The epoch vector is padded to a power of two so that no index passes its end.
+  localparam EPOCH_SPAN = 1 << IW;
+
+  reg [EPOCH_SPAN-1:0] epoch_span;
+  reg [  LK_TID_W-1:0] owner;
+
+  always @(*) begin
+    epoch_span = {EPOCH_SPAN{1'b0}};
+    epoch_span[LQ_ENTRIES-1:0] = lq_epoch;
+  end
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      owner = entry_thread[entry*LK_TID_W+:LK_TID_W];
+      entry_drop[entry] = entry_valid[entry] &&
+          ((kill_valid[owner] && at_or_after(entry_rob[entry*RW+:RW], kill_rob[owner*RW+:RW])) ||
+           (epoch_span[entry_lq[entry*IW+:IW]] != entry_epoch[entry]));
+    end
+  end
+
+  assign entry_ready = entry_valid & entry_woken & ~entry_issuing;
+
+  // WAIT COUNTS
+  // Counted over the entries held at the start of the cycle.
+  reg [T*CW-1:0] wait_count;
+
+  always @(*) begin
+    wait_count = {T * CW{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (entry_valid[entry] && is_wait(entry_reason[entry*LK_REASON_W+:LK_REASON_W])) begin
+        if (entry_thread[entry*LK_TID_W]) wait_count[CW+:CW] = wait_count[CW+:CW] + 1'b1;
+        else wait_count[0+:CW] = wait_count[0+:CW] + 1'b1;
+      end
+    end
+  end
+
+  // INSERT OR PARK
+  reg [P-1:0] ins_killed;
+  reg [P-1:0] ins_take;
+  reg [P-1:0] ins_woken;
+  reg [CW-1:0] waits_before;
+  reg [LK_TID_W-1:0] thread_in;
+  reg [RW-1:0] rob_in;
+  reg [LK_REASON_W-1:0] reason_in;
+  reg [RW-1:0] event_in;
+
+  always @(*) begin
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      thread_in = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
+      rob_in = ins_rob_s4[pipe*RW+:RW];
+      reason_in = ins_reason_s4[pipe*LK_REASON_W+:LK_REASON_W];
+      event_in = ins_event_s4[pipe*RW+:RW];
+
+      ins_killed[pipe] = kill_valid[thread_in] && at_or_after(rob_in, kill_rob[thread_in*RW+:RW]);
+
+      if (reason_in == LK_RPL_MSHR)
+        ins_woken[pipe] = dc_mshr_free[thread_in] || mshr_free_q[thread_in] || mshr_none[thread_in];
+      else
+        ins_woken[pipe] = event_hit(
+          thread_in,
+          reason_in,
+          event_in,
+          tlb_walk_done,
+          sq_wake_std_valid,
+          sq_wake_std_thread,
+          sq_wake_std_rob,
+          sq_wake_drain_valid,
+          sq_wake_drain_thread,
+          sq_wake_drain_rob,
+          dis_probe_done
+        ) || event_hit(
+          thread_in,
+          reason_in,
+          event_in,
+          walk_done_q,
+          std_valid_q,
+          std_thread_q,
+          std_rob_q,
+          drain_valid_q,
+          drain_thread_q,
+          drain_rob_q,
+          probe_done_q
+        );
+
+      waits_before = wait_count[thread_in*CW+:CW];
+      for (other = 0; other < pipe; other = other + 1) begin
+        if (ins_take[other] && (ins_thread_s4[other*LK_TID_W+:LK_TID_W] == thread_in) && is_wait(
+                ins_reason_s4[other*LK_REASON_W+:LK_REASON_W]
+            ))
+          waits_before = waits_before + 1'b1;
+      end
+
+      rpl_park_valid[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] &&
+          ((reason_in == LK_RPL_MISS) ||
+           (is_wait(reason_in) && (waits_before >= LK_RPL_WAIT_MAX)));
+      ins_take[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] && !rpl_park_valid[pipe];
+    end
+  end
+
+  assign rpl_park_lq = ins_lq_s4;
+  assign rpl_park_epoch = ins_epoch_s4;
+  assign rpl_park_reason = ins_reason_s4;
+  assign rpl_park_event = ins_event_s4;
+
+  // FREE SLOTS
+  // Pipe 0 takes the lowest free entry, pipe 1 the next one, or the lowest
+  // when pipe 0 inserts nothing.
+  reg [N-1:0] first_free;
+  reg [N-1:0] second_free;
+  reg found_first;
+  reg found_second;
+  reg [P*N-1:0] slot_hot;
+
+  always @(*) begin
+    first_free   = {N{1'b0}};
+    second_free  = {N{1'b0}};
+    found_first  = 1'b0;
+    found_second = 1'b0;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (!entry_valid[entry]) begin
+        if (!found_first) begin
+          first_free[entry] = 1'b1;
+          found_first = 1'b1;
+        end else if (!found_second) begin
+          second_free[entry] = 1'b1;
+          found_second = 1'b1;
+        end
+      end
+    end
+
+    slot_hot[0*N+:N] = ins_take[0] ? first_free : {N{1'b0}};
+    slot_hot[1*N+:N] = !ins_take[1] ? {N{1'b0}} : ins_take[0] ? second_free : first_free;
+    ins_lost[0] = ins_take[0] && !found_first;
+    ins_lost[1] = ins_take[1] && (ins_take[0] ? !found_second : !found_first);
+  end
+
+  // MSHR WAKE
+  // A freed MSHR wakes the oldest unwoken MSHR waiter of its thread.
+  reg  [N-1:0] mshr_waiting;
+  wire [N-1:0] mshr_oldest;
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      mshr_waiting[entry] = entry_valid[entry] && !entry_woken[entry] &&
+          (entry_reason[entry*LK_REASON_W+:LK_REASON_W] == LK_RPL_MSHR);
+    end
+  end
+
+  lk_rpl_oldest #(
+      .ENTRIES(N)
+  ) u_mshr_oldest (
+      .candidates(mshr_waiting),
+      .older     (older),
+      .oldest_hot(mshr_oldest)
+  );
+
+  reg [N-1:0] wake;
+  reg [LK_TID_W-1:0] thread_of;
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      thread_of = entry_thread[entry*LK_TID_W+:LK_TID_W];
+      if (entry_reason[entry*LK_REASON_W+:LK_REASON_W] == LK_RPL_MSHR)
+        wake[entry] = (mshr_oldest[entry] && dc_mshr_free[thread_of]) || mshr_none[thread_of];
+      else
+        wake[entry] = event_hit(
+          thread_of,
+          entry_reason[entry*LK_REASON_W+:LK_REASON_W],
+          entry_event[entry*RW+:RW],
+          tlb_walk_done,
+          sq_wake_std_valid,
+          sq_wake_std_thread,
+          sq_wake_std_rob,
+          sq_wake_drain_valid,
+          sq_wake_drain_thread,
+          sq_wake_drain_rob,
+          dis_probe_done
+        );
+    end
+  end
+
+  // NEXT STATE
+  reg [N-1:0] ins_hot_any;
+
+  always @(*) begin
+    ins_hot_any = {N{1'b0}};
+    for (pipe = 0; pipe < P; pipe = pipe + 1) ins_hot_any = ins_hot_any | slot_hot[pipe*N+:N];
+    next_valid = (entry_valid & ~entry_drop & ~take_mask) | ins_hot_any;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      next_thread[entry*LK_TID_W+:LK_TID_W] = entry_thread[entry*LK_TID_W+:LK_TID_W];
+      for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+        if (slot_hot[pipe*N+entry])
+          next_thread[entry*LK_TID_W+:LK_TID_W] = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
+      end
+    end
+  end
+
+  // AGE MATRIX UPDATE
+  reg [N*N-1:0] older_d;
+  reg [RW-1:0] rob_j;
+  reg [RW-1:0] rob_i;
+  reg [LK_TID_W-1:0] thread_j;
+  reg [LK_TID_W-1:0] thread_i;
+
+  always @(*) begin
+    older_d = older;
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      for (other = 0; other < N; other = other + 1) begin
+        rob_i = entry_rob[entry*RW+:RW];
+        rob_j = entry_rob[other*RW+:RW];
+        thread_i = entry_thread[entry*LK_TID_W+:LK_TID_W];
+        thread_j = entry_thread[other*LK_TID_W+:LK_TID_W];
+        for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+          if (slot_hot[pipe*N+other]) begin
+            rob_j = ins_rob_s4[pipe*RW+:RW];
+            thread_j = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
+          end
+          if (slot_hot[pipe*N+entry]) begin
+            rob_i = ins_rob_s4[pipe*RW+:RW];
+            thread_i = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
+          end
+        end
+        if (ins_hot_any[entry] || ins_hot_any[other])
+          older_d[entry*N+other] = (entry != other) && (thread_i == thread_j) && older_rob(
+            rob_j, rob_i
+          );
+      end
+    end
+  end
+
+  // ENTRY REGISTERS
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      entry_valid <= {N{1'b0}};
+      entry_woken <= {N{1'b0}};
+      entry_issuing <= {N{1'b0}};
+      entry_thread <= {N * LK_TID_W{1'b0}};
+      entry_rob <= {N * RW{1'b0}};
+      entry_lq <= {N * IW{1'b0}};
+      entry_epoch <= {N{1'b0}};
+      entry_reason <= {N * LK_REASON_W{1'b0}};
+      entry_event <= {N * RW{1'b0}};
+      older <= {N * N{1'b0}};
+    end else begin
+      entry_valid <= next_valid;
+      entry_thread <= next_thread;
+      older <= older_d;
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        entry_woken[entry]   <= entry_woken[entry] || wake[entry];
+        entry_issuing[entry] <= entry_issuing[entry] || load_mask[entry];
+        for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+          if (slot_hot[pipe*N+entry]) begin
+            entry_woken[entry] <= ins_woken[pipe];
+            entry_issuing[entry] <= 1'b0;
+            entry_rob[entry*RW+:RW] <= ins_rob_s4[pipe*RW+:RW];
+            entry_lq[entry*IW+:IW] <= ins_lq_s4[pipe*IW+:IW];
+            entry_epoch[entry] <= ins_epoch_s4[pipe];
+            entry_reason[entry*LK_REASON_W+:LK_REASON_W] <= ins_reason_s4[pipe*LK_REASON_W+:LK_REASON_W];
+            entry_event[entry*RW+:RW] <= ins_event_s4[pipe*RW+:RW];
+          end
+        end
+      end
+    end
+  end
+
+  // ACCESS FIELDS
+  // Datapath only, so these have no reset.
+  always @(posedge clk) begin
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+        if (slot_hot[pipe*N+entry]) begin
+          entry_va[entry*LK_VA_W+:LK_VA_W] <= ins_va_s4[pipe*LK_VA_W+:LK_VA_W];
+          entry_size[entry*LK_SIZE_W+:LK_SIZE_W] <= ins_size_s4[pipe*LK_SIZE_W+:LK_SIZE_W];
+          entry_signed[entry] <= ins_signed_s4[pipe];
+          entry_split[entry] <= ins_split_s4[pipe];
+        end
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,6 @@
+rtl/rpl/lk_rpl_oldest.v
+rtl/rpl/lk_rpl_flush.v
+rtl/rpl/lk_rpl_entries.v
+rtl/rpl/lk_rpl_issue.v
+rtl/rpl/lk_rpl_credit.v
+rtl/rpl/lk_rpl.v
