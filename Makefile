@@ -22,7 +22,7 @@ MODEL_TIMEOUT := 300
 ci: lint test elab mutants
 
 check-tools:
-	@for tool in $(firstword $(SIM)) $(firstword $(ELAB_LINT)) verilator slang; do \
+	@for tool in $(firstword $(SIM)) $(firstword $(ELAB_LINT)) verilator slang eqy; do \
 	  command -v $$tool > /dev/null || { echo "$$tool is not on PATH"; exit 1; }; \
 	done
 
@@ -138,15 +138,16 @@ WAIVED_MUTANTS := $(shell sed -e 's/$(HASH).*//' $(MUTANT_WAIVERS) 2>/dev/null |
 
 mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/status) | $(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_WAIVERS)
 	@sed -e 's/$(HASH).*//' $(MUTANT_WAIVERS) | awk -F'\t' 'NF && NF != 2 {print "$(MUTANT_WAIVERS): a waiver is <id> <tab> <reason>: " $$0; bad = 1} NF {n++} END {if (n > 2) {print "$(MUTANT_WAIVERS): at most two waivers"; bad = 1} exit bad}'
-	@killed=0; survived=0; waived=0; other=0; \
+	@killed=0; proved=0; survived=0; waived=0; other=0; \
 	for id in $(MUTANT_IDS); do \
 	  case "$$(cat $(BUILD)/mutants/$$id/status)" in \
 	    KILLED) killed=$$((killed + 1));; \
+	    EQUIVALENT) proved=$$((proved + 1));; \
 	    SURVIVED) case " $(WAIVED_MUTANTS) " in *" $$id "*) waived=$$((waived + 1));; *) survived=$$((survived + 1));; esac;; \
 	    *) other=$$((other + 1));; \
 	  esac; \
 	done; \
-	echo "$$killed killed, $$survived survived, $$waived waived, $$other not judged"; \
+	echo "$$killed killed, $$proved proved equivalent, $$survived survived, $$waived waived, $$other not judged"; \
 	if [ $(words $(MUTANT_IDS)) = 0 ]; then echo "no mutant row belongs to a unit listed in $(MUTANT_UNITS)"; fi; \
 	[ $$survived = 0 ] && [ $$other = 0 ]
 

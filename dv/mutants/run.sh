@@ -44,6 +44,31 @@ NEW=$new awk -v n="$line" 'NR == n {match($0, /^ */); $0 = substr($0, 1, RLENGTH
   "$copy/$file" >"$out/mutated.v"
 mv "$out/mutated.v" "$copy/$file"
 
+# PROVED EQUIVALENT
+# A row listed in equivalent.tsv is judged by an equivalence proof of its module
+# against the unchanged one, never by a test.
+if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' "$root/dv/mutants/equivalent.tsv"; then
+  module=$(basename "$file" .v)
+  cat >"$out/proof.eqy" <<EOF
+[gold]
+read_verilog -I $root/rtl/include -I $root/rtl/common $root/$file
+prep -top $module
+
+[gate]
+read_verilog -I $root/rtl/include -I $root/rtl/common $copy/$file
+prep -top $module
+
+[strategy sby]
+use sby
+depth 2
+engine smtbmc bitwuzla
+EOF
+  if (cd "$out" && timeout 900 eqy -f proof.eqy >proof.log 2>&1); then
+    finish EQUIVALENT "proved by eqy"
+  fi
+  finish NOT-PROVED "log ${out#"$root"/}/proof.log"
+fi
+
 # The copy gets a make of its own, not the jobserver of the caller.
 env -u MAKEFLAGS -u MAKELEVEL make -C "$copy" test ONLY="$test" >"$out/test.log" 2>&1 || true
 case $(cat "$copy/build/test/$run/status" 2>/dev/null) in
