@@ -15,17 +15,19 @@ There are four alloc lanes. A cycle carries at most three loads and one
 store-kind op (store, fence, LR, SC or AMO) over both threads, in program
 order per thread, and either thread may use any lane.
 
-The LQ index of a load is picked by its ordinal among the cycle's load
-lanes, counted from lane 0:
+The LQ index of a load is picked by its ordinal among the cycle's valid
+load lanes, counted from lane 0 whether or not the lane's thread is ready:
 
 - the first load takes the lowest free entry,
 - the second load takes the second lowest free entry,
 - the third load takes the highest free entry.
 
 The store-kind op takes the lowest free SQ entry. The three LQ picks are
-distinct whenever three LQ entries are free, which every accepted group
-guarantees (see Readiness). The pickers are parallel prefix circuits on the
-registered free vector, so no lane waits for another.
+distinct whenever three LQ entries are free, which a high ready guarantees
+(see Readiness). The pickers are parallel prefix circuits on the registered
+free vector, so no lane waits for another. Because the ordinals do not
+depend on the readies, the index mux is selected by the valids and kinds
+alone.
 
 A lane writes its queue (``alloc_lq_we`` or ``alloc_sq_we``) only when it is
 valid, of the right kind and its thread's ready is high. The LQ and SQ take
@@ -116,12 +118,20 @@ any group of up to three loads and one store-kind op of thread ``t``. Both
 threads may allocate in one cycle only if both readies are high and the
 combined group keeps to the lane limits. A group that fits for each thread
 alone also fits jointly, because each ready covers three loads against the
-free shared count. A valid lane whose thread is not ready, or a cycle past
-the lane limits, is a protocol breach. The bound checker fails on it, and
-the unit drops that lane's write so that its own state stays consistent.
+free shared count.
 
-Readies are low while ``rst_n`` is low and high in the first cycle after
-reset, when every queue is empty.
+A valid lane whose thread's ready is low is legal. It does not transfer,
+writes no queue and changes no count, and it still takes its place in the
+load ordinals. The lane limits (three loads and one store-kind op) are
+counted over every valid lane of the cycle, ready or not, and a cycle past
+them is a protocol breach. The bound checker fails on such a cycle, and the
+unit drops the lanes past the limits so that its own state stays
+consistent.
+
+The readies are registers that reset low. They stay low while ``rst_n`` is
+low and rise at the first rising edge at which ``rst_n`` is sampled high,
+when every queue is empty. No output of the unit depends combinationally on
+``rst_n``.
 
 Frees and counts
 ----------------
@@ -252,12 +262,17 @@ Verification
 
 The unit testbench (``dv/unit/alloc``) drives random groups, frees and MSHR
 counts and compares every index, ready and count with a reference model of
-the rules above. It runs at the default sizes, at LQ 32 and 96, SQ 24 and
-64, and at LQ 8 with SQ 6. The bound checker (``lk_alloc_chk``) asserts the
-lane limits, the ready protocol, distinct and free indices, that the counts
-match the owner bits, caps and reservations. The testbench also resets the
+the rules above. Threads that are not ready also present lanes, and the
+model expects them to take part in the ordinals and to transfer nothing. It
+runs at the default sizes, at LQ 32 and 96, SQ 24 and 64, and at LQ 8 with
+SQ 6. The bound checker (``lk_alloc_chk``) asserts the
+lane limits over valid lanes, that a lane writes exactly when it is valid
+and its thread is ready, distinct and free indices, that the counts match
+the owner bits, caps and reservations, and that the readies are low in
+reset and rise at the first edge after it. The testbench also resets the
 unit in mid-traffic and allocates in the first cycle after reset, and it
 fails unless the run reached each edge it counts (a thread blocked by its
 cap, by the shared pool and by the miss cap, a thread allocating from its
 reservation while the sibling is at its cap, both threads in one cycle, full
-groups and bursts of frees). It also builds and passes in Verilator.
+groups, bursts of frees, lanes of a thread that is not ready, and picks
+shifted by such lanes). It also builds and passes in Verilator.

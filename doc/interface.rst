@@ -729,7 +729,10 @@ cycle. It names the oldest load ``L`` of the thread such that, at the event:
   data, or ``L`` was ordered by an incomplete FENCE or acquire.
 
 An older load on another line does not make ``L`` stale, because RVWMO
-orders only same-address loads without a fence.
+orders only same-address loads without a fence. An older load whose physical
+address is not yet known counts as being on the line, because it may read
+it. Such a search can name a load that the final addresses would not, which
+costs a flush and never a wrong value. The reference model must accept it.
 
 While a search of a thread is pending for a line, every load of that thread
 to the line whose stage 3 comes after the event cycle replays with

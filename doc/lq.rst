@@ -57,6 +57,10 @@ the entry keeps both.
      - 1 per half
      - stage 4
      - the half read its data
+   * - addressed
+     - 1 per half
+     - stage 2
+     - the half's PA word and mask are in the entry
    * - forwarded from SQ, ROB id
      - 1 + 8 per half
      - stage 4
@@ -170,8 +174,12 @@ matches when it is live, of the same thread, younger than the store, and one
 of its executed halves overlaps one of the store's halves in the same
 doubleword without having forwarded from this store or a younger one. A
 half that forwarded from the store buffer counts as having forwarded from a
-store older than every store in the SQ. The oldest matching load is the
-result. It is registered, so the result is valid at S5 in the next cycle.
+store older than every store in the SQ. The load pipe reports a half that
+forwarded from an SQ store that had already committed in the same way
+(``s4_fwd_sb``), because a committed store is older than every store that
+can still resolve and its ROB id may lie outside the load's 128-id window.
+The oldest matching load is the result. It is registered, so the result is
+valid at S5 in the next cycle.
 
 Line CAM and snapshots
 ----------------------
@@ -179,20 +187,48 @@ Line CAM and snapshots
 A line search is judged against the LQ as it stood at its event. The LQ
 keeps four snapshot slots, one per probe queue entry. In the event cycle the
 probe queue writes a slot (``lsnap_valid``, ``lsnap_slot``,
-``lsnap_thread``) and the LQ captures, for that thread:
+``lsnap_thread``) and the LQ captures, per half, for every live load of that
+thread:
 
-- the halves that had read their data (the executed bits, plus the loads
-  that the pipes name on ``lsnap_pipe_*`` because they passed a stage 2 hit
-  and have not yet written stage 4),
-- the loads not yet performed (live and not every half executed),
-- the loads marked ordered.
+- whether the half had read its data: its executed bit is set, or the pipes
+  name it on ``lsnap_pipe_*``,
+- whether it had not (every other half, including those of loads in stage 2
+  or earlier),
+- and, per load, whether it is marked ordered.
+
+The pipes name the loads that are in stage 3 in the event cycle after a
+stage 2 hit, and those in stage 4 whose executed bit is not yet set. A load
+in stage 2 in the event cycle is never named, whatever the kind of event,
+so it counts as not having read. Its stage 3 comes after the event and
+replays on the pending search.
 
 A bit is cleared from every slot when its entry is allocated again, so a
 slot never speaks for a later load in the same entry. A search names the
-slot and the line. A load matches when it is live, one of its halves lies
-on the line and had read its data in the snapshot, and either it was
-ordered in the snapshot or an older load of its thread was not yet performed
-in it. The oldest match is registered and output in the next cycle.
+slot and the line, and a load ``L`` matches when it is live and:
+
+- one of its halves lies on the line and had read in the snapshot, and
+- either ``L`` was ordered in the snapshot, or an older live load of its
+  thread has a half that had not read in the snapshot and lies on the line.
+
+An older load on another line never makes ``L`` stale, because loads to
+different lines are not ordered against each other without a fence. Halves
+are judged one by one, so an older split load whose half on the line had
+read does not make ``L`` stale through its other half.
+
+The LQ knows a half's line only once its stage 2 has written the PA, so a
+half whose PA is not yet in the entry (addressed clear) counts as lying on
+the line for the second test. Such a load may turn out to be on the line and
+would then read the new data after the search, so ``L`` has to be named now.
+When it turns out to be on another line the flush is not needed, and the
+search names a load that the interface rule, stated with the lines that the
+loads will read, would not name. A half that receives its PA between the
+event and the search is compared by that PA.
+
+The named load is never committed. Every older load that makes ``L`` stale
+has not read by the search, because a load on the line replays until the
+search has ended and a load without a PA has not yet reached stage 3. A
+fence or acquire that orders ``L`` completes only after the search. The
+oldest match is registered and output in the next cycle.
 
 Ports
 -----
@@ -252,7 +288,8 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
    * - ``s4_fwd_sq``, ``s4_fwd_rob``, ``s4_fwd_sb``
      - 1, 8, 1 per pipe
      - in
-     - forwarded from the SQ store with this ROB id, or from the SB
+     - forwarded from the SQ store with this ROB id, or from the SB or a
+       committed SQ store
      - c
    * - ``park_valid``, ``park_lq``, ``park_epoch``, ``park_reason``, ``park_event``
      - per pipe
@@ -347,7 +384,8 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
    * - ``lsnap_pipe_valid``, ``lsnap_pipe_lq``, ``lsnap_pipe_half``
      - 4 lanes
      - in
-     - loads past a stage 2 hit, not yet at the LQ
+     - halves in stage 3 after a stage 2 hit, or in stage 4 with the
+       executed bit not yet set (one lane per stage and pipe)
      - c
    * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
      - 1, 2, 34
@@ -372,6 +410,8 @@ Rules for the neighbours
 - Stage 4 of a half follows stage 2 of the same half, and a load parks only
   after its stage 2, so that every executed half and every parked load has
   its PA and VA in the entry.
+- The pipes name on ``lsnap_pipe_*`` only halves in stage 3 or 4, never a
+  load in stage 2, and only after the half's stage 2 wrote its PA.
 - A load parks only for store data, a partial overlap, an atomic or a line
   fill. The other replay reasons belong to the replay queue.
 - Stage writes for an entry that is not live, or carries an old epoch, are
@@ -395,11 +435,14 @@ behind them in one cycle and registers the removal lanes.
 
 We synthesized ``lk_lq`` alone at 72 entries with the slow-corner RVT
 libraries of the PDK, taking every input as arriving at the clock edge. It
-met 3.125 ns in the synthesis estimate (about 174,000 cells, 27,700 of them
-flops), and its longest path runs from ``lcam_slot`` through the snapshot
-select, the line compare and the age select to the result register. Inputs
-that the neighbours drive late in the cycle (``flush_*``, the CAM ports) will
-eat into that margin, so the unit has not yet been timed in the full design.
+met 3.125 ns in the synthesis estimate (about 176,000 cells, 28,200 of them
+flops). Its longest path runs from ``lcam_line`` through the line compare,
+the reduction over the older loads that had not read, and the age select to
+the result register. The margin it reports is what is left after trading spare
+time for area, and its guess without loads for a build aimed at speed
+leaves about 1.6 ns. Inputs that the
+neighbours drive late in the cycle (``flush_*``, the CAM ports) will eat
+into the margin, so the unit has not yet been timed in the full design.
 
 Sizes
 -----
@@ -417,10 +460,17 @@ cycle. Stage writes with a stale epoch, flushes that cut through a cycle's
 alloc lanes, a reset in mid-traffic with traffic in the first cycle after
 it, and a random start state are part of the runs. It covers the forwarded-from
 reuse sequence of the design review (finding R9), a flush that leaves the
-other thread untouched, and the removal walk. The bound checker
+other thread untouched, and the removal walk. Directed line search cases
+replay, at the LQ ports, the cycles of the pipeline model's cases
+``dir_probe_commit``, ``dir_probe_commit_backward``, ``dir_probe_stage2`` and
+``dir_probe_other_line`` from their events to their searches, and check the
+named load (or that none is named) against the case. Two more cases check
+that an older load in stage 3 at the event counts as having read, and that a
+search names a load ordered by a fence that completed after the event. The bound checker
 (``lk_lq_chk``) asserts ring consistency, that no entry is lost or held
 twice between the free list and the rings, that a commit names the ring
-head, that a flush changes only its thread, and that filter inserts come
-only for live entries. It runs at 72, 32, 96 and 8 entries on the seeds in
+head, that a flush changes only its thread, that filter inserts come
+only for live entries, and that every half named by the pipes at a line
+event has its PA. It runs at 72, 32, 96 and 8 entries on the seeds in
 the test list, and it also builds and passes in Verilator. Formal proofs of
 these properties have not been run yet.

@@ -61,9 +61,18 @@ module lk_alloc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) loads <= 3 && stores <= 1);
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-    a_ready_held :
+    // A valid lane of a thread that is not ready is legal and simply does not transfer.
+    a_write_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_valid[lane] |-> alloc_ready[alloc_thread[lane]]);
+      alloc_lq_we[lane] || alloc_sq_we[lane] |->
+      alloc_valid[lane] && alloc_ready[alloc_thread[lane]]);
+    a_lq_write_kind :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_lq_we[lane] |-> alloc_kind[lane*3+:3] == LK_KIND_LOAD && !alloc_sq_we[lane]);
+    a_ready_lane_written :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_valid[lane] && alloc_ready[alloc_thread[lane]] && loads <= 3 && stores <= 1 |->
+      alloc_lq_we[lane] || alloc_sq_we[lane]);
     a_lq_index_free :
     assert property (@(posedge clk) disable iff (!rst_n)
       alloc_lq_we[lane] |-> lq_free_q[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]]);
@@ -77,6 +86,13 @@ module lk_alloc_chk #(
         alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] != alloc_lq[other*LK_LQ_IDX_W+:LK_LQ_IDX_W]);
     end
   end
+
+  // RESET
+  // Readies are registers that reset low and rise at the first edge after the release. The
+  // check in reset samples at the falling edge, because at the start of a run the registers
+  // only take their reset value at the first rising edge.
+  a_ready_in_reset :
+  assert property (@(negedge clk) !rst_n |-> alloc_ready == 2'b00);
 
   a_lq_free_of_held :
   assert property (@(posedge clk) disable iff (!rst_n) (lq_free & lq_free_q) == '0);
@@ -128,6 +144,12 @@ module lk_alloc_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       sq_taken > 0 |-> sq_held + sq_taken <=
       ($past(dc_mshr_count[thread*4+:4]) > 3 ? LK_SQ_MISS_CAP : LK_SQ_CAP));
+    // The queues are empty after reset, so only a miss cap below one group can keep it low.
+    a_ready_after_reset :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !$past(rst_n) |-> !alloc_ready[thread] ##1
+      (alloc_ready[thread] || $past(dc_mshr_count[thread*4+:4]) > 3 &&
+       (LK_LQ_MISS_CAP < 3 || LK_SQ_MISS_CAP < 1)));
     a_reserve_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && lq_held + 3 <= LK_LQ_RSV && sq_held + 1 <= LK_SQ_RSV |-> alloc_ready[thread]);

@@ -20,6 +20,11 @@ module lk_lq_chk #(
     cmt_kind,
     flush_valid,
     flush_thread,
+    lsnap_valid,
+    lsnap_thread,
+    lsnap_pipe_valid,
+    lsnap_pipe_lq,
+    lsnap_pipe_half,
     rei_valid,
     rei_ready,
     rei_lq,
@@ -32,6 +37,7 @@ module lk_lq_chk #(
     entry_woken,
     entry_thread,
     entry_epoch,
+    entry_addressed,
     entry_flt_ins,
     entry_fwd_sq,
     entry_fwd_sb,
@@ -76,6 +82,11 @@ module lk_lq_chk #(
   input logic [11:0] cmt_kind;
   input logic flush_valid;
   input logic flush_thread;
+  input logic lsnap_valid;
+  input logic lsnap_thread;
+  input logic [3:0] lsnap_pipe_valid;
+  input logic [4*IW-1:0] lsnap_pipe_lq;
+  input logic [3:0] lsnap_pipe_half;
   input logic rei_valid;
   input logic rei_ready;
   input logic [IW-1:0] rei_lq;
@@ -88,6 +99,7 @@ module lk_lq_chk #(
   input logic [N-1:0] entry_woken;
   input logic [N-1:0] entry_thread;
   input logic [N-1:0] entry_epoch;
+  input logic [2*N-1:0] entry_addressed;
   input logic [2*N-1:0] entry_flt_ins;
   input logic [2*N-1:0] entry_fwd_sq;
   input logic [2*N-1:0] entry_fwd_sb;
@@ -241,6 +253,15 @@ module lk_lq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n)
       park_valid[pipe] |->
       park_reason[pipe*3+:3] inside {LK_RPL_STDATA, LK_RPL_PARTIAL, LK_RPL_ATOMIC, LK_RPL_MISS});
+  end
+
+  // A load that the pipes name at a line event is past its stage 2, so its half has a PA.
+  for (genvar lane = 0; lane < 4; lane++) begin : g_snap
+    a_snapshot_pipe_addressed :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      lsnap_valid && lsnap_pipe_valid[lane] && entry_live[lsnap_pipe_lq[lane*IW+:IW]] &&
+      entry_thread[lsnap_pipe_lq[lane*IW+:IW]] == lsnap_thread |->
+      entry_addressed[lsnap_pipe_half[lane]*N+lsnap_pipe_lq[lane*IW+:IW]]);
   end
 
   // OUTPUT HANDSHAKES

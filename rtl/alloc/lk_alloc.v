@@ -133,31 +133,36 @@ module lk_alloc #(
       lane_load[lane] = lane_ok[lane] & (lane_kind == LK_KIND_LOAD);
       lane_store[lane] = lane_ok[lane] & (lane_kind != LK_KIND_LOAD);
 
-      // A lane past the lane limits is dropped to keep the free vectors exact.
-      if (lane_load[lane] && load_ordinal != 2'd3) begin
-        alloc_lq_we[lane] = 1'b1;
-        lq_taken_by[lane_thread] = lq_taken_by[lane_thread] + 3'd1;
-        case (load_ordinal)
-          2'd0: begin
-            alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_first_index;
-            lq_taken = lq_taken | lq_first_hot;
-          end
-          2'd1: begin
-            alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_second_index;
-            lq_taken = lq_taken | lq_second_hot;
-          end
-          default: begin
-            alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_last_index;
-            lq_taken = lq_taken | lq_last_hot;
-          end
-        endcase
+      // Ordinals count valid lanes, ready or not, so the index mux does not wait for the ready
+      // and a lane past the lane limits is dropped to keep the free vectors exact.
+      if (alloc_valid[lane] && lane_kind == LK_KIND_LOAD && load_ordinal != 2'd3) begin
+        if (lane_load[lane]) begin
+          alloc_lq_we[lane] = 1'b1;
+          lq_taken_by[lane_thread] = lq_taken_by[lane_thread] + 3'd1;
+          case (load_ordinal)
+            2'd0: begin
+              alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_first_index;
+              lq_taken = lq_taken | lq_first_hot;
+            end
+            2'd1: begin
+              alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_second_index;
+              lq_taken = lq_taken | lq_second_hot;
+            end
+            default: begin
+              alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_last_index;
+              lq_taken = lq_taken | lq_last_hot;
+            end
+          endcase
+        end
         load_ordinal = load_ordinal + 2'd1;
       end
-      if (lane_store[lane] && !store_seen) begin
-        alloc_sq_we[lane] = 1'b1;
-        alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] = sq_first_index;
-        sq_taken = sq_first_hot;
-        sq_taken_by[lane_thread] = 1'b1;
+      if (alloc_valid[lane] && lane_kind != LK_KIND_LOAD && !store_seen) begin
+        if (lane_store[lane]) begin
+          alloc_sq_we[lane] = 1'b1;
+          alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] = sq_first_index;
+          sq_taken = sq_first_hot;
+          sq_taken_by[lane_thread] = 1'b1;
+        end
         store_seen = 1'b1;
       end
     end

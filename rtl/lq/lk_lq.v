@@ -262,6 +262,7 @@ module lk_lq #(
   /* verilator lint_on UNUSEDSIGNAL */
   wire [N-1:0] entry_woken;
   wire [2*N-1:0] entry_exec;
+  wire [2*N-1:0] entry_addressed;
   wire [2*N-1:0] entry_fwd_sq;
   wire [2*N-1:0] entry_flt_ins;
   wire [N*LK_ROB_W-1:0] entry_rob;
@@ -441,6 +442,7 @@ module lk_lq #(
       .entry_parked     (entry_parked),
       .entry_woken      (entry_woken),
       .entry_exec       (entry_exec),
+      .entry_addressed  (entry_addressed),
       .entry_fwd_sq     (entry_fwd_sq),
       .entry_fwd_sb     (entry_fwd_sb),
       .entry_flt_ins    (entry_flt_ins),
@@ -583,6 +585,7 @@ module lk_lq #(
       .entry_ordered   (entry_ordered),
       .entry_split     (entry_split),
       .entry_exec      (entry_exec),
+      .entry_addressed (entry_addressed),
       .entry_word      (entry_word),
       .entry_rob       (entry_rob),
       .entry_pc        (entry_pc),

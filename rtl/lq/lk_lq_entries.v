@@ -73,6 +73,7 @@ module lk_lq_entries #(
     entry_parked,
     entry_woken,
     entry_exec,
+    entry_addressed,
     entry_fwd_sq,
     entry_fwd_sb,
     entry_flt_ins,
@@ -172,6 +173,7 @@ module lk_lq_entries #(
   output wire [N-1:0] entry_parked;
   output wire [N-1:0] entry_woken;
   output wire [2*N-1:0] entry_exec;  // half 1 above half 0
+  output wire [2*N-1:0] entry_addressed;
   output wire [2*N-1:0] entry_fwd_sq;
   output wire [2*N-1:0] entry_fwd_sb;
   output wire [2*N-1:0] entry_flt_ins;
@@ -271,6 +273,7 @@ module lk_lq_entries #(
       reg parked_q;
       reg woken_q;
       reg [1:0] exec_q;
+      reg [1:0] addressed_q;  // stage 2 wrote the half's PA
       reg [1:0] fwd_sq_q;
       reg [1:0] fwd_sb_q;
       reg [1:0] flt_ins_q;
@@ -391,6 +394,7 @@ module lk_lq_entries #(
           parked_q <= 1'b0;
           woken_q <= 1'b0;
           exec_q <= 2'b00;
+          addressed_q <= 2'b00;
           fwd_sq_q <= 2'b00;
           fwd_sb_q <= 2'b00;
           flt_ins_q <= 2'b00;
@@ -404,6 +408,7 @@ module lk_lq_entries #(
           parked_q <= 1'b0;
           woken_q <= 1'b0;
           exec_q <= 2'b00;
+          addressed_q <= 2'b00;
           fwd_sq_q <= 2'b00;
           fwd_sb_q <= 2'b00;
           flt_ins_q <= 2'b00;
@@ -435,6 +440,7 @@ module lk_lq_entries #(
           // Stage writes, one half each
           for (port = 0; port < P; port = port + 1) begin
             if (s2_hit[port] && !s2_half[port]) split_q <= s2_split[port];
+            if (s2_hit[port]) addressed_q[s2_half[port]] <= 1'b1;
             if (s3_hit[port]) flt_ins_q[s3_flt_half[port]] <= 1'b1;
             if (s4_hit[port]) begin
               exec_q[s4_half[port]]   <= s4_exec[port];
@@ -483,6 +489,8 @@ module lk_lq_entries #(
       assign entry_woken[entry] = woken_q;
       assign entry_exec[entry] = exec_q[0];
       assign entry_exec[N+entry] = exec_q[1];
+      assign entry_addressed[entry] = addressed_q[0];
+      assign entry_addressed[N+entry] = addressed_q[1];
       assign entry_fwd_sq[entry] = fwd_sq_q[0];
       assign entry_fwd_sq[N+entry] = fwd_sq_q[1];
       assign entry_fwd_sb[entry] = fwd_sb_q[0];

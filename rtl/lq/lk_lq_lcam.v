@@ -24,6 +24,7 @@ module lk_lq_lcam #(
     entry_ordered,
     entry_split,
     entry_exec,
+    entry_addressed,
     entry_word,
     entry_rob,
     entry_pc,
@@ -69,6 +70,7 @@ module lk_lq_lcam #(
   input wire [N-1:0] entry_ordered;
   input wire [N-1:0] entry_split;
   input wire [2*N-1:0] entry_exec;
+  input wire [2*N-1:0] entry_addressed;
   input wire [2*N*WORD_W-1:0] entry_word;
   input wire [N*LK_ROB_W-1:0] entry_rob;
   input wire [N*LK_PC_W-1:0] entry_pc;
@@ -82,14 +84,16 @@ module lk_lq_lcam #(
 
   // SNAPSHOT SLOTS
   reg [2*N-1:0] read_q[0:SLOTS-1];
-  reg [N-1:0] unperformed_q[0:SLOTS-1];
+  reg [2*N-1:0] unread_q[0:SLOTS-1];
   reg [N-1:0] ordered_q[0:SLOTS-1];
   reg [LK_TID_W-1:0] thread_q[0:SLOTS-1];
 
   // Sets of the event cycle
+  // A load in stage 2 in the event cycle is never named by the pipes. It lands in the unread
+  // set, and its stage 3 replays on the pending search.
   reg [N-1:0] mine;
   reg [2*N-1:0] read_now;
-  reg [N-1:0] unperformed_now;
+  reg [2*N-1:0] unread_now;
   reg [N-1:0] ordered_now;
   integer entry;
   integer load;
@@ -105,7 +109,7 @@ module lk_lq_lcam #(
       if (lsnap_pipe_half[load]) read_now[N+entry] = mine[entry];
       else read_now[entry] = mine[entry];
     end
-    unperformed_now = mine & ~(entry_exec[N-1:0] & (entry_exec[2*N-1:N] | ~entry_split));
+    unread_now  = {mine, mine} & ~read_now;
     ordered_now = mine & entry_ordered;
   end
 
@@ -114,7 +118,7 @@ module lk_lq_lcam #(
     if (!rst_n) begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         read_q[slot] <= {2 * N{1'b0}};
-        unperformed_q[slot] <= {N{1'b0}};
+        unread_q[slot] <= {2 * N{1'b0}};
         ordered_q[slot] <= {N{1'b0}};
         thread_q[slot] <= {LK_TID_W{1'b0}};
       end
@@ -122,37 +126,51 @@ module lk_lq_lcam #(
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (lsnap_valid && lsnap_slot == slot[SLOT_IW-1:0]) begin
           read_q[slot] <= read_now & ~{alloc_hot, alloc_hot};
-          unperformed_q[slot] <= unperformed_now & ~alloc_hot;
+          unread_q[slot] <= unread_now & ~{alloc_hot, alloc_hot};
           ordered_q[slot] <= ordered_now & ~alloc_hot;
           thread_q[slot] <= lsnap_thread;
         end else begin
           read_q[slot] <= read_q[slot] & ~{alloc_hot, alloc_hot};
-          unperformed_q[slot] <= unperformed_q[slot] & ~alloc_hot;
+          unread_q[slot] <= unread_q[slot] & ~{alloc_hot, alloc_hot};
           ordered_q[slot] <= ordered_q[slot] & ~alloc_hot;
         end
       end
     end
   end
 
-  // SEARCH
+  // LINE COMPARE
+  // A half whose PA is not yet in the entry may lie on the line, so it counts as on it for the
+  // unread test. Its stage 3 replays on the pending search if it does, and the younger load must
+  // then be named.
   reg [2*N-1:0] search_read;
-  reg [N-1:0] search_unperformed;
-  reg [N-1:0] search_ordered;
-  reg [N-1:0] match;
-  reg on_line;
+  reg [2*N-1:0] search_unread;
+  reg [  N-1:0] search_ordered;
+  reg [2*N-1:0] half_on_line;
+  reg [  N-1:0] read_on_line;
+  reg [  N-1:0] unread_on_line;
 
   always @(*) begin
     search_read = read_q[lcam_slot];
-    search_unperformed = unperformed_q[lcam_slot];
+    search_unread = unread_q[lcam_slot];
     search_ordered = ordered_q[lcam_slot];
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      on_line = (search_read[entry] &&
-                 entry_word[entry*WORD_W+LK_WORD_OFF_W+:LK_LINE_W] == lcam_line) ||
-          (search_read[N+entry] && entry_split[entry] &&
-           entry_word[(N+entry)*WORD_W+LK_WORD_OFF_W+:LK_LINE_W] == lcam_line);
-      match[entry] = lcam_valid && entry_live[entry] && on_line &&
-          (search_ordered[entry] || |(search_unperformed & older[entry*N+:N]));
-    end
+    for (entry = 0; entry < 2 * N; entry = entry + 1)
+    half_on_line[entry] = entry_word[entry*WORD_W+LK_WORD_OFF_W+:LK_LINE_W] == lcam_line;
+    read_on_line = entry_live &
+        ((search_read[N-1:0] & half_on_line[N-1:0]) |
+         (search_read[2*N-1:N] & entry_split & half_on_line[2*N-1:N]));
+    unread_on_line = entry_live &
+        ((search_unread[N-1:0] & (half_on_line[N-1:0] | ~entry_addressed[N-1:0])) |
+         (search_unread[2*N-1:N] & entry_split &
+          (half_on_line[2*N-1:N] | ~entry_addressed[2*N-1:N])));
+  end
+
+  // SEARCH
+  reg [N-1:0] match;
+
+  always @(*) begin
+    for (entry = 0; entry < N; entry = entry + 1)
+    match[entry] = lcam_valid && read_on_line[entry] &&
+        (search_ordered[entry] || |(unread_on_line & older[entry*N+:N]));
   end
 
   wire [N-1:0] oldest_hot;

@@ -85,7 +85,7 @@ module tb;
 
   // COVERAGE OF THE EDGES
   int cover_cap_block, cover_shared_block, cover_miss_block, cover_both, cover_rsv_only;
-  int cover_full_group, cover_burst_free;
+  int cover_full_group, cover_burst_free, cover_unready, cover_unready_shift;
 
   // STIMULUS
   int mode;  // 0 balanced, 1 thread 0 hog, 2 thread 1 hog, 3 drain, 4 fill both
@@ -94,18 +94,24 @@ module tb;
   bit expect_lq_we[4], expect_sq_we[4];
 
   task automatic drive_cycle();
-    int loads_left, stores_left, thread, lane_count, picks, first;
+    int loads_left, stores_left, thread, lane_count, picks, first, unready_loads;
     bit want[2];
+    bit written[2];
+    int writes;
     int lq_taken_by[2], sq_taken_by[2];
 
     // Group within the readies and the lane limits.
     alloc_valid = '0;
     alloc_thread = '0;
     alloc_kind = '0;
-    want[0] = ready_model[0] && (mode != 2 || $urandom_range(0, 3) == 0) && mode != 3;
-    want[1] = ready_model[1] && (mode != 1 || $urandom_range(0, 3) == 0) && mode != 3;
+    // A thread that is not ready still offers lanes now and then. They must not transfer.
+    want[0] = ready_model[0] ? (mode != 2 || $urandom_range(0, 3) == 0) && mode != 3 :
+        $urandom_range(0, 3) == 0;
+    want[1] = ready_model[1] ? (mode != 1 || $urandom_range(0, 3) == 0) && mode != 3 :
+        $urandom_range(0, 3) == 0;
     loads_left = 3;
     stores_left = 1;
+    unready_loads = 0;
     for (int lane = 0; lane < 4; lane++) begin
       if (!(want[0] || want[1]) || $urandom_range(0, 9) < 2) continue;
       thread = (want[0] && want[1]) ? $urandom_range(0, 1) : (want[1] ? 1 : 0);
@@ -121,9 +127,6 @@ module tb;
         stores_left--;
       end
     end
-    if (loads_left == 0 && stores_left == 0) cover_full_group++;
-    if (alloc_valid != 0 && (alloc_thread & alloc_valid) != 0 && (~alloc_thread & alloc_valid) != 0)
-      cover_both++;
 
     // Frees of held entries, some cycles in bursts.
     lq_free = '0;
@@ -145,27 +148,41 @@ module tb;
           $urandom_range(0, 3);
     dc_mshr_count = {4'(mshr[1]), 4'(mshr[0])};
 
-    // Expected indices.
+    // Expected indices. Load ordinals count every valid load lane, ready or not.
     picks = 0;
-    first = -1;
+    first = lowest_free(0, -1);
     for (int lane = 0; lane < 4; lane++) begin
-      expect_lq_we[lane] = alloc_valid[lane] && alloc_kind[lane*3+:3] == LK_KIND_LOAD;
-      expect_sq_we[lane] = alloc_valid[lane] && alloc_kind[lane*3+:3] != LK_KIND_LOAD;
+      bit ready_lane = ready_model[alloc_thread[lane]];
+      bit load_lane = alloc_valid[lane] && alloc_kind[lane*3+:3] == LK_KIND_LOAD;
+      expect_lq_we[lane] = load_lane && ready_lane;
+      expect_sq_we[lane] = alloc_valid[lane] && alloc_kind[lane*3+:3] != LK_KIND_LOAD &&
+          ready_lane;
       expect_lq[lane] = -1;
       expect_sq[lane] = -1;
-      if (expect_lq_we[lane]) begin
+      if (alloc_valid[lane] && !ready_lane) cover_unready++;
+      if (expect_lq_we[lane] && picks > 0 && unready_loads > 0) cover_unready_shift++;
+      if (load_lane && !ready_lane) unready_loads++;
+      if (load_lane) begin
         case (picks)
-          0: expect_lq[lane] = lowest_free(0, -1);
+          0: expect_lq[lane] = first;
           1: expect_lq[lane] = lowest_free(0, first);
           default: expect_lq[lane] = lowest_free(1, -1);
         endcase
-        if (picks == 0) first = expect_lq[lane];
         picks++;
       end
       if (expect_sq_we[lane]) begin
         for (int i = SQ_ENTRIES - 1; i >= 0; i--) if (sq_owner[i] < 0) expect_sq[lane] = i;
       end
     end
+    writes = 0;
+    written = '{0, 0};
+    for (int lane = 0; lane < 4; lane++)
+    if (expect_lq_we[lane] || expect_sq_we[lane]) begin
+      writes++;
+      written[alloc_thread[lane]] = 1;
+    end
+    if (writes == 4) cover_full_group++;
+    if (written[0] && written[1]) cover_both++;
   endtask
 
   task automatic check_and_update();
@@ -302,8 +319,11 @@ module tb;
     $display("cap %0d shared %0d miss %0d both %0d reserve %0d group %0d burst %0d",
              cover_cap_block, cover_shared_block, cover_miss_block, cover_both, cover_rsv_only,
              cover_full_group, cover_burst_free);
+    $display("lanes of a thread not ready %0d, picks shifted by them %0d", cover_unready,
+             cover_unready_shift);
     if (cover_cap_block == 0 || cover_shared_block == 0 || cover_miss_block == 0 ||
-        cover_both == 0 || cover_rsv_only == 0 || cover_full_group == 0 || cover_burst_free == 0) begin
+        cover_both == 0 || cover_rsv_only == 0 || cover_full_group == 0 || cover_burst_free == 0 ||
+        cover_unready == 0 || cover_unready_shift == 0) begin
       $error("an edge case was never reached");
       errors++;
     end

@@ -90,7 +90,7 @@ package lq_model_pkg;
     // Snapshot slots
     bit snap_thread[SLOTS];
     bit snap_read[SLOTS][2][];
-    bit snap_unperf[SLOTS][];
+    bit snap_unread[SLOTS][2][];
     bit snap_ordered[SLOTS][];
 
     // Re-issue register
@@ -105,7 +105,8 @@ package lq_model_pkg;
       for (int s = 0; s < SLOTS; s++) begin
         snap_read[s][0] = new[n];
         snap_read[s][1] = new[n];
-        snap_unperf[s] = new[n];
+        snap_unread[s][0] = new[n];
+        snap_unread[s][1] = new[n];
         snap_ordered[s] = new[n];
       end
       reset();
@@ -132,7 +133,8 @@ package lq_model_pkg;
         for (int i = 0; i < n; i++) begin
           snap_read[s][0][i] = 0;
           snap_read[s][1][i] = 0;
-          snap_unperf[s][i] = 0;
+          snap_unread[s][0][i] = 0;
+          snap_unread[s][1][i] = 0;
           snap_ordered[s][i] = 0;
         end
       end
@@ -170,22 +172,37 @@ package lq_model_pkg;
     endfunction
 
     // LINE CAM
+    // A half is on the line when its PA says so. A half without a PA yet may be on it, so it
+    // counts as on the line when it stands for an older load that has not read.
+    function bit half_on_line(int i, int h, bit [33:0] line);
+      return e[i].word[h][36:3] == line;
+    endfunction
+
     function int line_cam(int slot, bit [33:0] line);
       bit match[] = new[n];
       for (int i = 0; i < n; i++) begin
-        bit on_line, older_unperf;
+        bit read_on_line, older_unread;
         match[i] = 0;
         if (!live(i)) continue;
-        on_line = (snap_read[slot][0][i] && e[i].word[0][36:3] == line) ||
-            (snap_read[slot][1][i] && e[i].split && e[i].word[1][36:3] == line);
-        older_unperf = 0;
-        for (int j = 0; j < n; j++)
-        if (snap_unperf[slot][j] && j != i && e[j].seq < e[i].seq) older_unperf = 1;
-        match[i] = on_line && (snap_ordered[slot][i] || older_unperf);
+        read_on_line = (snap_read[slot][0][i] && half_on_line(i, 0, line)) ||
+            (snap_read[slot][1][i] && e[i].split && half_on_line(i, 1, line));
+        older_unread = 0;
+        for (int j = 0; j < n; j++) begin
+          bit unread_on_line;
+          if (!live(j) || j == i || e[j].seq > e[i].seq) continue;
+          unread_on_line = (snap_unread[slot][0][j] &&
+                            (!e[j].s2_done[0] || half_on_line(j, 0, line))) ||
+              (snap_unread[slot][1][j] && e[j].split &&
+               (!e[j].s2_done[1] || half_on_line(j, 1, line)));
+          if (unread_on_line) older_unread = 1;
+        end
+        match[i] = read_on_line && (snap_ordered[slot][i] || older_unread);
       end
       return oldest(match);
     endfunction
 
+    // The pipes name the loads in stage 3, and those in stage 4 before their executed bit is
+    // set. Every other half of the thread, stage 2 included, has not read.
     function void capture(int slot, bit thread, bit pipe_valid[4], int pipe_lq[4],
                           bit pipe_half[4]);
       snap_thread[slot] = thread;
@@ -193,19 +210,24 @@ package lq_model_pkg;
         bit mine = live(i) && e[i].thread == thread;
         snap_read[slot][0][i] = mine && e[i].exec[0];
         snap_read[slot][1][i] = mine && e[i].exec[1];
-        snap_unperf[slot][i] = mine && !(e[i].exec[0] && (e[i].exec[1] || !e[i].split));
         snap_ordered[slot][i] = mine && e[i].ordered;
       end
       for (int k = 0; k < 4; k++)
       if (pipe_valid[k] && live(pipe_lq[k]) && e[pipe_lq[k]].thread == thread)
         snap_read[slot][pipe_half[k]][pipe_lq[k]] = 1;
+      for (int i = 0; i < n; i++) begin
+        bit mine = live(i) && e[i].thread == thread;
+        snap_unread[slot][0][i] = mine && !snap_read[slot][0][i];
+        snap_unread[slot][1][i] = mine && !snap_read[slot][1][i];
+      end
     endfunction
 
     function void clear_snapshots(int i);
       for (int s = 0; s < SLOTS; s++) begin
         snap_read[s][0][i] = 0;
         snap_read[s][1][i] = 0;
-        snap_unperf[s][i] = 0;
+        snap_unread[s][0][i] = 0;
+        snap_unread[s][1][i] = 0;
         snap_ordered[s][i] = 0;
       end
     endfunction

@@ -1013,6 +1013,320 @@ module tb;
     step();
   endtask
 
+  // LINE SEARCH CASES
+  // Each case replays, at the LQ ports, the cycles of one pipeline model case from the event to
+  // the search. Lines are PA[39:6], so PA 0x8_0000_1000 is line 0x2_0000_0040.
+  int case_entry[8];
+  int cover_case_hit, cover_case_clear;
+
+  localparam bit [33:0] LINE_1000 = 34'h2_0000_0040;
+  localparam bit [33:0] LINE_2000 = 34'h2_0000_0080;
+  localparam bit [33:0] LINE_3000 = 34'h2_0000_00c0;
+  localparam bit [33:0] LINE_4000 = 34'h2_0000_0100;
+
+  // Picks free entries from the top, so the picks differ from the random traffic's.
+  task automatic pick_entries(input int count);
+    int found = 0;
+    for (int i = N - 1; i >= 0 && found < count; i--)
+    if (m.e[i].state == FREE) begin
+      case_entry[found] = i;
+      found++;
+    end
+    if (found < count) fail("line search case: not enough free entries");
+  endtask
+
+  task automatic put_alloc(input int lane, input int load, input bit [7:0] rob);
+    alloc_lq_we[lane] = 1;
+    alloc_lq[lane*IW+:IW] = case_entry[load];
+    alloc_thread[lane] = 0;
+    alloc_kind[lane*3+:3] = LK_KIND_LOAD;
+    alloc_rob[lane*8+:8] = rob;
+    alloc_pc[lane*48+:48] = 48'h0000_0040_2000 + 48'(rob);
+  endtask
+
+  task automatic put_s2(input int pipe, input int load, input bit [33:0] line);
+    s2_valid[pipe] = 1;
+    s2_lq[pipe*IW+:IW] = case_entry[load];
+    s2_epoch[pipe] = m.e[case_entry[load]].epoch;
+    s2_half[pipe] = 0;
+    s2_word[pipe*37+:37] = {line, 3'd0};
+    s2_mask[pipe*8+:8] = 8'hff;
+    s2_va[pipe*48+:48] = 48'({line, 6'd0});
+    s2_size[pipe*2+:2] = 2'd3;
+    s2_signed[pipe] = 0;
+    s2_split[pipe] = 0;
+  endtask
+
+  task automatic put_s4(input int pipe, input int load, input bit executed);
+    s4_valid[pipe] = 1;
+    s4_lq[pipe*IW+:IW] = case_entry[load];
+    s4_epoch[pipe] = m.e[case_entry[load]].epoch;
+    s4_half[pipe] = 0;
+    s4_exec[pipe] = executed;
+  endtask
+
+  task automatic put_snapshot(input int slot);
+    lsnap_valid = 1;
+    lsnap_slot = 2'(slot);
+    lsnap_thread = 0;
+  endtask
+
+  // Names a load that is in stage 3, or in stage 4 with its executed bit not yet set.
+  task automatic put_pipe_load(input int lane, input int load);
+    lsnap_pipe_valid[lane] = 1;
+    lsnap_pipe_lq[lane*IW+:IW] = case_entry[load];
+    lsnap_pipe_half[lane] = 0;
+  endtask
+
+  task automatic put_search(input int slot, input bit [33:0] line);
+    lcam_valid = 1;
+    lcam_slot = 2'(slot);
+    lcam_line = line;
+  endtask
+
+  task automatic put_commit(input int lane, input bit [7:0] rob);
+    cmt_valid[lane] = 1;
+    cmt_thread[lane] = 0;
+    cmt_kind[lane*3+:3] = LK_KIND_LOAD;
+    cmt_rob[lane*8+:8] = rob;
+  endtask
+
+  // Call after the step that carried the search. A load of -1 expects no hit.
+  task automatic expect_search(input string name, input int load, input bit [7:0] rob);
+    if (load < 0) begin
+      if (lcam_hit) fail($sformatf("%s: search named lq %0d rob %h, expected none", name, lcam_lq,
+                                   lcam_ld_rob));
+      else cover_case_clear++;
+    end else if (!(lcam_hit && lcam_lq == case_entry[load] && lcam_ld_rob == rob &&
+                   lcam_thread == 1'b0))
+      fail($sformatf("%s: search gave hit %b lq %0d rob %h, expected lq %0d rob %h", name,
+                     lcam_hit, lcam_lq, lcam_ld_rob, case_entry[load], rob));
+    else cover_case_hit++;
+  endtask
+
+  task automatic case_start(input int count);
+    quiesce();
+    fence_busy = 0;
+    pick_entries(count);
+  endtask
+
+  // Loads 0x1c to 0x21. Three older loads sit on lines 0x2000, 0x3000 and 0x4000, the fourth
+  // and the youngest (lq 5) on 0x1000. Line 0x1000 is invalidated while lq 4 is in stage 2 and
+  // lq 5 has read, after three other events filled the probe queue.
+  task automatic case_probe_commit();
+    case_start(6);
+    for (int k = 0; k < 3; k++) put_alloc(k, k, 8'h1c + 8'(k));
+    step();
+    for (int k = 0; k < 3; k++) put_alloc(k, 3 + k, 8'h1f + 8'(k));
+    step();
+    put_s2(0, 0, LINE_2000);
+    put_s2(1, 1, LINE_3000);
+    step();
+    put_s2(0, 2, LINE_4000);
+    put_s2(1, 3, LINE_1000);
+    step();
+    step();
+    put_s4(0, 0, 1);
+    put_s4(1, 1, 1);
+    step();
+    put_s4(0, 2, 1);
+    put_s4(1, 3, 1);
+    step();
+    step();
+    // 61: lq 5 in stage 2, invalidation of 0x2000
+    put_s2(0, 5, LINE_1000);
+    put_snapshot(0);
+    step();
+    // 62: lq 5 in stage 3, invalidation of 0x3000
+    put_snapshot(1);
+    put_pipe_load(0, 5);
+    step();
+    // 63: lq 5 in stage 4, invalidation of 0x4000
+    put_s4(0, 5, 1);
+    put_snapshot(2);
+    put_pipe_load(2, 5);
+    step();
+    // 64: lq 4 in stage 2, invalidation of 0x1000
+    put_s2(1, 4, LINE_1000);
+    put_snapshot(3);
+    step();
+    // 65: lq 4 replays on the pending search
+    put_search(0, LINE_2000);
+    step();
+    expect_search("probe_commit 0x2000", -1, 0);
+    put_s4(1, 4, 0);
+    put_search(1, LINE_3000);
+    for (int k = 0; k < 3; k++) put_commit(k, 8'h1c + 8'(k));
+    step();
+    expect_search("probe_commit 0x3000", -1, 0);
+    put_search(2, LINE_4000);
+    step();
+    expect_search("probe_commit 0x4000", -1, 0);
+    put_search(3, LINE_1000);
+    step();
+    expect_search("probe_commit 0x1000", 5, 8'h21);
+    step();
+  endtask
+
+  // Load 0x1f has read line 0x1000. A sibling write to the line lands while 0x21 is in stage 4
+  // and 0x20 in stage 1. The search runs in the next cycle, before 0x20 has its PA.
+  task automatic case_probe_commit_backward();
+    case_start(3);
+    put_alloc(0, 0, 8'h1f);
+    step();
+    put_s2(0, 0, LINE_1000);
+    step();
+    step();
+    put_s4(0, 0, 1);
+    step();
+    put_alloc(0, 1, 8'h20);
+    put_alloc(1, 2, 8'h21);
+    step();
+    step();
+    // 38: lq 2 in stage 2
+    put_s2(0, 2, LINE_1000);
+    step();
+    step();
+    // 40: lq 2 in stage 4, lq 1 in stage 1, the write
+    put_s4(0, 2, 1);
+    put_pipe_load(2, 2);
+    put_snapshot(0);
+    step();
+    // 41: lq 1 in stage 2, search
+    put_s2(1, 1, LINE_1000);
+    put_search(0, LINE_1000);
+    step();
+    expect_search("probe_commit_backward", 2, 8'h21);
+    step();
+    put_s4(1, 1, 0);
+    step();
+    put_commit(0, 8'h1f);
+    step();
+  endtask
+
+  // As above, but the write lands one cycle later, with 0x20 in stage 2. That load has not
+  // read, and the search runs once its PA is in the entry.
+  task automatic case_probe_stage2();
+    case_start(3);
+    put_alloc(0, 0, 8'h1f);
+    step();
+    put_s2(0, 0, LINE_1000);
+    step();
+    step();
+    put_s4(0, 0, 1);
+    step();
+    put_alloc(0, 1, 8'h20);
+    put_alloc(1, 2, 8'h21);
+    step();
+    step();
+    put_s2(0, 2, LINE_1000);
+    step();
+    step();
+    put_s4(0, 2, 1);
+    step();
+    // 41: lq 1 in stage 2, the write
+    put_s2(1, 1, LINE_1000);
+    put_snapshot(1);
+    step();
+    step();
+    // 43: lq 1 replays, search
+    put_s4(1, 1, 0);
+    put_search(1, LINE_1000);
+    step();
+    expect_search("probe_stage2", 2, 8'h21);
+    step();
+  endtask
+
+  // Loads 0x1d to 0x21. 0x21 reads line 0x1000 and is named nowhere, because the only older load
+  // that had not read (0x20) is on line 0x2000.
+  task automatic case_probe_other_line();
+    case_start(5);
+    for (int k = 0; k < 3; k++) put_alloc(k, k, 8'h1d + 8'(k));
+    step();
+    put_alloc(0, 3, 8'h20);
+    put_alloc(1, 4, 8'h21);
+    put_s2(0, 0, LINE_2000);
+    put_s2(1, 1, LINE_3000);
+    step();
+    put_s2(0, 2, LINE_1000);
+    step();
+    put_s4(0, 0, 1);
+    put_s4(1, 1, 1);
+    step();
+    put_s4(0, 2, 1);
+    step();
+    // 61: lq 4 in stage 2, invalidation of 0x3000
+    put_s2(0, 4, LINE_1000);
+    put_snapshot(2);
+    step();
+    // 62: lq 4 in stage 3, lq 3 in stage 1, search of 0x3000 with lq 3 not yet addressed
+    put_search(2, LINE_3000);
+    step();
+    expect_search("probe_other_line 0x3000", -1, 0);
+    // 63: lq 4 in stage 4, lq 3 in stage 2, invalidation of 0x1000
+    put_s4(0, 4, 1);
+    put_s2(1, 3, LINE_2000);
+    put_pipe_load(2, 4);
+    put_snapshot(3);
+    step();
+    // 64
+    put_search(3, LINE_1000);
+    step();
+    expect_search("probe_other_line 0x1000", -1, 0);
+    put_s4(1, 3, 1);
+    step();
+    for (int k = 0; k < 3; k++) put_commit(k, 8'h1d + 8'(k));
+    step();
+    put_commit(0, 8'h20);
+    put_commit(1, 8'h21);
+    step();
+  endtask
+
+  // The older load is in stage 3 at the event, so both loads read the old data and nothing is
+  // named. A younger load that has read is named only through its own fence ordering.
+  task automatic case_stage3_read();
+    case_start(3);
+    put_alloc(0, 0, 8'h30);
+    put_alloc(1, 1, 8'h31);
+    step();
+    put_s2(0, 1, LINE_4000);
+    step();
+    step();
+    put_s4(0, 1, 1);
+    put_s2(1, 0, LINE_4000);
+    step();
+    // lq 0 in stage 3 at the invalidation
+    put_pipe_load(1, 0);
+    put_snapshot(0);
+    step();
+    put_s4(1, 0, 1);
+    put_search(0, LINE_4000);
+    step();
+    expect_search("stage3_read", -1, 0);
+
+    fence_busy = 2'b01;
+    put_alloc(0, 2, 8'h32);
+    step();
+    fence_busy = 2'b01;
+    put_s2(0, 2, LINE_4000);
+    step();
+    fence_busy = 2'b01;
+    step();
+    fence_busy = 2'b01;
+    put_s4(0, 2, 1);
+    step();
+    fence_busy = 2'b01;
+    put_snapshot(1);
+    step();
+    // The fence completes before the search, which still judges the ordering of the event.
+    fence_busy = 2'b00;
+    step();
+    put_search(1, LINE_4000);
+    step();
+    expect_search("fence ordered", 2, 8'h32);
+    step();
+  endtask
+
   // MAIN
   initial begin
     m = new(N, LK_LQ_CAP);
@@ -1024,6 +1338,11 @@ module tb;
     directed_forward_reuse();
     directed_oldest_pick();
     directed_flush_isolation();
+    case_probe_commit();
+    case_probe_commit_backward();
+    case_probe_stage2();
+    case_probe_other_line();
+    case_stage3_read();
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       int profile;
@@ -1036,12 +1355,16 @@ module tb;
     end
 
     directed_forward_reuse();
+    case_probe_commit();
+    case_probe_other_line();
 
     $display("scam %0d lcam %0d walk %0d rei %0d flush %0d lanes %0d r9 %0d commit3 %0d same %0d",
              cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush,
              cover_flush_lanes, cover_r9, cover_commit3, cover_park_wake_same);
+    $display("line search cases: %0d named, %0d clear", cover_case_hit, cover_case_clear);
     if (cover_scam_hit == 0 || cover_lcam_hit == 0 || cover_walk == 0 || cover_rei == 0 ||
-        cover_flush_lanes == 0 || cover_r9 < 2 || cover_commit3 == 0 || cover_park_wake_same == 0) begin
+        cover_flush_lanes == 0 || cover_r9 < 2 || cover_commit3 == 0 || cover_park_wake_same == 0 ||
+        cover_case_hit == 0 || cover_case_clear == 0) begin
       fail("an interesting case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");
