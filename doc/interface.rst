@@ -414,7 +414,6 @@ LK_L2_GETS           0     request: read, S or E wanted
 LK_L2_GETM           1     request: write, M wanted
 LK_L2_UPGRADE        2     request: S to M
 LK_L2_PUTM           3     request: dirty line written back
-LK_L2_GRANTACK       4     request: grant received and installed
 LK_L2_DATA           0     response: line data with a grant
 LK_L2_UPGRADEACK     1     response: UPGRADE granted without data
 LK_L2_PUTACK         2     response: writeback taken
@@ -1004,8 +1003,7 @@ Signal          Width Dir Meaning
 =============== ===== === ====================================================
 l2_req_valid    1     out request beat
 l2_req_ready    1     in  the L2 takes it
-l2_req_opcode   3     out ``LK_L2_GETS``, ``GETM``, ``UPGRADE``, ``PUTM``,
-                          ``GRANTACK``
+l2_req_opcode   2     out ``LK_L2_GETS``, ``GETM``, ``UPGRADE``, ``PUTM``
 l2_req_id       4     out transaction id
 l2_req_line     34    out line address, PA[39:6]
 l2_req_beat     1     out beat number (PUTM), else 0
@@ -1022,7 +1020,9 @@ snp_opcode      1     in  ``LK_SNP_INV`` or ``LK_SNP_SHARED``
 snp_line        34    in  line address
 snp_rsp_valid   1     out snoop response beat
 snp_rsp_ready   1     in  the L2 takes it
-snp_rsp_opcode  1     out ``LK_SNPRSP_ACK`` or ``LK_SNPRSP_ACKDATA``
+snp_rsp_opcode  2     out ``LK_SNPRSP_ACK``, ``LK_SNPRSP_ACKDATA`` or
+                          ``LK_SNPRSP_GRANTACK``
+snp_rsp_id      4     out id of the DATA or UPGRADEACK that a GRANTACK ends
 snp_rsp_beat    1     out beat number (ACKDATA), else 0
 snp_rsp_data    256   out line data of the beat (ACKDATA)
 =============== ===== === ====================================================
@@ -1044,7 +1044,7 @@ UPGRADE    request     1     UPGRADEACK while the L1 still holds the line in
                              S, DATA granting M when a snoop invalidated the
                              S copy after the UPGRADE left
 PUTM       request     2     PUTACK, also for a PUTM that a snoop overtook
-GRANTACK   request     1     none, ends a DATA or UPGRADEACK
+GRANTACK   snoop rsp.  1     none, ends a DATA or UPGRADEACK
 DATA       response    2     GRANTACK once the line is installed
 UPGRADEACK response    1     GRANTACK once the line is M
 PUTACK     response    1     none, frees the writeback buffer
@@ -1085,12 +1085,13 @@ Channel rules:
   read-modify-write, an LR hold, a full probe queue), never for a
   response from the L2 or for ``l2_req_ready``.
 - The L1 takes every response in the cycle it arrives.
-- A GRANTACK never waits behind a request that the L2 holds. The L2 takes
-  every request, GRANTACK included, even while the request's line is busy
-  with another transaction, and holds such a request inside. It takes snoop
-  responses without waiting for anything it has not yet answered. An L2
-  that held the request channel for a busy line could deadlock, because a
-  GRANTACK that would free another line can wait behind the held request.
+- GRANTACK travels on the snoop response channel, among the snoop answers
+  in the order the L1 sends them, and names its transaction by
+  ``snp_rsp_id``. The L2 takes snoop responses without waiting for anything
+  it has not yet answered, and it may hold the request channel while a
+  request's line is busy. A GRANTACK on the request channel could wait
+  behind such a held request and deadlock two caches (see *L1 protocol
+  model*, GrantAck channel).
 - The L1 has at most one GETS, GETM or UPGRADE and at most one PUTM open
   per line. A second eviction of a line waits for the PUTACK of the first.
   A request for a line may follow its PUTM before the PUTACK, and the L2
@@ -1104,9 +1105,9 @@ The L2 model of the testbench must:
 
 - answer each request as in the message table, after a latency of 20 cycles
   by default and 40 for the isolation measurement,
-- serialize transactions per line (one grant or snoop round at a time) and
-  queue requests to a busy line inside rather than hold the request channel
-  for them,
+- serialize transactions per line (one grant or snoop round at a time); it
+  may hold the request channel while a request's line is busy, and must then
+  still take snoop responses and GRANTACK,
 - act as the directory for the other cores: snoop this L1 with SNPSHARED
   before granting a line it holds in E or M to another reader, and with
   SNPINV before granting a line it holds to another writer,

@@ -125,6 +125,7 @@ module lk_lsu #(
     snp_rsp_valid,
     snp_rsp_ready,
     snp_rsp_opcode,
+    snp_rsp_id,
     snp_rsp_beat,
     snp_rsp_data,
 
@@ -275,6 +276,7 @@ module lk_lsu #(
   output wire snp_rsp_valid;
   input wire snp_rsp_ready;
   output wire [LK_SNPRSP_W-1:0] snp_rsp_opcode;
+  output wire [LK_L2_ID_W-1:0] snp_rsp_id;  // GRANTACK only
   output wire [LK_BEAT_W-1:0] snp_rsp_beat;
   output wire [LK_REFILL_W-1:0] snp_rsp_data;
 
@@ -395,6 +397,7 @@ module lk_lsu #(
   assign snp_ready = 1'b0;
   assign snp_rsp_valid = 1'b0;
   assign snp_rsp_opcode = {LK_SNPRSP_W{1'b0}};
+  assign snp_rsp_id = {LK_L2_ID_W{1'b0}};
   assign snp_rsp_beat = {LK_BEAT_W{1'b0}};
   assign snp_rsp_data = {LK_REFILL_W{1'b0}};
 

@@ -142,12 +142,11 @@ localparam [LK_MESI_W-1:0] LK_MESI_M = 2'd3;
 
 // L2 CHANNELS
 localparam LK_L2_ID_W = 4;  // MSHR index, or LK_MSHRS + writeback buffer
-localparam LK_L2_REQ_W = 3;
-localparam [LK_L2_REQ_W-1:0] LK_L2_GETS = 3'd0;
-localparam [LK_L2_REQ_W-1:0] LK_L2_GETM = 3'd1;
-localparam [LK_L2_REQ_W-1:0] LK_L2_UPGRADE = 3'd2;
-localparam [LK_L2_REQ_W-1:0] LK_L2_PUTM = 3'd3;
-localparam [LK_L2_REQ_W-1:0] LK_L2_GRANTACK = 3'd4;
+localparam LK_L2_REQ_W = 2;
+localparam [LK_L2_REQ_W-1:0] LK_L2_GETS = 2'd0;
+localparam [LK_L2_REQ_W-1:0] LK_L2_GETM = 2'd1;
+localparam [LK_L2_REQ_W-1:0] LK_L2_UPGRADE = 2'd2;
+localparam [LK_L2_REQ_W-1:0] LK_L2_PUTM = 2'd3;
 localparam LK_L2_RSP_W = 2;
 localparam [LK_L2_RSP_W-1:0] LK_L2_DATA = 2'd0;
 localparam [LK_L2_RSP_W-1:0] LK_L2_UPGRADEACK = 2'd1;
@@ -155,9 +154,12 @@ localparam [LK_L2_RSP_W-1:0] LK_L2_PUTACK = 2'd2;
 localparam LK_SNP_W = 1;
 localparam [LK_SNP_W-1:0] LK_SNP_INV = 1'd0;
 localparam [LK_SNP_W-1:0] LK_SNP_SHARED = 1'd1;
-localparam LK_SNPRSP_W = 1;
-localparam [LK_SNPRSP_W-1:0] LK_SNPRSP_ACK = 1'd0;
-localparam [LK_SNPRSP_W-1:0] LK_SNPRSP_ACKDATA = 1'd1;
+// GrantAck rides the snoop response channel, which the L2 never holds, so it
+// cannot wait behind a request for a busy line.
+localparam LK_SNPRSP_W = 2;
+localparam [LK_SNPRSP_W-1:0] LK_SNPRSP_ACK = 2'd0;
+localparam [LK_SNPRSP_W-1:0] LK_SNPRSP_ACKDATA = 2'd1;
+localparam [LK_SNPRSP_W-1:0] LK_SNPRSP_GRANTACK = 2'd2;
 
 // STORE BUFFER AND ATOMICS
 localparam LK_SB_ENTRIES = 16;
