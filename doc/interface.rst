@@ -721,9 +721,10 @@ LQ is searched, so a filter hit without a match changes nothing but the
 needless-search counter. The search judges the LQ as it stood in the event
 cycle. It names the oldest load ``L`` of the thread such that, at the event:
 
-- ``L`` had read its data for a half on the line: the half had executed, or
-  it was in stage 3 or 4 after a stage 2 hit. A load in stage 2 in the event
-  cycle has not read, and
+- ``L`` had read its data for a half on the line by the end of the event
+  cycle: the half had executed, or its stage 3 was in the event cycle or
+  earlier and supplied its data (an L1 hit or a forward). A load in stage 2
+  in the event cycle, or one whose stage 3 found no data, has not read, and
 - either an older load of the thread on the same line had not yet read its
   data, or ``L`` was ordered by an incomplete FENCE or acquire.
 
