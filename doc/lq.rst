@@ -114,21 +114,31 @@ The bound checker asserts that the popped entry's ROB id equals the lane's.
 Flush
 -----
 
-A flush names a thread and a ROB id. In the cycle it is seen, every live
-entry of that thread whose ROB id is at or after the flush ROB id (modulo
-256, within the 128-op window) is killed. Alloc lanes of the flushed thread
-in that cycle are compared too, and a lane that falls in the range is
-allocated and killed at once. The ring tail moves back to the ring position
-of the oldest killed entry. Entries of the other thread, its ring and its
-parked loads are never changed.
+The flush controller sends one kill per thread, ``kill_valid[t]`` with
+``kill_rob[t]``. A core flush of one thread and a violation of the other can
+land in one cycle, so both kills may be valid together, and the LQ applies
+both in that cycle. Each kill acts on its own thread alone:
+
+- every live entry of thread ``t`` whose ROB id is at or after
+  ``kill_rob[t]`` (modulo 256, within the 128-op window) is killed,
+- alloc lanes of thread ``t`` in that cycle are compared too, and a lane
+  that falls in the range is allocated and killed at once,
+- the ring tail of thread ``t`` moves back to the ring position of the
+  oldest killed entry of thread ``t``.
+
+Each thread has its own age select over its own kill mask. A single select
+over the merged mask would find only the older of the two threads' oldest
+killed entries. Entries of a thread without a kill, its ring and its parked
+loads are never changed, whatever the other thread's kill does.
 
 A killed entry stays allocated, with ``removing`` set, until the removal
-walk takes it. The walk takes the two lowest-numbered removing entries per
-cycle while ``flt_walk_ready`` is high, sends their filter indices out on
+walk takes it. Killed entries of both threads join the same walk. The walk
+takes the two lowest-numbered removing entries per cycle, whatever their
+thread, while ``flt_walk_ready`` is high, sends their filter indices out on
 removal lanes 3 and 4 in the next cycle and frees them in that cycle. An
 entry is therefore never reallocated before its filter removal. A commit
-and a flush of the same thread may meet in one cycle, and the commit must
-then pop only entries older than the flush.
+and a kill of the same thread may meet in one cycle, and the commit must
+then pop only entries older than the kill.
 
 Removal lanes
 -------------
@@ -161,7 +171,7 @@ load replays and parks again.
 Woken loads are picked oldest first across both threads, one per cycle,
 into the re-issue register, which holds the VA, size, sign and split state,
 the entry and its epoch. The register is held until ``rei_ready``, and the
-entry leaves the woken set when it is loaded. A flush of the load's thread
+entry leaves the woken set when it is loaded. A kill of the load's thread
 at or before its ROB id drops it, either from the woken set or from the
 register.
 
@@ -196,8 +206,9 @@ thread:
   or earlier),
 - and, per load, whether it is marked ordered.
 
-The pipes name the loads that are in stage 3 in the event cycle after a
-stage 2 hit, and those in stage 4 whose executed bit is not yet set. A load
+The pipes name the loads whose stage 3 in the event cycle supplied their
+data (an L1 hit or a forward), and those in stage 4 whose executed bit is
+not yet set. A load
 in stage 2 in the event cycle is never named, whatever the kind of event,
 so it counts as not having read. Its stage 3 comes after the event and
 replays on the pending search.
@@ -331,10 +342,10 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - in
      - top commit lanes, load lanes pop the LQ
      - c
-   * - ``flush_valid``, ``flush_thread``, ``flush_rob``
-     - 1, 1, 8
+   * - ``kill_valid``, ``kill_rob``
+     - 2, 2 x 8
      - in
-     - flush from the flush controller
+     - kill of each thread from this ROB id on (flush controller)
      - c
    * - ``flt_walk_ready``
      - 1
@@ -384,8 +395,9 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
    * - ``lsnap_pipe_valid``, ``lsnap_pipe_lq``, ``lsnap_pipe_half``
      - 4 lanes
      - in
-     - halves in stage 3 after a stage 2 hit, or in stage 4 with the
-       executed bit not yet set (one lane per stage and pipe)
+     - halves whose stage 3 supplied their data (an L1 hit or a forward)
+       in this cycle, or that are in stage 4 with the executed bit not yet
+       set (one lane per stage and pipe)
      - c
    * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
      - 1, 2, 34
@@ -418,7 +430,8 @@ Rules for the neighbours
   dropped. They are expected after a flush and a reallocation.
 - A commit lane must name the ring head of its thread.
 - The core's own flush never meets alloc or commit traffic of its thread in
-  one cycle, but a violation flush can, and both are handled as above.
+  one cycle, but a violation can, and both are handled as above. A commit
+  lane never names a load that the same cycle's kill of its thread covers.
 
 Timing
 ------
@@ -428,21 +441,29 @@ are entry state. A store CAM search takes one cycle: the compares, the age
 select and the result mux run in S4 and the result is registered for S5.
 A line search is the same, one cycle from ``lcam_valid`` to ``lcam_hit``.
 Re-issue picks from the registered woken set and loads the re-issue
-register, so a load woken in cycle c can leave in c+2. The flush kill mask,
-the age select of the oldest killed entry and the tail rollback are done in
-the cycle the flush is seen. Commit reads three ring slots and the entries
-behind them in one cycle and registers the removal lanes.
+register, so a load woken in cycle c can leave in c+2. Each thread's kill
+mask, the age select of its oldest killed entry and its tail rollback are
+done in the cycle the kill is seen. The two selects run side by side, so the
+rollback path is as deep as with a single kill (ROB compare, age select,
+one-hot slot mux, ring tail), and the second kill costs a second select over
+the age matrix. Each ring counts its surviving alloc lanes from its own
+thread's lane kills. The re-issue register compares its own thread and ROB id
+with the kill, so it never reads the kill mask by entry index. Commit reads three ring slots and the entries behind them in
+one cycle and registers the removal lanes.
 
 We synthesized ``lk_lq`` alone at 72 entries with the slow-corner RVT
-libraries of the PDK, taking every input as arriving at the clock edge. It
-met 3.125 ns in the synthesis estimate (about 176,000 cells, 28,200 of them
-flops). Its longest path runs from ``lcam_line`` through the line compare,
-the reduction over the older loads that had not read, and the age select to
-the result register. The margin it reports is what is left after trading spare
-time for area, and its guess without loads for a build aimed at speed
-leaves about 1.6 ns. Inputs that the
-neighbours drive late in the cycle (``flush_*``, the CAM ports) will eat
-into the margin, so the unit has not yet been timed in the full design.
+libraries of the PDK, taking every input as arriving at the clock edge. With
+the per-thread kill it meets 3.125 ns in the synthesis estimate, by about
+30 ps after its estimate of the layout (about 179,000 cells, 28,200 of them
+flops, 1.8 % more area than with a single flush port). The latest paths run
+from the entry state and ``flt_walk_ready`` through the removal walk pick and
+the commit reads to the removal lane registers. The path from ``kill_rob`` to
+a ring tail arrives at about 1.5 ns with 22 cells, against 1.9 ns and 25
+cells for the single flush port in the same run. Built against a 1.5 ns
+clock, that path takes 27 cells against 24. The margin the estimate reports
+is what is left after trading spare time for area. Inputs that the
+neighbours drive late in the cycle (``kill_*``, the CAM ports) will eat into
+the margin, so the unit has not yet been timed in the full design.
 
 Sizes
 -----
@@ -454,13 +475,18 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/lq``) drives allocation, stage writes,
-commits, flushes, parks and wakes, and both CAM ports against a reference
+commits, kills, parks and wakes, and both CAM ports against a reference
 model of the queue written from this note. Every output is compared in every
-cycle. Stage writes with a stale epoch, flushes that cut through a cycle's
-alloc lanes, a reset in mid-traffic with traffic in the first cycle after
+cycle. Stage writes with a stale epoch, kills that cut through a cycle's
+alloc lanes, kills of both threads in one cycle beside commits and
+allocations, a reset in mid-traffic with traffic in the first cycle after
 it, and a random start state are part of the runs. It covers the forwarded-from
-reuse sequence of the design review (finding R9), a flush that leaves the
-other thread untouched, and the removal walk. Directed line search cases
+reuse sequence of the design review (finding R9), a kill that leaves the
+other thread untouched, and the removal walk. A directed sequence
+interleaves the loads of both threads and kills both in one cycle at every
+pair of ring positions (or at the cycle's lanes only, or not at all), with a
+commit of each older head and a new load of each thread in the same cycle,
+then commits every survivor through the rolled-back rings. Directed line search cases
 replay, at the LQ ports, the cycles of the pipeline model's cases
 ``dir_probe_commit``, ``dir_probe_commit_backward``, ``dir_probe_stage2`` and
 ``dir_probe_other_line`` from their events to their searches, and check the
@@ -469,7 +495,9 @@ that an older load in stage 3 at the event counts as having read, and that a
 search names a load ordered by a fence that completed after the event. The bound checker
 (``lk_lq_chk``) asserts ring consistency, that no entry is lost or held
 twice between the free list and the rings, that a commit names the ring
-head, that a flush changes only its thread, that filter inserts come
+head, that each thread's kill covers exactly its own entries and lanes in
+its range and rolls back only its own ring, that an entry of a thread
+without a kill keeps its state, that filter inserts come
 only for live entries, and that every half named by the pipes at a line
 event has its PA. It runs at 72, 32, 96 and 8 entries on the seeds in
 the test list, and it also builds and passes in Verilator. Formal proofs of

@@ -6,8 +6,10 @@ module lk_lq_chk #(
     clk,
     rst_n,
     alloc_thread,
+    alloc_rob,
     alloc_lq_we,
     alloc_lq,
+    alloc_kill,
     s3_flt_valid,
     s3_flt_lq,
     s3_flt_epoch,
@@ -18,8 +20,8 @@ module lk_lq_chk #(
     cmt_thread,
     cmt_rob,
     cmt_kind,
-    flush_valid,
-    flush_thread,
+    kill_valid,
+    kill_rob,
     lsnap_valid,
     lsnap_thread,
     lsnap_pipe_valid,
@@ -28,6 +30,8 @@ module lk_lq_chk #(
     rei_valid,
     rei_ready,
     rei_lq,
+    rei_thread,
+    rei_rob,
     rm_valid,
     rm_flt_valid,
     lq_free,
@@ -47,8 +51,7 @@ module lk_lq_chk #(
     pop_mask,
     head_entry0,
     head_entry1,
-    rollback_valid0,
-    rollback_valid1,
+    rollback_valid,
     ring_head0,
     ring_tail0,
     ring_count0,
@@ -68,8 +71,10 @@ module lk_lq_chk #(
   input logic clk;
   input logic rst_n;
   input logic [3:0] alloc_thread;
+  input logic [31:0] alloc_rob;
   input logic [3:0] alloc_lq_we;
   input logic [4*IW-1:0] alloc_lq;
+  input logic [3:0] alloc_kill;
   input logic [1:0] s3_flt_valid;
   input logic [2*IW-1:0] s3_flt_lq;
   input logic [1:0] s3_flt_epoch;
@@ -80,8 +85,8 @@ module lk_lq_chk #(
   input logic [3:0] cmt_thread;
   input logic [31:0] cmt_rob;
   input logic [11:0] cmt_kind;
-  input logic flush_valid;
-  input logic flush_thread;
+  input logic [1:0] kill_valid;
+  input logic [15:0] kill_rob;
   input logic lsnap_valid;
   input logic lsnap_thread;
   input logic [3:0] lsnap_pipe_valid;
@@ -90,6 +95,8 @@ module lk_lq_chk #(
   input logic rei_valid;
   input logic rei_ready;
   input logic [IW-1:0] rei_lq;
+  input logic rei_thread;
+  input logic [7:0] rei_rob;
   input logic [4:0] rm_valid;
   input logic [9:0] rm_flt_valid;
   input logic [N-1:0] lq_free;
@@ -109,14 +116,20 @@ module lk_lq_chk #(
   input logic [N-1:0] pop_mask;
   input logic [3*IW-1:0] head_entry0;
   input logic [3*IW-1:0] head_entry1;
-  input logic rollback_valid0;
-  input logic rollback_valid1;
+  input logic [1:0] rollback_valid;
   input logic [SLOT_W-1:0] ring_head0;
   input logic [SLOT_W-1:0] ring_tail0;
   input logic [SLOT_W-1:0] ring_count0;
   input logic [SLOT_W-1:0] ring_head1;
   input logic [SLOT_W-1:0] ring_tail1;
   input logic [SLOT_W-1:0] ring_count1;
+
+  // Wrap-aware compare within the 128-op window
+  function automatic logic killed_by(input logic [7:0] rob, input logic [7:0] from);
+    logic [7:0] distance;
+    distance  = rob - from;
+    killed_by = !distance[7];
+  endfunction
 
   // SHADOW OF HELD ENTRIES
   // An entry is held from its allocation until the cycle its free is reported.
@@ -160,18 +173,20 @@ module lk_lq_chk #(
       !(entry_fwd_sq[entry] && entry_fwd_sb[entry]) &&
       !(entry_fwd_sq[N+entry] && entry_fwd_sb[N+entry]));
 
-    a_flush_own_thread :
+    // Each thread's kill covers exactly its own live entries from its ROB id on.
+    a_kill_own_thread :
     assert property (@(posedge clk) disable iff (!rst_n)
-      kill_mask[entry] |-> flush_valid && entry_thread[entry] == flush_thread);
+      kill_mask[entry] == (entry_live[entry] && kill_valid[entry_thread[entry]] &&
+                           killed_by(entry_rob[entry*8+:8], kill_rob[entry_thread[entry]*8+:8])));
 
     a_pop_live :
     assert property (@(posedge clk) disable iff (!rst_n)
       pop_mask[entry] |-> entry_live[entry] && !kill_mask[entry]);
 
-    // The other thread's entries keep their state across a flush.
+    // An entry whose thread has no kill keeps its state, whatever the other thread's kill does.
     a_other_thread_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      flush_valid && entry_live[entry] && entry_thread[entry] != flush_thread &&
+      kill_valid != 2'b00 && !kill_valid[entry_thread[entry]] && entry_live[entry] &&
       !pop_mask[entry] |=> entry_live[entry] && $stable(entry_rob[entry*8+:8]) &&
       $stable(entry_thread[entry]));
   end
@@ -197,9 +212,19 @@ module lk_lq_chk #(
     ring_count1 == live_of(entry_live, entry_thread, 1) && ring_count1 <= SLOTS &&
     (ring_tail1 + SLOTS - ring_head1) % SLOTS == ring_count1 % SLOTS);
 
-  a_rollback_own_thread :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    (!rollback_valid0 || flush_thread == 1'b0) && (!rollback_valid1 || flush_thread == 1'b1));
+  // A thread's tail rolls back exactly when its own kill takes one of its entries.
+  for (genvar thread = 0; thread < 2; thread++) begin : g_thread
+    a_rollback_own_thread :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rollback_valid[thread] == |(kill_mask & (thread ? entry_thread : ~entry_thread)));
+  end
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_lane
+    a_lane_kill :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      alloc_kill[lane] == (alloc_lq_we[lane] && kill_valid[alloc_thread[lane]] &&
+                           killed_by(alloc_rob[lane*8+:8], kill_rob[alloc_thread[lane]*8+:8])));
+  end
 
   // COMMIT NAMES THE HEAD
   logic [1:0] ordinal[2];
@@ -268,6 +293,11 @@ module lk_lq_chk #(
   a_rei_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     rei_valid && !rei_ready && !kill_mask[rei_lq] |=> rei_valid && $stable(rei_lq));
+  // The register drops its load by its own thread and ROB id, so it must still match the entry.
+  a_rei_entry :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rei_valid |-> entry_live[rei_lq] && entry_thread[rei_lq] == rei_thread &&
+    entry_rob[rei_lq*8+:8] == rei_rob);
   for (genvar lane = 0; lane < 5; lane++) begin : g_rm
     a_rm_flt :
     assert property (@(posedge clk) disable iff (!rst_n)

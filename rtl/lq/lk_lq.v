@@ -73,9 +73,8 @@ module lk_lq #(
     cmt_rob,
     cmt_kind,
 
-    flush_valid,
-    flush_thread,
-    flush_rob,
+    kill_valid,
+    kill_rob,
 
     flt_walk_ready,
     rm_valid,
@@ -207,9 +206,8 @@ module lk_lq #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
 
-  input wire flush_valid;
-  input wire [LK_TID_W-1:0] flush_thread;
-  input wire [LK_ROB_W-1:0] flush_rob;
+  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
 
   // FILTER REMOVAL AND FREES
   input wire flt_walk_ready;
@@ -282,6 +280,7 @@ module lk_lq #(
   wire [N-1:0] walk_mask;
   wire [N-1:0] take_mask;
   wire [L-1:0] alloc_kill;
+  wire [LK_THREADS*L-1:0] lane_kill;
 
   // RINGS
   wire [L*SLOT_W-1:0] push_slot0;
@@ -290,9 +289,8 @@ module lk_lq #(
   wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
   wire [1:0] pop_count0;
   wire [1:0] pop_count1;
-  wire rollback_valid0;
-  wire rollback_valid1;
-  wire [SLOT_W-1:0] rollback_slot;
+  wire [LK_THREADS-1:0] rollback_valid;
+  wire [LK_THREADS*SLOT_W-1:0] rollback_slots;
   // Ring pointers and counts are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W-1:0] ring_head0;
@@ -329,13 +327,13 @@ module lk_lq #(
       .clk           (clk),
       .rst_n         (rst_n),
       .push_valid    (push0),
-      .push_keep     (~alloc_kill),
+      .push_keep     (~lane_kill[0+:L]),
       .push_entry    (alloc_lq),
       .push_slot     (push_slot0),
       .pop_count     (pop_count0),
       .head_entry    (head_entry0),
-      .rollback_valid(rollback_valid0),
-      .rollback_slot (rollback_slot),
+      .rollback_valid(rollback_valid[0]),
+      .rollback_slot (rollback_slots[0+:SLOT_W]),
       .head          (ring_head0),
       .tail          (ring_tail0),
       .count         (ring_count0)
@@ -350,13 +348,13 @@ module lk_lq #(
       .clk           (clk),
       .rst_n         (rst_n),
       .push_valid    (push1),
-      .push_keep     (~alloc_kill),
+      .push_keep     (~lane_kill[L+:L]),
       .push_entry    (alloc_lq),
       .push_slot     (push_slot1),
       .pop_count     (pop_count1),
       .head_entry    (head_entry1),
-      .rollback_valid(rollback_valid1),
-      .rollback_slot (rollback_slot),
+      .rollback_valid(rollback_valid[1]),
+      .rollback_slot (rollback_slots[SLOT_W+:SLOT_W]),
       .head          (ring_head1),
       .tail          (ring_tail1),
       .count         (ring_count1)
@@ -464,42 +462,41 @@ module lk_lq #(
       .SQ_ENTRIES  (SQ_ENTRIES),
       .FLT_COUNTERS(FLT_COUNTERS)
   ) u_retire (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .cmt_valid      (cmt_valid),
-      .cmt_thread     (cmt_thread),
-      .cmt_kind       (cmt_kind),
-      .flush_valid    (flush_valid),
-      .flush_thread   (flush_thread),
-      .flush_rob      (flush_rob),
-      .flt_walk_ready (flt_walk_ready),
-      .alloc_we       (alloc_lq_we),
-      .alloc_thread   (alloc_thread),
-      .alloc_rob      (alloc_rob),
-      .alloc_kill     (alloc_kill),
-      .head_entry0    (head_entry0),
-      .head_entry1    (head_entry1),
-      .pop_count0     (pop_count0),
-      .pop_count1     (pop_count1),
-      .rollback_valid0(rollback_valid0),
-      .rollback_valid1(rollback_valid1),
-      .rollback_slot  (rollback_slot),
-      .entry_live     (entry_live),
-      .entry_removing (entry_removing),
-      .entry_thread   (entry_thread),
-      .entry_rob      (entry_rob),
-      .entry_slot     (entry_slot),
-      .entry_flt_ins  (entry_flt_ins),
-      .entry_flt_idx  (entry_flt_idx),
-      .older          (older),
-      .kill_mask      (kill_mask),
-      .pop_mask       (pop_mask),
-      .walk_mask      (walk_mask),
-      .rm_valid       (rm_valid),
-      .rm_thread      (rm_thread),
-      .rm_flt_valid   (rm_flt_valid),
-      .rm_flt_idx     (rm_flt_idx),
-      .lq_free        (lq_free)
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .cmt_valid     (cmt_valid),
+      .cmt_thread    (cmt_thread),
+      .cmt_kind      (cmt_kind),
+      .kill_valid    (kill_valid),
+      .kill_rob      (kill_rob),
+      .flt_walk_ready(flt_walk_ready),
+      .alloc_we      (alloc_lq_we),
+      .alloc_thread  (alloc_thread),
+      .alloc_rob     (alloc_rob),
+      .alloc_kill    (alloc_kill),
+      .lane_kill     (lane_kill),
+      .head_entry0   (head_entry0),
+      .head_entry1   (head_entry1),
+      .pop_count0    (pop_count0),
+      .pop_count1    (pop_count1),
+      .rollback_valid(rollback_valid),
+      .rollback_slots(rollback_slots),
+      .entry_live    (entry_live),
+      .entry_removing(entry_removing),
+      .entry_thread  (entry_thread),
+      .entry_rob     (entry_rob),
+      .entry_slot    (entry_slot),
+      .entry_flt_ins (entry_flt_ins),
+      .entry_flt_idx (entry_flt_idx),
+      .older         (older),
+      .kill_mask     (kill_mask),
+      .pop_mask      (pop_mask),
+      .walk_mask     (walk_mask),
+      .rm_valid      (rm_valid),
+      .rm_thread     (rm_thread),
+      .rm_flt_valid  (rm_flt_valid),
+      .rm_flt_idx    (rm_flt_idx),
+      .lq_free       (lq_free)
   );
 
   // RE-ISSUE
@@ -520,6 +517,8 @@ module lk_lq #(
       .entry_split (entry_split),
       .older       (older),
       .kill_mask   (kill_mask),
+      .kill_valid  (kill_valid),
+      .kill_rob    (kill_rob),
       .take_mask   (take_mask),
       .rei_valid   (rei_valid),
       .rei_ready   (rei_ready),

@@ -17,6 +17,8 @@ module lk_lq_reissue #(
     entry_split,
     older,
     kill_mask,
+    kill_valid,
+    kill_rob,
     take_mask,
 
     rei_valid,
@@ -53,6 +55,8 @@ module lk_lq_reissue #(
   input wire [N-1:0] entry_split;
   input wire [N*N-1:0] older;
   input wire [N-1:0] kill_mask;
+  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
   output wire [N-1:0] take_mask;
 
   output reg rei_valid;
@@ -86,8 +90,10 @@ module lk_lq_reissue #(
   wire load_register = !rei_valid || rei_ready;
   assign take_mask = load_register ? oldest_hot : {N{1'b0}};
 
-  // The held load is dropped when a flush kills its entry.
+  // The held load is dropped when its thread's kill covers it. The register's own thread and ROB id
+  // are compared, which keeps a read of the merged kill mask by entry index off the path.
   reg held_killed;
+  reg [LK_ROB_W-1:0] held_distance;
   reg [LK_TID_W-1:0] pick_thread;
   reg pick_epoch;
   reg [LK_ROB_W-1:0] pick_rob;
@@ -98,7 +104,8 @@ module lk_lq_reissue #(
   integer entry;
 
   always @(*) begin
-    held_killed = 1'b0;
+    held_distance = rei_rob - kill_rob[rei_thread*LK_ROB_W+:LK_ROB_W];
+    held_killed = kill_valid[rei_thread] && !held_distance[LK_ROB_W-1];
     pick_thread = {LK_TID_W{1'b0}};
     pick_epoch = 1'b0;
     pick_rob = {LK_ROB_W{1'b0}};
@@ -107,7 +114,6 @@ module lk_lq_reissue #(
     pick_signed = 1'b0;
     pick_split = 1'b0;
     for (entry = 0; entry < N; entry = entry + 1) begin
-      if (rei_lq == entry[IW-1:0]) held_killed = kill_mask[entry];
       if (oldest_hot[entry]) begin
         pick_thread = pick_thread | entry_thread[entry];
         pick_epoch = pick_epoch | entry_epoch[entry];

@@ -10,23 +10,22 @@ module lk_lq_retire #(
     cmt_valid,
     cmt_thread,
     cmt_kind,
-    flush_valid,
-    flush_thread,
-    flush_rob,
+    kill_valid,
+    kill_rob,
     flt_walk_ready,
 
     alloc_we,
     alloc_thread,
     alloc_rob,
     alloc_kill,
+    lane_kill,
 
     head_entry0,
     head_entry1,
     pop_count0,
     pop_count1,
-    rollback_valid0,
-    rollback_valid1,
-    rollback_slot,
+    rollback_valid,
+    rollback_slots,
 
     entry_live,
     entry_removing,
@@ -68,23 +67,22 @@ module lk_lq_retire #(
   input wire [LK_CMT_LANES-1:0] cmt_valid;
   input wire [LK_CMT_LANES*LK_TID_W-1:0] cmt_thread;
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
-  input wire flush_valid;
-  input wire [LK_TID_W-1:0] flush_thread;
-  input wire [LK_ROB_W-1:0] flush_rob;
+  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
   input wire flt_walk_ready;
 
   input wire [L-1:0] alloc_we;
   input wire [L*LK_TID_W-1:0] alloc_thread;
   input wire [L*LK_ROB_W-1:0] alloc_rob;
   output reg [L-1:0] alloc_kill;
+  output reg [LK_THREADS*L-1:0] lane_kill;  // per thread, for its ring
 
   input wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry0;
   input wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
   output reg [1:0] pop_count0;
   output reg [1:0] pop_count1;
-  output wire rollback_valid0;
-  output wire rollback_valid1;
-  output reg [SLOT_W-1:0] rollback_slot;
+  output wire [LK_THREADS-1:0] rollback_valid;
+  output wire [LK_THREADS*SLOT_W-1:0] rollback_slots;
 
   input wire [N-1:0] entry_live;
   input wire [N-1:0] entry_removing;
@@ -107,47 +105,64 @@ module lk_lq_retire #(
 
   integer entry;
   integer lane;
+  integer t;
 
   // FLUSH KILL
+  // Each thread compares only its own entries and lanes against its own kill, so the kills of
+  // both threads apply in one cycle.
+  reg [LK_THREADS*N-1:0] thread_kill;
   reg [LK_ROB_W-1:0] distance;
 
   always @(*) begin
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      distance = entry_rob[entry*LK_ROB_W+:LK_ROB_W] - flush_rob;
-      kill_mask[entry] = flush_valid && entry_live[entry] &&
-          entry_thread[entry] == flush_thread && !distance[LK_ROB_W-1];
-    end
-    for (lane = 0; lane < L; lane = lane + 1) begin
-      distance = alloc_rob[lane*LK_ROB_W+:LK_ROB_W] - flush_rob;
-      alloc_kill[lane] = flush_valid && alloc_we[lane] &&
-          alloc_thread[lane*LK_TID_W+:LK_TID_W] == flush_thread && !distance[LK_ROB_W-1];
+    kill_mask  = {N{1'b0}};
+    alloc_kill = {L{1'b0}};
+    for (t = 0; t < LK_THREADS; t = t + 1) begin
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        distance = entry_rob[entry*LK_ROB_W+:LK_ROB_W] - kill_rob[t*LK_ROB_W+:LK_ROB_W];
+        thread_kill[t*N+entry] = kill_valid[t] && entry_live[entry] &&
+            entry_thread[entry] == t[LK_TID_W-1:0] && !distance[LK_ROB_W-1];
+      end
+      for (lane = 0; lane < L; lane = lane + 1) begin
+        distance = alloc_rob[lane*LK_ROB_W+:LK_ROB_W] - kill_rob[t*LK_ROB_W+:LK_ROB_W];
+        lane_kill[t*L+lane] = kill_valid[t] && alloc_we[lane] &&
+            alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] && !distance[LK_ROB_W-1];
+      end
+      kill_mask  = kill_mask | thread_kill[t*N+:N];
+      alloc_kill = alloc_kill | lane_kill[t*L+:L];
     end
   end
 
   // TAIL ROLLBACK
-  wire [N-1:0] oldest_killed_hot;
-  wire [IW-1:0] oldest_killed_index_unused;
-  wire any_killed;
+  // One age select per thread, so a kill of the other thread never hides this thread's oldest.
+  genvar thread;
+  generate
+    for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin : g_rollback
+      wire [N-1:0] oldest_killed_hot;
+      wire [IW-1:0] oldest_killed_index_unused;
+      reg [SLOT_W-1:0] rollback_slot;
+      integer index;
 
-  lk_lq_oldest #(
-      .ENTRIES(N),
-      .INDEX_W(IW)
-  ) u_oldest_killed (
-      .candidates  (kill_mask),
-      .older       (older),
-      .oldest_hot  (oldest_killed_hot),
-      .oldest_index(oldest_killed_index_unused),
-      .any         (any_killed)
-  );
+      lk_lq_oldest #(
+          .ENTRIES(N),
+          .INDEX_W(IW)
+      ) u_oldest_killed (
+          .candidates  (thread_kill[thread*N+:N]),
+          .older       (older),
+          .oldest_hot  (oldest_killed_hot),
+          .oldest_index(oldest_killed_index_unused),
+          .any         (rollback_valid[thread])
+      );
 
-  always @(*) begin
-    rollback_slot = {SLOT_W{1'b0}};
-    for (entry = 0; entry < N; entry = entry + 1)
-    if (oldest_killed_hot[entry]) rollback_slot = rollback_slot | entry_slot[entry*SLOT_W+:SLOT_W];
-  end
+      always @(*) begin
+        rollback_slot = {SLOT_W{1'b0}};
+        for (index = 0; index < N; index = index + 1)
+        if (oldest_killed_hot[index])
+          rollback_slot = rollback_slot | entry_slot[index*SLOT_W+:SLOT_W];
+      end
 
-  assign rollback_valid0 = any_killed && flush_thread == 1'b0;
-  assign rollback_valid1 = any_killed && flush_thread == 1'b1;
+      assign rollback_slots[thread*SLOT_W+:SLOT_W] = rollback_slot;
+    end
+  endgenerate
 
   // COMMIT POPS
   function [IW-1:0] head_pick;

@@ -66,8 +66,8 @@ module tb;
   logic [3:0] cmt_valid, cmt_thread;
   logic [31:0] cmt_rob;
   logic [11:0] cmt_kind;
-  logic flush_valid, flush_thread;
-  logic [7:0] flush_rob;
+  logic [1:0] kill_valid;
+  logic [15:0] kill_rob;
   logic flt_walk_ready;
   wire [4:0] rm_valid, rm_thread;
   wire [9:0] rm_flt_valid;
@@ -159,9 +159,8 @@ module tb;
       .cmt_thread(cmt_thread),
       .cmt_rob(cmt_rob),
       .cmt_kind(cmt_kind),
-      .flush_valid(flush_valid),
-      .flush_thread(flush_thread),
-      .flush_rob(flush_rob),
+      .kill_valid(kill_valid),
+      .kill_rob(kill_rob),
       .flt_walk_ready(flt_walk_ready),
       .rm_valid(rm_valid),
       .rm_thread(rm_thread),
@@ -210,6 +209,8 @@ module tb;
   // Coverage of the interesting events
   int cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush_lanes, cover_r9;
   int cover_commit3, cover_park_wake_same, cover_flush;
+  int cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_commit_same;
+  int cover_kill_order[2];
 
   task automatic fail(input string what);
     $error("%s", what);
@@ -277,9 +278,8 @@ module tb;
     cmt_thread = '0;
     cmt_rob = '0;
     cmt_kind = '0;
-    flush_valid = 0;
-    flush_thread = 0;
-    flush_rob = 0;
+    kill_valid = '0;
+    kill_rob = '0;
     scam_valid = 0;
     scam_thread = 0;
     scam_rob = 0;
@@ -371,16 +371,35 @@ module tb;
       cover_lcam_hit++;
     end
 
-    // Flush kills
+    // Flush kills, each thread by its own kill
     for (int i = 0; i < N; i++)
-    kill[i] = flush_valid && m.live(i) && m.e[i].thread == flush_thread &&
-        at_or_after(m.e[i].rob, flush_rob);
+    kill[i] = m.live(i) && kill_valid[m.e[i].thread] &&
+        at_or_after(m.e[i].rob, kill_rob[m.e[i].thread*8+:8]);
     for (int lane = 0; lane < 4; lane++) begin
-      lane_kill[lane] = flush_valid && alloc_lq_we[lane] && alloc_thread[lane] == flush_thread &&
-          at_or_after(alloc_rob[lane*8+:8], flush_rob);
+      int t = alloc_thread[lane];
+      lane_kill[lane] = alloc_lq_we[lane] && kill_valid[t] &&
+          at_or_after(alloc_rob[lane*8+:8], kill_rob[t*8+:8]);
       if (lane_kill[lane]) cover_flush_lanes++;
     end
-    if (flush_valid) cover_flush++;
+    if (kill_valid != 0) cover_flush++;
+    if (kill_valid == 2'b11) begin
+      bit killed0[] = new[N];
+      bit killed1[] = new[N];
+      int first0, first1;
+      cover_kill_both++;
+      if (cmt_valid != 0) cover_kill_both_commit++;
+      if (alloc_lq_we != 0) cover_kill_both_alloc++;
+      for (int i = 0; i < N; i++) begin
+        killed0[i] = kill[i] && m.e[i].thread == 0;
+        killed1[i] = kill[i] && m.e[i].thread == 1;
+      end
+      first0 = m.oldest(killed0);
+      first1 = m.oldest(killed1);
+      if (first0 >= 0 && first1 >= 0) cover_kill_order[m.e[first0].seq > m.e[first1].seq]++;
+    end
+    for (int lane = 0; lane < 4; lane++)
+    if (cmt_valid[lane] && cmt_kind[lane*3+:3] == LK_KIND_LOAD && kill_valid[cmt_thread[lane]])
+      cover_kill_commit_same++;
 
     // Commit pops from the ring heads
     foreach (exp_rm[lane]) exp_rm[lane] = '{default: 0};
@@ -595,28 +614,28 @@ module tb;
   task automatic random_inputs(input int profile);
     bit used_entry[] = new[N];
     int loads_left;
-    bit flushed[2];
-    bit [7:0] flush_point;
+    bit [1:0] killing;
     bit free_taken[] = new[N];
     int window;
     bit [7:0] oldest_rob;
 
-    // Flush now and then
-    flushed = '{0, 0};
-    if ($urandom_range(0, 99) < (profile == 2 ? 8 : 2)) begin
-      int t = $urandom_range(0, 1);
+    // Kills now and then, of one thread or of both in one cycle, each at its own point
+    killing = 2'b00;
+    if ($urandom_range(0, 99) < (profile == 2 ? 8 : 2)) killing = 2'($urandom_range(1, 3));
+    for (int t = 0; t < 2; t++) begin
       int choice = $urandom_range(0, 3);
-      flush_valid = 1;
-      flush_thread = t;
+      bit [7:0] point;
+      if (!killing[t]) continue;
       if (choice < 2 && m.ring[t].size() > 0)
-        flush_rob = m.e[m.ring[t][$urandom_range(0, m.ring[t].size() - 1)]].rob;
-      else if (choice == 2) flush_rob = next_rob[t] + 8'($urandom_range(0, 2));
-      else if (m.ring[t].size() > 0) flush_rob = m.e[m.ring[t][0]].rob;
-      else flush_rob = next_rob[t];
-      flushed[t] = 1;
+        point = m.e[m.ring[t][$urandom_range(0, m.ring[t].size() - 1)]].rob;
+      else if (choice == 2) point = next_rob[t] + 8'($urandom_range(0, 2));
+      else if (m.ring[t].size() > 0) point = m.e[m.ring[t][0]].rob;
+      else point = next_rob[t];
+      kill_valid[t] = 1;
+      kill_rob[t*8+:8] = point;
     end
 
-    // Commits of heads that are not waiting, older than a same-thread flush
+    // Commits of heads that are not waiting, older than a same-thread kill
     begin
       int taken[2];
       int lanes_used = 0;
@@ -636,7 +655,7 @@ module tb;
         if (taken[t] >= m.ring[t].size()) continue;
         entry = m.ring[t][taken[t]];
         if (entry_busy(entry)) continue;
-        if (flushed[t] && at_or_after(m.e[entry].rob, flush_rob)) continue;
+        if (kill_valid[t] && at_or_after(m.e[entry].rob, kill_rob[t*8+:8])) continue;
         cmt_valid[lane] = 1;
         cmt_thread[lane] = t;
         cmt_kind[lane*3+:3] = LK_KIND_LOAD;
@@ -681,8 +700,8 @@ module tb;
       next_rob[t]++;
       loads_left--;
     end
-    if (flush_valid && at_or_after(next_rob[flush_thread], flush_rob))
-      next_rob[flush_thread] = flush_rob;
+    for (int t = 0; t < 2; t++)
+    if (kill_valid[t] && at_or_after(next_rob[t], kill_rob[t*8+:8])) next_rob[t] = kill_rob[t*8+:8];
 
     // Stage writes on distinct entries per port
     for (int p = 0; p < 2; p++) begin
@@ -831,17 +850,16 @@ module tb;
     rst_n = 1;
   endtask
 
-  // Empties the queue by flushing both threads and walking every removal.
+  // Empties the queue by killing both threads in one cycle and walking every removal.
   task automatic quiesce();
     for (int t = 0; t < 2; t++) begin
       if (m.ring[t].size() > 0) begin
-        flush_valid = 1;
-        flush_thread = t;
-        flush_rob = m.e[m.ring[t][0]].rob;
-        next_rob[t] = flush_rob;
-        step();
+        kill_valid[t] = 1;
+        kill_rob[t*8+:8] = m.e[m.ring[t][0]].rob;
+        next_rob[t] = m.e[m.ring[t][0]].rob;
       end
     end
+    step();
     for (int k = 0; k < N + 4; k++) begin
       flt_walk_ready = 1;
       rei_ready = 1;
@@ -894,9 +912,8 @@ module tb;
     step();
     if (scam_hit) fail("R9: the forwarding store itself flagged the load");
     step();
-    flush_valid = 1;
-    flush_thread = 0;
-    flush_rob = next_rob[0];
+    kill_valid[0] = 1;
+    kill_rob[0+:8] = next_rob[0];
     step();
     next_rob[0] = next_rob[0] + 8'd3;
     repeat (4) begin
@@ -927,10 +944,9 @@ module tb;
     end
     thread1_loads = m.ring[1].size();
     if (m.ring[0].size() > 0) begin
-      flush_valid = 1;
-      flush_thread = 0;
-      flush_rob = m.e[m.ring[0][0]].rob;
-      next_rob[0] = flush_rob;
+      kill_valid[0] = 1;
+      kill_rob[0+:8] = m.e[m.ring[0][0]].rob;
+      next_rob[0] = m.e[m.ring[0][0]].rob;
       step();
     end
     if (m.ring[1].size() != thread1_loads) fail("flush of thread 0 changed thread 1");
@@ -952,6 +968,127 @@ module tb;
       flt_walk_ready = 1;
       step();
     end
+  endtask
+
+  // DIRECTED: KILLS OF BOTH THREADS
+  // Loads of the two threads are allocated interleaved, so that every point of one ring lies
+  // between points of the other. Both threads are then killed in one cycle, each at every point
+  // of its ring, at the cycle's own lanes only, or not at all, together with a commit of each
+  // head older than its kill and a new load of each thread. Then one more load per thread goes
+  // to the rolled-back tails, and every surviving load commits through its ring.
+  task automatic directed_kill_both();
+    int per_thread = N >= 16 ? 4 : 3;
+    for (int point0 = 0; point0 < 6; point0++) begin
+      for (int point1 = 0; point1 < 6; point1++) begin
+        int points[2] = '{point0, point1};
+        int expected[2];
+        int lane;
+        if (point0 == 5 && point1 == 5) continue;
+        quiesce();
+
+        // Interleaved allocation, thread 0 first
+        for (int k = 0; k < 2 * per_thread; k += 3) begin
+          for (lane = 0; lane < 3 && k + lane < 2 * per_thread; lane++)
+          put_load(lane, (k + lane) % 2);
+          step();
+        end
+        insert_all();
+        if (m.ring[0].size() != per_thread || m.ring[1].size() != per_thread)
+          fail("kill_both: interleaved allocation did not fill both rings");
+
+        // The kill cycle
+        lane = 0;
+        for (int t = 0; t < 2; t++) begin
+          int size = m.ring[t].size();
+          expected[t] = size;
+          if (points[t] < 5) begin
+            kill_valid[t] = 1;
+            kill_rob[t*8+:8] = points[t] < size ? m.e[m.ring[t][points[t]]].rob : next_rob[t];
+            if (points[t] < size) expected[t] = points[t];
+          end
+          if (points[t] > 0 && size > 0) begin
+            cmt_valid[lane] = 1;
+            cmt_thread[lane] = t;
+            cmt_kind[lane*3+:3] = LK_KIND_LOAD;
+            cmt_rob[lane*8+:8] = m.e[m.ring[t][0]].rob;
+            expected[t]--;
+            lane++;
+          end
+        end
+        for (int t = 0; t < 2; t++) begin
+          if (!put_load(lane, t)) continue;
+          if (!kill_valid[t]) expected[t]++;
+          lane++;
+        end
+        step();
+        for (int t = 0; t < 2; t++)
+        if (kill_valid[t] && at_or_after(next_rob[t], kill_rob[t*8+:8])) next_rob[t] = kill_rob[t*8+:8];
+        if (m.ring[0].size() != expected[0] || m.ring[1].size() != expected[1])
+          fail($sformatf("kill_both %0d %0d: rings hold %0d and %0d loads, expected %0d and %0d",
+                         point0, point1, m.ring[0].size(), m.ring[1].size(), expected[0],
+                         expected[1]));
+
+        // New loads behind the rolled-back tails, then commit everything
+        void'(put_load(0, 0));
+        void'(put_load(1, 1));
+        flt_walk_ready = 1;
+        step();
+        insert_all();
+        while (m.ring[0].size() + m.ring[1].size() > 0) begin
+          int taken[2] = '{0, 0};
+          for (lane = 0; lane < 3; lane++) begin
+            int t = (lane + point0) % 2;
+            if (taken[t] >= m.ring[t].size()) t = 1 - t;
+            if (taken[t] >= m.ring[t].size()) break;
+            cmt_valid[lane] = 1;
+            cmt_thread[lane] = t;
+            cmt_kind[lane*3+:3] = LK_KIND_LOAD;
+            cmt_rob[lane*8+:8] = m.e[m.ring[t][taken[t]]].rob;
+            taken[t]++;
+          end
+          flt_walk_ready = 1;
+          step();
+        end
+      end
+    end
+  endtask
+
+  // Puts a load of the thread on the lane if an entry is free and the thread may take it.
+  function automatic bit put_load(input int lane, input int t);
+    for (int i = 0; i < N; i++) begin
+      bit taken = 0;
+      for (int k = 0; k < 4; k++) if (alloc_lq_we[k] && alloc_lq[k*IW+:IW] == i) taken = 1;
+      if (m.e[i].state != FREE || taken) continue;
+      if (!alloc_fits(t)) return 0;
+      alloc_lq_we[lane] = 1;
+      alloc_lq[lane*IW+:IW] = i;
+      alloc_thread[lane] = t;
+      alloc_kind[lane*3+:3] = LK_KIND_LOAD;
+      alloc_rob[lane*8+:8] = next_rob[t];
+      alloc_pc[lane*48+:48] = {$urandom(), 16'($urandom())};
+      next_rob[t]++;
+      return 1;
+    end
+    return 0;
+  endfunction
+
+  // Filter inserts for every live load, two per cycle, so that each removal lane names its load.
+  task automatic insert_all();
+    int pipe = 0;
+    for (int i = 0; i < N; i++) begin
+      if (!m.live(i) || m.e[i].flt_ins[0]) continue;
+      s3_flt_valid[pipe] = 1;
+      s3_flt_lq[pipe*IW+:IW] = i;
+      s3_flt_epoch[pipe] = m.e[i].epoch;
+      s3_flt_half[pipe] = 0;
+      s3_flt_idx[pipe*HIW+:HIW] = HIW'({$urandom(), $urandom()});
+      pipe++;
+      if (pipe == 2) begin
+        step();
+        pipe = 0;
+      end
+    end
+    if (pipe != 0) step();
   endtask
 
   // DIRECTED: OLDEST PARKED PICK
@@ -1338,6 +1475,7 @@ module tb;
     directed_forward_reuse();
     directed_oldest_pick();
     directed_flush_isolation();
+    directed_kill_both();
     case_probe_commit();
     case_probe_commit_backward();
     case_probe_stage2();
@@ -1361,10 +1499,15 @@ module tb;
     $display("scam %0d lcam %0d walk %0d rei %0d flush %0d lanes %0d r9 %0d commit3 %0d same %0d",
              cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush,
              cover_flush_lanes, cover_r9, cover_commit3, cover_park_wake_same);
+    $display("kills of both threads %0d: with commits %0d, with allocations %0d, thread 0 older %0d, thread 1 older %0d; commits beside their own thread's kill %0d",
+             cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_order[0],
+             cover_kill_order[1], cover_kill_commit_same);
     $display("line search cases: %0d named, %0d clear", cover_case_hit, cover_case_clear);
     if (cover_scam_hit == 0 || cover_lcam_hit == 0 || cover_walk == 0 || cover_rei == 0 ||
         cover_flush_lanes == 0 || cover_r9 < 2 || cover_commit3 == 0 || cover_park_wake_same == 0 ||
-        cover_case_hit == 0 || cover_case_clear == 0) begin
+        cover_case_hit == 0 || cover_case_clear == 0 || cover_kill_both_commit == 0 ||
+        cover_kill_both_alloc == 0 || cover_kill_order[0] == 0 || cover_kill_order[1] == 0 ||
+        cover_kill_commit_same == 0) begin
       fail("an interesting case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");
@@ -1374,7 +1517,7 @@ module tb;
 
   // WATCHDOG
   initial begin
-    #(10 * (CYCLES + 2000) * 2);
+    #(10 * (CYCLES + 2000 + 40 * (N + 24)) * 2);
     $fatal(1, "watchdog expired");
   end
 
