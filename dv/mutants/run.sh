@@ -46,17 +46,22 @@ mv "$out/mutated.v" "$copy/$file"
 
 # PROVED EQUIVALENT
 # A row listed in equivalent.tsv is judged by an equivalence proof of its module
-# against the unchanged one, never by a test.
+# against the unchanged one, never by a test. Unknown bits (an out-of-range read)
+# are taken as zero, which is how the simulator resolves an unknown condition.
 if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' "$root/dv/mutants/equivalent.tsv"; then
   module=$(basename "$file" .v)
   cat >"$out/proof.eqy" <<EOF
 [gold]
 read_verilog -I $root/rtl/include -I $root/rtl/common $root/$file
 prep -top $module
+setundef -zero
+opt_clean -purge
 
 [gate]
 read_verilog -I $root/rtl/include -I $root/rtl/common $copy/$file
 prep -top $module
+setundef -zero
+opt_clean -purge
 
 [strategy sby]
 use sby
