@@ -1,0 +1,154 @@
+// Not-recently-used replacement of the data TLB with the per-thread limit.
+module lk_tlb_repl (
+    clk,
+    rst_n,
+
+    entry_valid,
+    entry_thread,
+    entry_touch,
+    entry_kill,
+    install_valid,
+    install_thread,
+
+    install_onehot
+);
+
+  // Shared include files declare more constants than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam ENTRIES = LK_TLB_ENTRIES;
+  localparam COUNT_W = LK_TLB_IDX_W + 1;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [ENTRIES-1:0] entry_valid;
+  input wire [ENTRIES*LK_TID_W-1:0] entry_thread;
+  input wire [ENTRIES-1:0] entry_touch;  // matched a lookup this cycle
+  input wire [ENTRIES-1:0] entry_kill;
+  input wire install_valid;
+  input wire [LK_TID_W-1:0] install_thread;
+
+  output wire [ENTRIES-1:0] install_onehot;
+
+  reg [ENTRIES-1:0] ref_q;
+
+  function [ENTRIES-1:0] lowest;
+    input [ENTRIES-1:0] bits;
+    begin
+      lowest = bits & (~bits + {{ENTRIES - 1{1'b0}}, 1'b1});
+    end
+  endfunction
+
+  // Adder tree over 48 bits (sixteen 3-bit groups), so the count does not
+  // ripple through one adder per entry.
+  function [COUNT_W-1:0] count_ones;
+    input [ENTRIES-1:0] bits;
+    reg [16*2-1:0] sum3;
+    reg [8*3-1:0] sum6;
+    reg [4*4-1:0] sum12;
+    reg [2*5-1:0] sum24;
+    integer index;
+    begin
+      for (index = 0; index < 16; index = index + 1) begin
+        sum3[index*2+:2] = {1'b0, bits[3*index]} + {1'b0, bits[3*index+1]} + {1'b0, bits[3*index+2]};
+      end
+      for (index = 0; index < 8; index = index + 1) begin
+        sum6[index*3+:3] = {1'b0, sum3[(2*index)*2+:2]} + {1'b0, sum3[(2*index+1)*2+:2]};
+      end
+      for (index = 0; index < 4; index = index + 1) begin
+        sum12[index*4+:4] = {1'b0, sum6[(2*index)*3+:3]} + {1'b0, sum6[(2*index+1)*3+:3]};
+      end
+      for (index = 0; index < 2; index = index + 1) begin
+        sum24[index*5+:5] = {1'b0, sum12[(2*index)*4+:4]} + {1'b0, sum12[(2*index+1)*4+:4]};
+      end
+      count_ones = {1'b0, sum24[4:0]} + {1'b0, sum24[9:5]};
+    end
+  endfunction
+
+  // VICTIM PER THREAD
+  // Both threads' victims come from flops only, so the walker response
+  // merely selects one.
+  wire [ENTRIES-1:0] invalid = ~entry_valid;
+  wire any_invalid = |invalid;
+  reg [LK_THREADS-1:0] at_limit_q;
+  reg [ENTRIES*LK_THREADS-1:0] victim;
+  reg [ENTRIES-1:0] own;
+  reg [ENTRIES-1:0] preferred;
+  reg [ENTRIES-1:0] fallback;
+  integer thread;
+  integer entry;
+
+  always @(*) begin
+    victim = {ENTRIES * LK_THREADS{1'b0}};
+    own = {ENTRIES{1'b0}};
+    preferred = {ENTRIES{1'b0}};
+    fallback = {ENTRIES{1'b0}};
+    for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        own[entry] = entry_valid[entry] && (entry_thread[entry*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0]);
+      end
+      if (at_limit_q[thread]) begin
+        preferred = own & ~ref_q;
+        fallback  = own;
+      end else if (any_invalid) begin
+        preferred = invalid;
+        fallback  = invalid;
+      end else begin
+        preferred = ~ref_q;
+        fallback  = {ENTRIES{1'b1}};
+      end
+      victim[thread*ENTRIES+:ENTRIES] = lowest((|preferred) ? preferred : fallback);
+    end
+  end
+
+  assign install_onehot = {ENTRIES{install_valid}} & victim[install_thread*ENTRIES+:ENTRIES];
+
+  // REFERENCE BITS
+  wire [ENTRIES-1:0] valid_next = (entry_valid & ~entry_kill) | install_onehot;
+  wire [ENTRIES-1:0] set_now = (entry_touch | install_onehot) & valid_next;
+  wire [ENTRIES-1:0] ref_next = (ref_q | set_now) & valid_next;
+  wire all_set = &(ref_next | ~valid_next);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ref_q <= {ENTRIES{1'b0}};
+    else ref_q <= all_set ? set_now : ref_next;
+  end
+
+  // ENTRIES PER THREAD
+  // The limit flags are counted from the entries that stay, and the late
+  // victim select only clears a flag: no thread holds more than the limit,
+  // so one evicted entry takes it below. An install is not counted for its
+  // own thread, which cannot install again in the next cycle, and the flags
+  // are recounted every cycle.
+  reg [ENTRIES-1:0] staying;
+  reg [LK_THREADS-1:0] at_limit_d;
+  reg [COUNT_W-1:0] kept;
+  reg evicted;
+  integer counted;
+  integer slot;
+
+  always @(*) begin
+    staying = {ENTRIES{1'b0}};
+    at_limit_d = {LK_THREADS{1'b0}};
+    kept = {COUNT_W{1'b0}};
+    evicted = 1'b0;
+    for (counted = 0; counted < LK_THREADS; counted = counted + 1) begin
+      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+        staying[slot] = entry_valid[slot] && !entry_kill[slot] &&
+                        (entry_thread[slot*LK_TID_W+:LK_TID_W] == counted[LK_TID_W-1:0]);
+      end
+      kept = count_ones(staying);
+      evicted = |(install_onehot & staying);
+      at_limit_d[counted] = !evicted && (kept >= LK_TLB_THREAD_MAX);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) at_limit_q <= {LK_THREADS{1'b0}};
+    else at_limit_q <= at_limit_d;
+  end
+
+endmodule
