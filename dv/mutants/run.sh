@@ -48,6 +48,8 @@ mv "$out/mutated.v" "$copy/$file"
 # A row listed in equivalent.tsv is judged by an equivalence proof of its module
 # against the unchanged one, never by a test. Unknown bits (an out-of-range read)
 # are taken as zero, which is how the simulator resolves an unknown condition.
+# Only ports and register outputs are matched, so a mutant that changes a
+# combinational variable only where nothing reads it is judged by what it drives.
 if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' "$root/dv/mutants/equivalent.tsv"; then
   module=$(basename "$file" .v)
   cat >"$out/proof.eqy" <<EOF
@@ -56,12 +58,14 @@ read_verilog -I $root/rtl/include -I $root/rtl/common $root/$file
 prep -top $module
 setundef -zero
 opt_clean -purge
+rename -hide w:* x:* %d c:* %co:+[Q] w:* %i %d
 
 [gate]
 read_verilog -I $root/rtl/include -I $root/rtl/common $copy/$file
 prep -top $module
 setundef -zero
 opt_clean -purge
+rename -hide w:* x:* %d c:* %co:+[Q] w:* %i %d
 
 [strategy sby]
 use sby
