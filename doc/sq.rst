@@ -1,0 +1,409 @@
+Store queue
+===========
+
+The store queue (``lk_sq``) holds every store-kind op (store, fence, LR, SC,
+AMO) from allocation until it leaves for the store buffer at commit. It has
+``SQ_ENTRIES`` entries (56 in the default build), one order ring per thread
+and an age matrix over all entries. The allocation unit owns the free list.
+The SQ takes its entries from the alloc lanes and returns them on
+``sq_free``.
+
+Entries
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Written
+     - Meaning
+   * - valid
+     - 1
+     - allocation, release, kill
+     - entry is in its thread's ring
+   * - linger
+     - 1
+     - release
+     - released in the previous cycle, still visible to the forwarding search
+   * - thread, kind, AMO op, aq, rl, ROB id
+     - 1, 3, 4, 1, 1, 8
+     - allocation
+     - from the alloc lane
+   * - committed
+     - 1
+     - commit
+     - the core has committed the op
+   * - VA, size
+     - 48, 2
+     - S1
+     - first-byte address and size, kept for re-issue
+   * - mask0, mask1
+     - 8, 8
+     - S1
+     - bytes of half 0 (doubleword VA[11:3]) and of half 1 (the next one)
+   * - offset valid
+     - 1
+     - S1
+     - page offset and masks are written
+   * - frame0, frame1, PA valid
+     - 28 + 1 per half
+     - S1 clears, S2 sets
+     - PA[39:12] of each half, clear while PA-pending
+   * - walk wait, re-issue
+     - 1, 1
+     - S2, walk done, re-issue
+     - missed the TLB, waiting for the walk or for the re-issue port
+   * - exception
+     - 1
+     - S2
+     - the translation faulted, the entry waits for its flush
+   * - data valid, data
+     - 1, 64
+     - store-data pipe
+     - store data as issued, byte 0 in the low bits
+
+The control bits are reset. Every flag that an entry gathers (offset valid,
+PA valid, data valid, committed, walk wait, re-issue, exception) is cleared
+when the entry is allocated, never when it leaves, so a forwarding search
+that selected the entry in stage 2 reads its old fields in stage 3. The
+allocation unit cannot hand the entry out again before that (see Release).
+
+Allocation
+----------
+
+The allocation unit asserts ``alloc_sq_we`` on at most one lane per cycle
+and names the entry on ``alloc_sq``. The entry becomes valid with the lane's
+thread, kind, AMO op, aq, rl and ROB id, its flags clear, it becomes the
+youngest in the age matrix and it is pushed at its thread's ring tail.
+
+Store-address pipe
+------------------
+
+A store's first S1 writes its VA and size, sets offset valid and marks both
+halves PA-pending. A split store writes both halves at once, in the S1 of
+its first slot. The SQ derives the masks: a store of ``b`` bytes at VA[2:0]
+``a`` has the mask ``((1 << b) - 1) << a`` over 16 bytes, of which bits 7:0
+are mask0 and bits 15:8 are mask1. Half 1 is PA-valid from the start when
+mask1 is zero.
+
+At S2 each half presents its translation. A hit writes that half's frame
+and sets its PA valid, a fault sets exception, and a miss sets walk wait. An
+S2 write in cycle t is visible from cycle t+1, so a load whose stage 2 is in
+t or later finds the PA at its stage 3.
+
+A store in walk wait moves to re-issue on the next ``walk_done`` pulse of
+its thread after the miss. The TLB ends a walk for every miss in a later
+cycle, so a pulse in the cycle of the miss belongs to an older walk and is
+not counted. When both halves of a split store miss, the second miss
+decides. A store is picked for re-issue only after the S2 of its last half,
+so a split store re-enters once.
+
+Re-issue entries are picked oldest first by the age matrix, across both
+threads, into the re-issue register (``sq_rei_*``), which holds the store's
+thread, entry, VA and size until ``sq_rei_ready``. The entry leaves re-issue
+when it is loaded. Its next S1 marks it PA-pending again and it resolves as
+before. A kill of the entry drops it from the register too.
+
+Store-data pipe
+---------------
+
+A store-data op accepted in cycle d (``std_valid`` while ``sq_std_ready`` of
+its thread is high) writes the data and sets data valid, visible from d+1.
+The SQ then asserts ``sq_wake_std_*`` with the store's thread and ROB id in
+cycle d+1. A load that saw the entry without data at its stage 3 is at
+stage 4 in cycle d+1 or earlier, so a waiter must match the event in the
+cycle it parks. A store-data op to an entry that is not valid, or that a
+kill removes in the same cycle, is dropped with no event.
+
+Commit and release
+------------------
+
+A commit lane whose kind is a store kind marks its thread's next
+uncommitted ring entry committed. At most one such lane comes per cycle.
+The lane's ROB id must equal the entry's (asserted by the bound checker).
+
+A thread's ring head is ready to leave when it is committed and:
+
+- it is a fence, or
+- it is an LR with offset valid and both halves PA-valid, or
+- it is a store, SC or AMO with offset valid, both halves PA-valid and data
+  valid.
+
+An entry with exception never becomes ready, and the core never commits
+it. The release port carries a ready head's fields while ``sq_rel_valid`` is
+high, and the transfer happens in a cycle with ``sq_rel_ready`` high. When
+both heads are ready the threads alternate, so at most one entry leaves per
+cycle and each thread's entries leave in ring order. An offer that is not
+taken stays on the port, with the same entry, until it is taken. The data
+leaves in place: byte lane ``(VA[2:0] + k) mod 8`` holds store byte ``k``. A
+fence carries zero masks and zero data, and an LR zero data.
+
+An entry released in cycle r leaves its ring at the end of r, stays visible
+on ``sq_fwd_*`` through r+1, so that the store buffer has until r+2 to show
+it to the search, and is freed on ``sq_free`` in r+1. The allocation unit
+can then hand it out from r+2, and its fields change at the end of that
+cycle at the earliest, after the stage 3 of any load that saw it in r+1.
+
+Flush
+-----
+
+The flush controller sends one kill per thread (``kill_valid[t]``,
+``kill_rob[t]``), and both threads can be killed in one cycle, each from its
+own ROB id. A kill of thread ``t`` removes, in the cycle it is seen, every
+valid uncommitted entry of that thread whose ROB id is at or after
+``kill_rob[t]``, which is ``(rob - kill_rob[t]) mod 256 < 128``. Committed
+entries are never killed, whatever their ROB id, because a committed store
+can wait in the SQ while the core reuses its id. The killed entries are the
+youngest of the thread's ring, so its tail moves back by their number. An
+alloc lane of a killed thread in that cycle whose ROB id falls in the range
+is allocated and killed at once. Killed entries, and such a lane's entry,
+are freed on ``sq_free`` in the next cycle. A kill of one thread never
+changes the entries, ring, re-issue state or release of the other.
+
+Events
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Cycle
+     - Waiters
+   * - ``sq_wake_std_*`` (thread, ROB id X)
+     - the cycle after the data write
+     - STDATA waits of that thread on X
+   * - ``sq_wake_drain_*`` (thread, ROB id X)
+     - the cycle after ``sb_drain_*``
+     - PARTIAL and ATOMIC waits of that thread on a ROB id at or before X
+
+The store buffer reports ``sb_drain_*`` once per drained entry (or executed
+atomic) with the ROB id of the youngest store merged into it, in a cycle in
+which that entry's bytes can already be read from the L1 by a stage 3 read.
+The SQ registers it once and passes it on. An entry holds stores of one
+line, and entries drain out of program order, so a waiter can be woken by
+a drain of another line. It then replays and waits again. A waiter is never
+missed, because the entry that holds its store carries a ROB id at or after
+the store's.
+
+``sq_order_busy[t]`` is high while the SQ holds a fence of thread ``t``, or
+an LR, SC or AMO with aq set, including the cycle after its release. The
+store buffer ORs in the ops it holds until they complete, which gives the
+LQ its ``fence_busy``.
+
+Ports
+-----
+
+Lanes are flattened with lane 0 in the low bits, per-thread fields have
+thread 0 in the low bits and per-entry vectors entry 0 in bit 0. ``N`` is
+``SQ_ENTRIES`` and ``I`` the SQ index width.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Dir
+     - Meaning
+     - Cycle
+   * - ``clk``, ``rst_n``
+     - 1, 1
+     - in
+     - clock, active-low asynchronous reset
+     -
+   * - ``alloc_valid``, ``alloc_thread``, ``alloc_kind``, ``alloc_amo_op``, ``alloc_aq``, ``alloc_rl``, ``alloc_rob``
+     - 4 lanes
+     - in
+     - top alloc lanes
+     - c
+   * - ``alloc_sq_we``, ``alloc_sq``
+     - 4, 4 x I
+     - in
+     - lane writes this entry (allocation unit)
+     - c
+   * - ``sta_s1_valid``, ``sta_s1_sq``
+     - 1, I
+     - in
+     - S1 write of a store
+     - S1
+   * - ``sta_s1_va``, ``sta_s1_size``
+     - 48, 2
+     - in
+     - VA of the first byte, log2 size
+     - S1
+   * - ``sta_s2_valid``, ``sta_s2_sq``, ``sta_s2_half``
+     - 1, I, 1
+     - in
+     - S2 result of one half
+     - S2
+   * - ``sta_s2_miss``, ``sta_s2_fault``
+     - 1, 1
+     - in
+     - TLB miss, translation fault (the pipe reports the cause)
+     - S2
+   * - ``sta_s2_frame``
+     - 28
+     - in
+     - PA[39:12] of the half on a hit
+     - S2
+   * - ``walk_done``
+     - 2
+     - in
+     - one-cycle pulse per thread, a walk of that thread has ended (TLB)
+     - c
+   * - ``sq_rei_valid``, ``sq_rei_thread``, ``sq_rei_sq``
+     - 1, 1, I
+     - out
+     - store to re-present to S1, register
+     - c
+   * - ``sq_rei_va``, ``sq_rei_size``
+     - 48, 2
+     - out
+     - its access, register
+     - c
+   * - ``sq_rei_ready``
+     - 1
+     - in
+     - the store-address pipe takes the re-issue register
+     - c
+   * - ``std_valid``, ``std_thread``, ``std_sq``, ``std_data``
+     - 1, 1, I, 64
+     - in
+     - top store-data issue
+     - d
+   * - ``sq_std_ready``
+     - 2
+     - out
+     - store data accepted per thread, register (low in reset and in the
+       first cycle after it)
+     - d
+   * - ``sq_wake_std_valid``, ``sq_wake_std_thread``, ``sq_wake_std_rob``
+     - 1, 1, 8
+     - out
+     - store data written, register
+     - d+1
+   * - ``cmt_valid``, ``cmt_thread``, ``cmt_rob``, ``cmt_kind``
+     - 4 lanes
+     - in
+     - top commit lanes, store-kind lanes mark the SQ
+     - c
+   * - ``sq_rel_valid``
+     - 1
+     - out
+     - a ring head is ready to leave
+     - r
+   * - ``sq_rel_ready``
+     - 1
+     - in
+     - the store buffer takes it (a register in the store buffer)
+     - r
+   * - ``sq_rel_thread``, ``sq_rel_sq``, ``sq_rel_kind``, ``sq_rel_amo_op``, ``sq_rel_aq``, ``sq_rel_rl``, ``sq_rel_rob``
+     - 1, I, 3, 4, 1, 1, 8
+     - out
+     - op fields
+     - r
+   * - ``sq_rel_size``
+     - 2
+     - out
+     - log2 size
+     - r
+   * - ``sq_rel_word0``, ``sq_rel_mask0``
+     - 37, 8
+     - out
+     - PA[39:3] and bytes of half 0
+     - r
+   * - ``sq_rel_word1``, ``sq_rel_mask1``
+     - 37, 8
+     - out
+     - PA[39:3] and bytes of half 1 (mask zero when not split)
+     - r
+   * - ``sq_rel_data``
+     - 64
+     - out
+     - data in place
+     - r
+   * - ``kill_valid``, ``kill_rob``
+     - 2, 2 x 8
+     - in
+     - kill of each thread from this ROB id on (flush controller)
+     - c
+   * - ``sq_free``
+     - N
+     - out
+     - entries freed, register (to the allocation unit)
+     - r+1, c+1
+   * - ``sb_drain_valid``, ``sb_drain_thread``, ``sb_drain_rob``
+     - 1, 1, 8
+     - in
+     - store buffer entry drained, youngest ROB id in it
+     - c
+   * - ``sq_wake_drain_valid``, ``sq_wake_drain_thread``, ``sq_wake_drain_rob``
+     - 1, 1, 8
+     - out
+     - drained event, register
+     - c+1
+   * - ``sq_order_busy``
+     - 2
+     - out
+     - a fence or acquire op of the thread is in the SQ
+     - c
+   * - ``sq_fwd_*``
+     - per entry
+     - out
+     - entry state for the forwarding search (listed in the forwarding note)
+     - c
+
+The module takes ``LQ_ENTRIES``, ``SQ_ENTRIES`` and ``FLT_COUNTERS``. Only
+``SQ_ENTRIES`` is used.
+
+Rules for the neighbours
+------------------------
+
+- S1 and S2 writes name a valid entry. The store-address pipe kills its
+  stages by ROB compare on a kill, so no write reaches an entry after its
+  kill cycle.
+- ``sq_rel_ready`` must not depend on ``sq_rel_valid`` in the same cycle.
+- A commit lane names its thread's next uncommitted store-kind op.
+
+Timing
+------
+
+Every output is a register except the release port, ``sq_order_busy`` and
+the ``sq_fwd_*`` entry state, which are entry registers or a mux of them.
+The release path reads each ring's head slot, the head entry's flags,
+alternates the threads and muxes the entry, so the fields arrive late in the
+cycle and the store buffer must register them before any compare. The flush
+path is the per-entry ROB compare, the kill mask and a population count per
+thread of the killed entries for the tail. The re-issue pick is one AND-OR
+over N bits per entry through the age matrix.
+
+Synthesis of ``lk_sq`` alone at the slow corner (ASAP7 RVT, SS), with 300 ps
+of delay on every port, meets 3.125 ns at 56 and at 64 entries. The longest
+path runs from a ring head pointer to the release port. This was a unit run
+without layout.
+
+Sizes
+-----
+
+The queue is built at 56 entries and tested at 24, 64 and 6. Each ring has
+as many slots as a thread's cap (44 at 56 entries), which no thread can
+pass. The age matrix is N by N flops, written at allocation, and serves
+both the forwarding search and the re-issue pick.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/sq``) drives random allocation, S1, S2 with
+misses and faults, walks, store data, commits, kills of one or both threads
+and releases against a queue model written from this note, at 56, 24, 64
+and 6 entries. It checks every release, free, wake and re-issue, a
+page-crossing store that keeps both frames, the tail rollback, and committed
+entries whose reused ROB id falls in a kill range. Long store buffer stalls
+let committed stores fall more than 128 ids behind. The bound checker (``lk_sq_chk``)
+asserts ring consistency, that no entry is lost or held twice, that
+releases leave in ring order at most one per cycle, and that a kill changes
+only its thread.
+
+The testbench passed in the simulator on seeds 1 to 24 at 56 entries and on
+six seeds at each of 24, 64 and 6 entries, with the checker bound. It also
+builds and passes in Verilator. No formal proof has been run on this unit.

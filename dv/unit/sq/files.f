@@ -1,0 +1,5 @@
++incdir+rtl/include
++incdir+rtl/common
+-f rtl/sq/sq.f
+dv/sva/lk_sq_chk.sv
+dv/unit/sq/tb.sv

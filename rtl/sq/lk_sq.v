@@ -1,0 +1,750 @@
+// Store queue: entries, per-thread order rings and release to the store buffer.
+module lk_sq #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    alloc_valid,
+    alloc_thread,
+    alloc_kind,
+    alloc_amo_op,
+    alloc_aq,
+    alloc_rl,
+    alloc_rob,
+    alloc_sq_we,
+    alloc_sq,
+
+    sta_s1_valid,
+    sta_s1_sq,
+    sta_s1_va,
+    sta_s1_size,
+    sta_s2_valid,
+    sta_s2_sq,
+    sta_s2_half,
+    sta_s2_miss,
+    sta_s2_fault,
+    sta_s2_frame,
+    walk_done,
+    sq_rei_valid,
+    sq_rei_ready,
+    sq_rei_thread,
+    sq_rei_sq,
+    sq_rei_va,
+    sq_rei_size,
+
+    std_valid,
+    std_thread,
+    std_sq,
+    std_data,
+    sq_std_ready,
+    sq_wake_std_valid,
+    sq_wake_std_thread,
+    sq_wake_std_rob,
+
+    cmt_valid,
+    cmt_thread,
+    cmt_rob,
+    cmt_kind,
+
+    sq_rel_valid,
+    sq_rel_ready,
+    sq_rel_thread,
+    sq_rel_sq,
+    sq_rel_kind,
+    sq_rel_amo_op,
+    sq_rel_aq,
+    sq_rel_rl,
+    sq_rel_rob,
+    sq_rel_size,
+    sq_rel_word0,
+    sq_rel_mask0,
+    sq_rel_word1,
+    sq_rel_mask1,
+    sq_rel_data,
+
+    kill_valid,
+    kill_rob,
+    sq_free,
+
+    sb_drain_valid,
+    sb_drain_thread,
+    sb_drain_rob,
+    sq_wake_drain_valid,
+    sq_wake_drain_thread,
+    sq_wake_drain_rob,
+    sq_order_busy,
+
+    sq_fwd_valid,
+    sq_fwd_thread,
+    sq_fwd_kind,
+    sq_fwd_rob,
+    sq_fwd_committed,
+    sq_fwd_offv,
+    sq_fwd_word,
+    sq_fwd_lane,
+    sq_fwd_mask0,
+    sq_fwd_mask1,
+    sq_fwd_pav0,
+    sq_fwd_pav1,
+    sq_fwd_frame0,
+    sq_fwd_frame1,
+    sq_fwd_datav,
+    sq_fwd_data,
+    sq_fwd_younger
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = SQ_ENTRIES;
+  localparam IW = LK_SQ_IDX_W;
+  localparam WORD_IDX_W = LK_PAGE_OFF_W - LK_WORD_OFF_W;
+  localparam PA_WORD_W = LK_PA_W - LK_WORD_OFF_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // ALLOCATION
+  input wire [LK_ALLOC_LANES-1:0] alloc_valid;
+  input wire [LK_ALLOC_LANES*LK_TID_W-1:0] alloc_thread;
+  input wire [LK_ALLOC_LANES*LK_KIND_W-1:0] alloc_kind;
+  input wire [LK_ALLOC_LANES*LK_AMO_OP_W-1:0] alloc_amo_op;
+  input wire [LK_ALLOC_LANES-1:0] alloc_aq;
+  input wire [LK_ALLOC_LANES-1:0] alloc_rl;
+  input wire [LK_ALLOC_LANES*LK_ROB_W-1:0] alloc_rob;
+  input wire [LK_ALLOC_LANES-1:0] alloc_sq_we;
+  input wire [LK_ALLOC_LANES*IW-1:0] alloc_sq;
+
+  // STORE-ADDRESS PIPE
+  input wire sta_s1_valid;
+  input wire [IW-1:0] sta_s1_sq;
+  input wire [LK_VA_W-1:0] sta_s1_va;
+  input wire [LK_SIZE_W-1:0] sta_s1_size;
+  input wire sta_s2_valid;
+  input wire [IW-1:0] sta_s2_sq;
+  input wire sta_s2_half;
+  input wire sta_s2_miss;
+  input wire sta_s2_fault;
+  input wire [LK_PPN_W-1:0] sta_s2_frame;
+  input wire [LK_THREADS-1:0] walk_done;  // per thread, the TLB ended a walk
+  output reg sq_rei_valid;
+  input wire sq_rei_ready;
+  output reg [LK_TID_W-1:0] sq_rei_thread;
+  output reg [IW-1:0] sq_rei_sq;
+  output reg [LK_VA_W-1:0] sq_rei_va;
+  output reg [LK_SIZE_W-1:0] sq_rei_size;
+
+  // STORE-DATA PIPE
+  input wire std_valid;
+  input wire [LK_TID_W-1:0] std_thread;
+  input wire [IW-1:0] std_sq;
+  input wire [LK_XLEN-1:0] std_data;
+  output reg [LK_THREADS-1:0] sq_std_ready;
+  output reg sq_wake_std_valid;
+  output reg [LK_TID_W-1:0] sq_wake_std_thread;
+  output reg [LK_ROB_W-1:0] sq_wake_std_rob;
+
+  // COMMIT
+  input wire [LK_CMT_LANES-1:0] cmt_valid;
+  input wire [LK_CMT_LANES*LK_TID_W-1:0] cmt_thread;
+  // The commit ROB id is compared with the entry only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [LK_CMT_LANES*LK_ROB_W-1:0] cmt_rob;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
+
+  // RELEASE
+  output wire sq_rel_valid;
+  input wire sq_rel_ready;
+  output wire [LK_TID_W-1:0] sq_rel_thread;
+  output wire [IW-1:0] sq_rel_sq;
+  output wire [LK_KIND_W-1:0] sq_rel_kind;
+  output wire [LK_AMO_OP_W-1:0] sq_rel_amo_op;
+  output wire sq_rel_aq;
+  output wire sq_rel_rl;
+  output wire [LK_ROB_W-1:0] sq_rel_rob;
+  output wire [LK_SIZE_W-1:0] sq_rel_size;
+  output wire [PA_WORD_W-1:0] sq_rel_word0;
+  output wire [LK_WORD_BYTES-1:0] sq_rel_mask0;
+  output wire [PA_WORD_W-1:0] sq_rel_word1;
+  output wire [LK_WORD_BYTES-1:0] sq_rel_mask1;
+  output wire [LK_XLEN-1:0] sq_rel_data;
+
+  // FLUSH AND FREE
+  input wire [LK_THREADS-1:0] kill_valid;  // per thread, from the flush controller
+  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  output reg [N-1:0] sq_free;
+
+  // EVENTS
+  input wire sb_drain_valid;
+  input wire [LK_TID_W-1:0] sb_drain_thread;
+  input wire [LK_ROB_W-1:0] sb_drain_rob;
+  output reg sq_wake_drain_valid;
+  output reg [LK_TID_W-1:0] sq_wake_drain_thread;
+  output reg [LK_ROB_W-1:0] sq_wake_drain_rob;
+  output wire [LK_THREADS-1:0] sq_order_busy;
+
+  // FORWARDING EXPORT
+  output wire [N-1:0] sq_fwd_valid;
+  output wire [N*LK_TID_W-1:0] sq_fwd_thread;
+  output wire [N*LK_KIND_W-1:0] sq_fwd_kind;
+  output wire [N*LK_ROB_W-1:0] sq_fwd_rob;
+  output wire [N-1:0] sq_fwd_committed;
+  output wire [N-1:0] sq_fwd_offv;
+  output wire [N*WORD_IDX_W-1:0] sq_fwd_word;
+  output wire [N*LK_WORD_OFF_W-1:0] sq_fwd_lane;
+  output wire [N*LK_WORD_BYTES-1:0] sq_fwd_mask0;
+  output wire [N*LK_WORD_BYTES-1:0] sq_fwd_mask1;
+  output wire [N-1:0] sq_fwd_pav0;
+  output wire [N-1:0] sq_fwd_pav1;
+  output wire [N*LK_PPN_W-1:0] sq_fwd_frame0;
+  output wire [N*LK_PPN_W-1:0] sq_fwd_frame1;
+  output wire [N-1:0] sq_fwd_datav;
+  output wire [N*LK_XLEN-1:0] sq_fwd_data;
+  output wire [N*N-1:0] sq_fwd_younger;
+
+  // ENTRY STATE
+  wire [N-1:0] valid;
+  wire [N-1:0] linger;
+  wire [LK_TID_W-1:0] thread[0:N-1];
+  wire [LK_KIND_W-1:0] kind[0:N-1];
+  wire [LK_AMO_OP_W-1:0] amo_op[0:N-1];
+  wire [N-1:0] aq;
+  wire [N-1:0] rl;
+  wire [LK_ROB_W-1:0] rob[0:N-1];
+  wire [N-1:0] committed;
+  // Walk wait, exception and ring counts are read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [N-1:0] walk_wait;
+  wire [N-1:0] exc;
+  wire [LK_SQ_CNT_W-1:0] ring_count[0:LK_THREADS-1];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LK_VA_W-1:0] va[0:N-1];
+  wire [LK_SIZE_W-1:0] size[0:N-1];
+  wire [LK_WORD_BYTES-1:0] mask0[0:N-1];
+  wire [LK_WORD_BYTES-1:0] mask1[0:N-1];
+  wire [N-1:0] offv;
+  wire [N-1:0] pav0;
+  wire [N-1:0] pav1;
+  wire [LK_PPN_W-1:0] frame0[0:N-1];
+  wire [LK_PPN_W-1:0] frame1[0:N-1];
+  wire [N-1:0] rei;
+  wire [N-1:0] in_pass;
+  wire [N-1:0] datav;
+  wire [LK_XLEN-1:0] data[0:N-1];
+  wire [N-1:0] leave_ok;
+  wire [N*N-1:0] younger;
+
+  // ENTRY STROBES
+  wire [N-1:0] alloc_we_entry;
+  wire [N-1:0] kill;
+  wire [N-1:0] commit_we_entry;
+  wire [N-1:0] release_we_entry;
+  wire [N-1:0] s1_we_entry;
+  wire [N-1:0] s2_we_entry;
+  wire [N-1:0] rei_take_entry;
+  wire [N-1:0] std_we_entry;
+
+  integer lane;
+  integer entry;
+  integer thread_index;
+  genvar index;
+
+  function automatic [IW-1:0] encode;
+    input [N-1:0] onehot;
+    integer bit_index;
+    begin
+      encode = {IW{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) encode = encode | bit_index[IW-1:0];
+      end
+    end
+  endfunction
+
+  function automatic at_or_after;
+    input [LK_ROB_W-1:0] rob_id;
+    input [LK_ROB_W-1:0] base;
+    reg [LK_ROB_W-1:0] distance;
+    begin
+      distance = rob_id - base;
+      at_or_after = ~distance[LK_ROB_W-1];
+    end
+  endfunction
+
+  // ALLOCATION LANE
+  reg alloc_any;
+  reg [IW-1:0] alloc_index;
+  reg [LK_TID_W-1:0] alloc_lane_thread;
+  reg [LK_KIND_W-1:0] alloc_lane_kind;
+  reg [LK_AMO_OP_W-1:0] alloc_lane_amo_op;
+  reg alloc_lane_aq;
+  reg alloc_lane_rl;
+  reg [LK_ROB_W-1:0] alloc_lane_rob;
+  wire alloc_killed;
+  wire alloc_do;
+
+  always @(*) begin
+    alloc_any = 1'b0;
+    alloc_index = {IW{1'b0}};
+    alloc_lane_thread = {LK_TID_W{1'b0}};
+    alloc_lane_kind = LK_KIND_STORE;
+    alloc_lane_amo_op = {LK_AMO_OP_W{1'b0}};
+    alloc_lane_aq = 1'b0;
+    alloc_lane_rl = 1'b0;
+    alloc_lane_rob = {LK_ROB_W{1'b0}};
+    for (lane = LK_ALLOC_LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (alloc_valid[lane] && alloc_sq_we[lane]) begin
+        alloc_any = 1'b1;
+        alloc_index = alloc_sq[lane*IW+:IW];
+        alloc_lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
+        alloc_lane_kind = alloc_kind[lane*LK_KIND_W+:LK_KIND_W];
+        alloc_lane_amo_op = alloc_amo_op[lane*LK_AMO_OP_W+:LK_AMO_OP_W];
+        alloc_lane_aq = alloc_aq[lane];
+        alloc_lane_rl = alloc_rl[lane];
+        alloc_lane_rob = alloc_rob[lane*LK_ROB_W+:LK_ROB_W];
+      end
+    end
+  end
+
+  assign alloc_killed = alloc_any && kill_valid[alloc_lane_thread] && at_or_after(
+      alloc_lane_rob, kill_rob[alloc_lane_thread*LK_ROB_W+:LK_ROB_W]
+  );
+  assign alloc_do = alloc_any && !alloc_killed;
+
+  // COMMIT LANE
+  reg commit_any;
+  reg [LK_TID_W-1:0] commit_thread;
+  wire [IW-1:0] commit_index;
+
+  always @(*) begin
+    commit_any = 1'b0;
+    commit_thread = {LK_TID_W{1'b0}};
+    for (lane = LK_CMT_LANES - 1; lane >= 0; lane = lane - 1) begin
+      if (cmt_valid[lane] && (cmt_kind[lane*LK_KIND_W+:LK_KIND_W] != LK_KIND_LOAD)) begin
+        commit_any = 1'b1;
+        commit_thread = cmt_thread[lane*LK_TID_W+:LK_TID_W];
+      end
+    end
+  end
+
+  // FLUSH KILL
+  // Both threads can be killed in one cycle, each from its own ROB id.
+  reg [LK_SQ_CNT_W-1:0] kill_count[0:LK_THREADS-1];
+
+  generate
+    for (index = 0; index < N; index = index + 1) begin : g_kill
+      assign kill[index] = kill_valid[thread[index]] && valid[index] && !committed[index] &&
+          at_or_after(
+          rob[index], kill_rob[thread[index]*LK_ROB_W+:LK_ROB_W]
+      );
+    end
+  endgenerate
+
+  // One population count per thread over a fixed mask keeps the sum a balanced tree.
+  always @(*) begin
+    for (thread_index = 0; thread_index < LK_THREADS; thread_index = thread_index + 1) begin
+      kill_count[thread_index] = {LK_SQ_CNT_W{1'b0}};
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        kill_count[thread_index] = kill_count[thread_index] +
+            {{(LK_SQ_CNT_W - 1) {1'b0}}, kill[entry] && (thread[entry] == thread_index[LK_TID_W-1:0])};
+      end
+    end
+  end
+
+  // RINGS
+  wire [IW-1:0] head_index[0:LK_THREADS-1];
+  wire [N-1:0] head_onehot[0:LK_THREADS-1];
+  wire [IW-1:0] ring_commit_index[0:LK_THREADS-1];
+  wire [LK_SQ_CNT_W-1:0] ring_committed[0:LK_THREADS-1];
+  wire [LK_THREADS-1:0] head_ready;
+  wire [LK_THREADS-1:0] ring_pop;
+  reg last_thread_q;
+  wire release_thread;
+  wire release_fire;
+  wire [N-1:0] release_onehot;
+
+  generate
+    for (index = 0; index < LK_THREADS; index = index + 1) begin : g_ring
+      genvar slot;
+
+      lk_sq_ring #(
+          .LQ_ENTRIES  (LQ_ENTRIES),
+          .SQ_ENTRIES  (SQ_ENTRIES),
+          .FLT_COUNTERS(FLT_COUNTERS)
+      ) u_ring (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .push           (alloc_do && (alloc_lane_thread == index)),
+          .push_index     (alloc_index),
+          .commit         (commit_any && (commit_thread == index)),
+          .pop            (ring_pop[index]),
+          .rollback       (kill_valid[index]),
+          .rollback_count (kill_count[index]),
+          .head_index     (head_index[index]),
+          .commit_index   (ring_commit_index[index]),
+          .count          (ring_count[index]),
+          .committed_count(ring_committed[index])
+      );
+
+      for (slot = 0; slot < N; slot = slot + 1) begin : g_head
+        assign head_onehot[index][slot] = (head_index[index] == slot);
+      end
+
+      assign head_ready[index] = (ring_committed[index] != {LK_SQ_CNT_W{1'b0}}) &&
+          (|(head_onehot[index] & leave_ok));
+      assign ring_pop[index] = release_fire && (release_thread == index);
+    end
+  endgenerate
+
+  assign commit_index = ring_commit_index[commit_thread];
+
+  // RELEASE SELECT
+  // Threads alternate when both heads are ready. An offer that was not taken is held,
+  // which is safe because a committed head stays ready.
+  reg hold_q;
+  reg hold_thread_q;
+
+  assign release_thread = hold_q ? hold_thread_q :
+      (head_ready[0] && head_ready[1]) ? ~last_thread_q : head_ready[1];
+  assign release_onehot = head_onehot[release_thread];
+  assign sq_rel_valid = |head_ready;
+  assign release_fire = sq_rel_valid && sq_rel_ready;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_thread_q <= 1'b0;
+      hold_q <= 1'b0;
+      hold_thread_q <= 1'b0;
+    end else begin
+      if (release_fire) last_thread_q <= release_thread;
+      hold_q <= sq_rel_valid && !sq_rel_ready;
+      hold_thread_q <= release_thread;
+    end
+  end
+
+  // RELEASE FIELDS
+  reg [IW-1:0] release_index;
+  reg [LK_TID_W-1:0] release_thread_field;
+  reg [LK_KIND_W-1:0] release_kind;
+  reg [LK_AMO_OP_W-1:0] release_amo_op;
+  reg release_aq;
+  reg release_rl;
+  reg [LK_ROB_W-1:0] release_rob;
+  reg [LK_SIZE_W-1:0] release_size;
+  reg [LK_PAGE_OFF_W-1:0] release_offset;
+  reg [LK_PPN_W-1:0] release_frame0;
+  reg [LK_PPN_W-1:0] release_frame1;
+  reg [LK_WORD_BYTES-1:0] release_mask0;
+  reg [LK_WORD_BYTES-1:0] release_mask1;
+  reg [LK_XLEN-1:0] release_raw;
+  reg [LK_XLEN-1:0] release_in_place;
+  reg [LK_WORD_OFF_W-1:0] source_byte;
+  wire [WORD_IDX_W-1:0] release_next_word;
+  wire release_fence;
+  integer byte_index;
+
+  always @(*) begin
+    release_index = {IW{1'b0}};
+    release_thread_field = {LK_TID_W{1'b0}};
+    release_kind = {LK_KIND_W{1'b0}};
+    release_amo_op = {LK_AMO_OP_W{1'b0}};
+    release_aq = 1'b0;
+    release_rl = 1'b0;
+    release_rob = {LK_ROB_W{1'b0}};
+    release_size = {LK_SIZE_W{1'b0}};
+    release_offset = {LK_PAGE_OFF_W{1'b0}};
+    release_frame0 = {LK_PPN_W{1'b0}};
+    release_frame1 = {LK_PPN_W{1'b0}};
+    release_mask0 = {LK_WORD_BYTES{1'b0}};
+    release_mask1 = {LK_WORD_BYTES{1'b0}};
+    release_raw = {LK_XLEN{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (release_onehot[entry]) begin
+        release_index = release_index | entry[IW-1:0];
+        release_thread_field = release_thread_field | thread[entry];
+        release_kind = release_kind | kind[entry];
+        release_amo_op = release_amo_op | amo_op[entry];
+        release_aq = release_aq | aq[entry];
+        release_rl = release_rl | rl[entry];
+        release_rob = release_rob | rob[entry];
+        release_size = release_size | size[entry];
+        release_offset = release_offset | va[entry][LK_PAGE_OFF_W-1:0];
+        release_frame0 = release_frame0 | frame0[entry];
+        release_frame1 = release_frame1 | frame1[entry];
+        release_mask0 = release_mask0 | mask0[entry];
+        release_mask1 = release_mask1 | mask1[entry];
+        release_raw = release_raw | data[entry];
+      end
+    end
+  end
+
+  // Lane j takes store byte (j - VA[2:0]) mod 8.
+  always @(*) begin
+    for (byte_index = 0; byte_index < LK_WORD_BYTES; byte_index = byte_index + 1) begin
+      source_byte = byte_index[LK_WORD_OFF_W-1:0] - release_offset[LK_WORD_OFF_W-1:0];
+      release_in_place[8*byte_index+:8] = release_raw[8*source_byte+:8];
+    end
+  end
+
+  assign release_next_word = release_offset[LK_PAGE_OFF_W-1:LK_WORD_OFF_W] + 1'b1;
+  assign release_fence = (release_kind == LK_KIND_FENCE);
+
+  assign sq_rel_thread = release_thread_field;
+  assign sq_rel_sq = release_index;
+  assign sq_rel_kind = release_kind;
+  assign sq_rel_amo_op = release_amo_op;
+  assign sq_rel_aq = release_aq;
+  assign sq_rel_rl = release_rl;
+  assign sq_rel_rob = release_rob;
+  assign sq_rel_size = release_size;
+  assign sq_rel_word0 = {release_frame0, release_offset[LK_PAGE_OFF_W-1:LK_WORD_OFF_W]};
+  assign sq_rel_word1 = {release_frame1, release_next_word};
+  assign sq_rel_mask0 = release_fence ? {LK_WORD_BYTES{1'b0}} : release_mask0;
+  assign sq_rel_mask1 = release_fence ? {LK_WORD_BYTES{1'b0}} : release_mask1;
+  assign sq_rel_data = (release_fence || (release_kind == LK_KIND_LR)) ? {LK_XLEN{1'b0}} :
+      release_in_place;
+
+  // RE-ISSUE PICK
+  wire [N-1:0] rei_request;
+  wire [N-1:0] rei_grant;
+  wire rei_load;
+  wire rei_killed;
+  wire [IW-1:0] rei_index;
+  reg [LK_ROB_W-1:0] rei_rob_q;
+
+  // A split store re-enters once, after the S2 of its second half.
+  assign rei_request = rei & valid & ~in_pass & ~kill;
+
+  generate
+    for (index = 0; index < N; index = index + 1) begin : g_rei
+      assign rei_grant[index] = rei_request[index] && !(|(rei_request & younger[index*N+:N]));
+    end
+  endgenerate
+
+  reg [ LK_TID_W-1:0] rei_thread;
+  reg [ LK_ROB_W-1:0] rei_rob;
+  reg [  LK_VA_W-1:0] rei_va;
+  reg [LK_SIZE_W-1:0] rei_size;
+
+  assign rei_index = encode(rei_grant);
+
+  always @(*) begin
+    rei_thread = {LK_TID_W{1'b0}};
+    rei_rob = {LK_ROB_W{1'b0}};
+    rei_va = {LK_VA_W{1'b0}};
+    rei_size = {LK_SIZE_W{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (rei_grant[entry]) begin
+        rei_thread = rei_thread | thread[entry];
+        rei_rob = rei_rob | rob[entry];
+        rei_va = rei_va | va[entry];
+        rei_size = rei_size | size[entry];
+      end
+    end
+  end
+
+  assign rei_killed = kill_valid[sq_rei_thread] && at_or_after(
+      rei_rob_q, kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W]
+  );
+  assign rei_load = (|rei_request) && (!sq_rei_valid || sq_rei_ready || rei_killed);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_rei_valid <= 1'b0;
+      sq_rei_thread <= {LK_TID_W{1'b0}};
+      rei_rob_q <= {LK_ROB_W{1'b0}};
+    end else if (rei_load) begin
+      sq_rei_valid <= 1'b1;
+      sq_rei_thread <= rei_thread;
+      rei_rob_q <= rei_rob;
+    end else if (sq_rei_ready || rei_killed) begin
+      sq_rei_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rei_load) begin
+      sq_rei_sq   <= rei_index;
+      sq_rei_va   <= rei_va;
+      sq_rei_size <= rei_size;
+    end
+  end
+
+  // STORE DATA
+  wire std_accept;
+
+  reg [LK_ROB_W-1:0] std_rob;
+
+  assign std_accept = std_valid && sq_std_ready[std_thread];
+
+  always @(*) begin
+    std_rob = {LK_ROB_W{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (std_we_entry[entry]) std_rob = std_rob | rob[entry];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_std_ready <= {LK_THREADS{1'b0}};
+      sq_wake_std_valid <= 1'b0;
+      sq_wake_std_thread <= {LK_TID_W{1'b0}};
+      sq_wake_std_rob <= {LK_ROB_W{1'b0}};
+    end else begin
+      sq_std_ready <= {LK_THREADS{1'b1}};
+      sq_wake_std_valid <= |std_we_entry;
+      sq_wake_std_thread <= std_thread;
+      sq_wake_std_rob <= std_rob;
+    end
+  end
+
+  // DRAIN EVENT
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_wake_drain_valid <= 1'b0;
+      sq_wake_drain_thread <= {LK_TID_W{1'b0}};
+      sq_wake_drain_rob <= {LK_ROB_W{1'b0}};
+    end else begin
+      sq_wake_drain_valid <= sb_drain_valid;
+      sq_wake_drain_thread <= sb_drain_thread;
+      sq_wake_drain_rob <= sb_drain_rob;
+    end
+  end
+
+  // FREES
+  wire [N-1:0] alloc_onehot;
+
+  generate
+    for (index = 0; index < N; index = index + 1) begin : g_onehot
+      assign alloc_onehot[index] = alloc_any && (alloc_index == index);
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) sq_free <= {N{1'b0}};
+    else sq_free <= release_we_entry | kill | (alloc_killed ? alloc_onehot : {N{1'b0}});
+  end
+
+  // AGE MATRIX
+  lk_sq_age #(
+      .ENTRIES(N)
+  ) u_age (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .alloc_we    (alloc_do),
+      .alloc_onehot(alloc_onehot),
+      .present     (valid | linger),
+      .younger     (younger)
+  );
+
+  // ENTRIES
+  generate
+    for (index = 0; index < N; index = index + 1) begin : g_entry
+      assign alloc_we_entry[index] = alloc_do && alloc_onehot[index];
+      assign commit_we_entry[index] = commit_any && (commit_index == index);
+      assign release_we_entry[index] = release_fire && release_onehot[index];
+      assign s1_we_entry[index] = sta_s1_valid && (sta_s1_sq == index);
+      assign s2_we_entry[index] = sta_s2_valid && (sta_s2_sq == index);
+      assign rei_take_entry[index] = rei_load && rei_grant[index];
+      assign std_we_entry[index] = std_accept && (std_sq == index) && valid[index] && !kill[index];
+
+      lk_sq_entry #(
+          .LQ_ENTRIES  (LQ_ENTRIES),
+          .SQ_ENTRIES  (SQ_ENTRIES),
+          .FLT_COUNTERS(FLT_COUNTERS)
+      ) u_entry (
+          .clk         (clk),
+          .rst_n       (rst_n),
+          .alloc_we    (alloc_we_entry[index]),
+          .alloc_thread(alloc_lane_thread),
+          .alloc_kind  (alloc_lane_kind),
+          .alloc_amo_op(alloc_lane_amo_op),
+          .alloc_aq    (alloc_lane_aq),
+          .alloc_rl    (alloc_lane_rl),
+          .alloc_rob   (alloc_lane_rob),
+          .kill        (kill[index]),
+          .commit_we   (commit_we_entry[index]),
+          .release_we  (release_we_entry[index]),
+          .s1_we       (s1_we_entry[index]),
+          .s1_va       (sta_s1_va),
+          .s1_size     (sta_s1_size),
+          .s2_we       (s2_we_entry[index]),
+          .s2_half     (sta_s2_half),
+          .s2_miss     (sta_s2_miss),
+          .s2_fault    (sta_s2_fault),
+          .s2_frame    (sta_s2_frame),
+          .walk_done   (walk_done),
+          .rei_take    (rei_take_entry[index]),
+          .std_we      (std_we_entry[index]),
+          .std_data    (std_data),
+          .valid       (valid[index]),
+          .linger      (linger[index]),
+          .thread      (thread[index]),
+          .kind        (kind[index]),
+          .amo_op      (amo_op[index]),
+          .aq          (aq[index]),
+          .rl          (rl[index]),
+          .rob         (rob[index]),
+          .committed   (committed[index]),
+          .va          (va[index]),
+          .size        (size[index]),
+          .mask0       (mask0[index]),
+          .mask1       (mask1[index]),
+          .offv        (offv[index]),
+          .pav0        (pav0[index]),
+          .pav1        (pav1[index]),
+          .frame0      (frame0[index]),
+          .frame1      (frame1[index]),
+          .walk_wait   (walk_wait[index]),
+          .rei         (rei[index]),
+          .in_pass     (in_pass[index]),
+          .exc         (exc[index]),
+          .datav       (datav[index]),
+          .data        (data[index]),
+          .leave_ok    (leave_ok[index])
+      );
+
+      // Export
+      assign sq_fwd_valid[index] = valid[index] || linger[index];
+      assign sq_fwd_thread[index*LK_TID_W+:LK_TID_W] = thread[index];
+      assign sq_fwd_kind[index*LK_KIND_W+:LK_KIND_W] = kind[index];
+      assign sq_fwd_rob[index*LK_ROB_W+:LK_ROB_W] = rob[index];
+      assign sq_fwd_committed[index] = committed[index];
+      assign sq_fwd_offv[index] = offv[index];
+      assign sq_fwd_word[index*WORD_IDX_W+:WORD_IDX_W] = va[index][LK_PAGE_OFF_W-1:LK_WORD_OFF_W];
+      assign sq_fwd_lane[index*LK_WORD_OFF_W+:LK_WORD_OFF_W] = va[index][LK_WORD_OFF_W-1:0];
+      assign sq_fwd_mask0[index*LK_WORD_BYTES+:LK_WORD_BYTES] = mask0[index];
+      assign sq_fwd_mask1[index*LK_WORD_BYTES+:LK_WORD_BYTES] = mask1[index];
+      assign sq_fwd_pav0[index] = pav0[index];
+      assign sq_fwd_pav1[index] = pav1[index];
+      assign sq_fwd_frame0[index*LK_PPN_W+:LK_PPN_W] = frame0[index];
+      assign sq_fwd_frame1[index*LK_PPN_W+:LK_PPN_W] = frame1[index];
+      assign sq_fwd_datav[index] = datav[index];
+      assign sq_fwd_data[index*LK_XLEN+:LK_XLEN] = data[index];
+    end
+  endgenerate
+
+  assign sq_fwd_younger = younger;
+
+  // ORDERING OPS
+  reg [LK_THREADS-1:0] order_busy;
+
+  always @(*) begin
+    order_busy = {LK_THREADS{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if ((valid[entry] || linger[entry]) &&
+          ((kind[entry] == LK_KIND_FENCE) ||
+           (aq[entry] && (kind[entry] == LK_KIND_LR || kind[entry] == LK_KIND_SC ||
+                          kind[entry] == LK_KIND_AMO))))
+        order_busy[thread[entry]] = 1'b1;
+    end
+  end
+
+  assign sq_order_busy = order_busy;
+
+endmodule

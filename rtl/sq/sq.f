@@ -1,0 +1,4 @@
+rtl/sq/lk_sq_entry.v
+rtl/sq/lk_sq_ring.v
+rtl/sq/lk_sq_age.v
+rtl/sq/lk_sq.v
