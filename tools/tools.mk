@@ -14,7 +14,8 @@ sim_run = $(SIM) $(SIM_FLAGS) -f $1 --top $2 --seed $4 $(addprefix -G,$3)
 # tool only elaborates.
 ELAB_LINT := gatesyn lint
 ELAB_LINT_FLAGS := --rules chip --no-latches --portable
-elab_lint = $(ELAB_LINT) $(ELAB_LINT_FLAGS) $(addprefix -I,$4) -f $1 --top $2 $(addprefix -G,$3)
+# $5 lists trusted files (the macro models), read first and not judged.
+elab_lint = $(ELAB_LINT) $(ELAB_LINT_FLAGS) $(addprefix --ours ,$5) $(addprefix -I,$4) -f $1 --top $2 $(addprefix -G,$3)
 
 # SYNTHESIS, ROUTER AND EQUIVALENCE
 SYNTH := gatesyn
