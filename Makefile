@@ -5,6 +5,9 @@ include tools/tools.mk
 
 BUILD := build
 INCDIRS := rtl/include rtl/common
+# The PDK macros behind the RAM wrappers are read from their simulation models.
+MACRO_LIST := dv/macros/macros.f
+MACRO_MODELS := $(shell cat $(MACRO_LIST))
 TOP := lk_lsu
 TOP_FILES := rtl/lk_lsu.f
 UNIT_LIST := rtl/units.list
@@ -59,17 +62,17 @@ lint: $(LINT_BUILDS:%=$(BUILD)/lint/%.verilator) $(LINT_BUILDS:%=$(BUILD)/lint/%
 	@echo "lint: $(words $(LINT_BUILDS)) builds clean under Verilator and slang"
 
 $(BUILD)/lint/%.verilator: $(LINT_WAIVERS) FORCE | check-units
-	@$(call logged,$*,verilator --lint-only -Wall $(LINT_WAIVERS) $(INCDIRS:%=+incdir+%) -f $(call files_of,$*) --top-module $(call module_of,$*) $(addprefix -G,$(call params_of,$*)),$@.log,lint $* verilator)
+	@$(call logged,$*,verilator --lint-only -Wall $(LINT_WAIVERS) $(INCDIRS:%=+incdir+%) -f $(MACRO_LIST) -f $(call files_of,$*) --top-module $(call module_of,$*) $(addprefix -G,$(call params_of,$*)),$@.log,lint $* verilator)
 
 $(BUILD)/lint/%.slang: FORCE | check-units
-	@$(call logged,$*,slang -q -Werror $(INCDIRS:%=-I %) -f $(call files_of,$*) --top $(call module_of,$*) $(addprefix -G ,$(call params_of,$*)),$@.log,lint $* slang)
+	@$(call logged,$*,slang -q -Werror $(INCDIRS:%=-I %) -f $(MACRO_LIST) -f $(call files_of,$*) --top $(call module_of,$*) $(addprefix -G ,$(call params_of,$*)),$@.log,lint $* slang)
 
 # ELABORATION CHECK
 elab: $(ELAB_BUILDS:%=$(BUILD)/elab/%.log)
 	@echo "elab: $(words $(ELAB_BUILDS)) builds free of latches, loops, undriven and multiply driven nets"
 
 $(BUILD)/elab/%.log: FORCE | check-units
-	@$(call logged,$*,$(call elab_lint,$(call files_of,$*),$(call module_of,$*),$(call params_of,$*),$(INCDIRS)),$@,elab $*)
+	@$(call logged,$*,$(call elab_lint,$(call files_of,$*),$(call module_of,$*),$(call params_of,$*),$(INCDIRS),$(MACRO_MODELS)),$@,elab $*)
 
 # UNIT TESTS
 # A run is named TEST.SEED[.NAME-VALUE ...] after its line in the test list.
