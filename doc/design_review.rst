@@ -41,7 +41,8 @@ Plan review
      - high
      - The probe entry captures, in the event cycle, the loads that had read
        their data, those not yet performed and those ordered by a fence.
-     - ``dir_line_snapshot`` with the probe queue held busy, both cases,
+     - ``lq`` unit test with the snapshot cases at the LQ ports (exists),
+       ``dir_line_snapshot`` with the probe queue held busy, both cases,
        ``dir_probe_commit_backward`` and ``dir_probe_stage2`` (planned),
        pipeline model
    * - R3
@@ -52,7 +53,7 @@ Plan review
      - high
      - LQ and SQ entries keep the second half's line and mask, both lines go
        into the filter, and each half has its own executed bit.
-     - ``fwd_directed`` and ``sq`` unit tests (exist),
+     - ``fwd_directed``, ``sq`` and ``sb`` unit tests (exist),
        ``dir_page_cross_fwd``, ``dir_page_cross_store``,
        ``dir_split_between_halves`` (planned)
    * - R4
@@ -62,7 +63,8 @@ Plan review
      - high
      - Ways with a pending UPGRADE, an LR hold or a read-modify-write lock
        are never victims. The protocol model includes local evictions.
-     - L1 protocol model (exists), ``dir_fill_pinned_set`` (planned)
+     - L1 protocol model and ``dc`` unit test (exist),
+       ``dir_fill_pinned_set`` at the top level (planned)
    * - R5
      - The isolation budget counted two load slots per miss where the rules
        gave three, leaving thread 0 about 80 % of its solo rate, and fill
@@ -79,8 +81,8 @@ Plan review
      - high
      - Waits on store data, partial overlap and atomics hold at most 4 of a
        thread's replay entries. Further ones park in the LQ.
-     - ``rpl`` unit test and ``dir_replay_credit`` at LQ 32 and the
-       default (planned)
+     - ``rpl`` unit test at LQ 32 and the default (exists),
+       ``dir_replay_credit`` at the top level (planned)
    * - R7
      - A fence committed at once, so a younger load could commit and escape a
        later snoop. Alloc carried no aq bit, so loads after an acquire AMO
@@ -99,7 +101,8 @@ Plan review
      - A translation generation per thread, advanced by SFENCE.VMA and by
        any change of satp or privilege. Stale walks install and raise
        nothing, and their waiters walk again.
-     - ``tlb_directed`` unit test (exists), ``dir_sfence_walk`` (planned)
+     - ``tlb_directed`` and ``tlb_ref`` unit tests (exist),
+       ``dir_sfence_walk`` (planned)
    * - R9
      - A load forwarded from a store in SQ entry 3, that store committed and
        entry 3 went to a younger store, then an older store resolved onto the
@@ -146,8 +149,9 @@ Second reading
      - high
      - The L1 marks the line leaving before the first copy read, and drains
        and atomics treat a leaving line as not owned.
-     - L1 protocol model and ``sb`` unit test (exist),
-       ``dir_drain_leaving`` and ``dir_drain_leaving_snoop`` (planned)
+     - L1 protocol model, ``sb`` and ``dc`` unit tests (exist),
+       ``dir_drain_leaving`` and ``dir_drain_leaving_snoop`` at the top
+       level (planned)
    * - S2
      - A load in stage 2 while an older store was in S2 did not see the
        store, whose PA arrived at the end of that cycle, and its own filter
@@ -156,7 +160,8 @@ Second reading
      - The SQ takes the page offset and mask at the end of S1 and the PA at
        the end of S2. Stage 2 selects by offset, stage 3 compares the PA and
        ignores a pending one.
-     - ``dir_sta_ld_race`` at offset 0 (planned), pipeline model
+     - ``fwd_directed`` unit test (exists), ``dir_sta_ld_race`` at offset 0
+       (planned), pipeline model
    * - S3
      - A load that forwarded from the store buffer recorded the store's ROB
        id, which had left the 128-op window and could be reused, so a later
@@ -164,7 +169,9 @@ Second reading
      - high
      - Such a load records a store-buffer flag and counts as having
        forwarded from a store older than every store in the SQ.
-     - ``dir_fwd_sb_age`` (planned), pipeline model
+     - ``lq`` unit test with flagged loads in the store CAM, ``sq`` and
+       ``fwd_ref`` with committed stores whose ROB id was reused (exist),
+       ``dir_fwd_sb_age`` (planned), pipeline model
    * - S4
      - A line search queued behind others reported its violation after the
        core had committed the stale load.
@@ -174,15 +181,17 @@ Second reading
        completions wait for the thread's pending searches. Only an older
        load on the same line makes a load stale, so a load held back on
        another line cannot let the stale one commit.
-     - ``dir_probe_commit`` and ``dir_probe_other_line`` (planned),
-       pipeline model
+     - ``lq`` unit test with both cases at the LQ ports (exists),
+       ``dir_probe_commit`` and ``dir_probe_other_line`` (planned), pipeline
+       model
    * - S5
      - A core spinning on LR restarted the LR hold on every pass, and a
        snoop to the line waited for ever.
      - high
      - A repeated LR never restarts a running hold, and a snoop waiting at
        its expiry is answered before any new LR to the line.
-     - L1 protocol model (exists), ``dir_lr_spin_snoop`` (planned)
+     - L1 protocol model, ``sb`` and ``dc`` unit tests (exist),
+       ``dir_lr_spin_snoop`` at the top level (planned)
    * - S6
      - The asynchronous reset was released straight into the flops, so its
        release could violate recovery time.
