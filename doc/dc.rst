@@ -1,0 +1,487 @@
+L1 data cache
+=============
+
+The L1 data cache (``lk_dc``) is 64 KiB, 4-way set associative with 64-byte
+lines and 256 sets, write-back, and keeps MESI state per line. It is
+physically indexed. The set is PA[13:6], and because the page offset only
+gives PA[11:6], every tag read returns all four page colours of the set
+(PA[13:12] = 0 to 3) and the colour is picked after translation. There are
+no synonyms.
+
+The unit serves two load pipes, the store buffer's drain port, and the L2
+request, response, snoop and snoop response channels of the interface
+specification (section *L2 channels*). It has 12 MSHRs with 64-byte fill
+buffers, two writeback buffers and one snoop engine.
+
+Arrays
+------
+
+Tags are kept in three copies, one per load pipe and one for the service
+port, which serves lock and ownership lookups of the store buffer, snoops and
+fill installs. Each copy is an ``lk_ram_1r1w`` of 64 rows by 448 bits read
+with PA[11:6]. Field ``c*4+w`` of a row (bits ``[(c*4+w)*28 +: 28]``) holds
+PA[39:12] of way ``w`` in colour ``c``. All three copies are written
+together from the service port, so a fill never takes a load's tag read.
+The register files have no write mask, so a tag write is a read-modify-write
+of the whole row that the service port has just read.
+
+The MESI state (2 bits, ``LK_MESI_I`` is invalid), the PLRU tree (3 bits per
+set) and every pin are flops. Nothing is read from a RAM in a search loop.
+
+Data lives in eight banks selected by PA[5:3]. A bank is four
+``lk_ram_sp`` of 256 x 64, one per way, addressed by the set. A load reads
+all four ways of its bank and picks the way in stage 3. A background access
+enables one way only.
+
+Ports
+-----
+
+``P`` is the number of load pipes (2), ``T`` the number of threads (2).
+Pipe vectors have pipe 0 in the low bits, thread vectors thread 0.
+
+Load pipes
+~~~~~~~~~~
+
+The load port uses the names of the pipe control note (section *L1 load
+port*).
+
+======================= ====== === ===============================================
+Signal                  Width  Dir Meaning
+======================= ====== === ===============================================
+dc_ld_valid_s1          P      in  access in stage 1, tag read launched
+dc_ld_index_s1          P x 9  in  VA[11:3] (set bits 11:6 and bank 5:3)
+dc_ld_valid_s2          P      in  access in stage 2, wants its bank
+dc_ld_thread_s2         P      in  thread of the stage 2 access
+dc_ld_pa_s2             P x 40 in  PA from the TLB, late in stage 2. Only
+                                   PA[39:12] is used
+dc_ld_xlat_s2           P      in  the TLB hit for the access
+dc_ld_replay_s4         P      out no L1 data, replay with ``dc_ld_reason_s4``,
+                                   register
+dc_ld_reason_s4         P x 3  out ``LK_RPL_BANK``, ``LK_RPL_MSHR`` or
+                                   ``LK_RPL_MISS``, register
+dc_ld_mshr_s4           P x 4  out the MSHR of a ``LK_RPL_MISS``, register
+dc_ld_word_s4           P x 64 out doubleword PA[39:3] when ``dc_ld_replay_s4``
+                                   is low, register
+======================= ====== === ===============================================
+
+The stage 4 outputs refer to the access that was in stage 2 with
+``dc_ld_valid_s2`` two cycles before. ``dc_ld_valid_s2`` does not include a
+kill of the same cycle, so a killed access still takes its bank. They are don't care for an access
+without a translation. A miss of an access whose stage 2 had
+``dc_ld_xlat_s2`` takes or merges into an MSHR whatever the pipe later
+decides (forwarding, a kill or another replay), so an MSHR can be spent on
+a load that no longer needs the line. Its fill then completes into the
+cache like any other.
+
+MSHRs, fills and threads
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+======================= ====== === ===============================================
+Signal                  Width  Dir Meaning
+======================= ====== === ===============================================
+thread_active           T      in  the thread holds an LQ or SQ entry
+dc_mshr_count           T x 4  out MSHRs held by each thread, from flops
+dc_mshr_free            T      out an MSHR of the thread was freed, register
+dc_fill_done_valid      1      out the line of an MSHR is installed, register
+dc_fill_done_mshr       4      out that MSHR
+======================= ====== === ===============================================
+
+Store buffer
+~~~~~~~~~~~~
+
+These are the ports of the store buffer note (section *Ports*) seen from the
+L1, with the same names and widths: ``sb_dc_lock_*``, ``dc_sb_lock_ready``,
+``dc_sb_lock_rsp_*``, ``sb_dc_wr_*``, ``dc_sb_wr_ready``,
+``dc_sb_wr_done_*``, ``sb_own_*``, ``dc_sb_own_ready``,
+``dc_sb_own_done_*``, ``dc_sb_bank_busy``, ``sb_dc_hold_valid``,
+``sb_dc_hold_line``, ``dc_sb_hold_snoop`` and ``dc_sb_lev_*``. Every L1
+output among them is a register, except ``dc_sb_hold_snoop`` (section
+*Snoops*).
+
+Line events
+~~~~~~~~~~~
+
+======================= ====== === ===============================================
+Signal                  Width  Dir Meaning
+======================= ====== === ===============================================
+dis_lev_ready           1      in  the probe queue can take an L1 line event
+dc_sb_lev_valid         1      out a snoop was answered or a line evicted,
+                                   register
+dc_sb_lev_line          34     out its line, PA[39:6]
+dc_sb_lev_inv           1      out the line left the L1 (SNPINV or eviction)
+dc_sbw_valid            1      out first doubleword of a store buffer write
+                                   written into the L1, register
+dc_sbw_thread           1      out thread of the store buffer entry
+dc_sbw_line             34     out its line
+======================= ====== === ===============================================
+
+The disambiguation unit takes ``dc_sb_lev_*`` with ``inv`` high as the
+snoop invalidation and eviction events of both threads, and ``dc_sbw_*`` as
+the store buffer write event of the other thread. The store buffer takes
+every ``dc_sb_lev_*``.
+
+L2 channels
+~~~~~~~~~~~
+
+``l2_req_*``, ``l2_rsp_*``, ``snp_*`` and ``snp_rsp_*`` (with
+``snp_rsp_id``) exactly as in the interface specification, section *L2
+channels*. ``l2_req_*``, ``snp_ready`` and ``snp_rsp_*`` are registers.
+
+The request channel carries PUTM beats first (the second beat right after
+the first) and then GETS, GETM and UPGRADE of the MSHRs, lowest index
+first. The snoop response channel carries snoop answers first and GRANTACK
+otherwise, again with the second ACKDATA beat right after the first. A
+GRANTACK therefore never waits behind a request, and a snoop answer waits at
+most for one GRANTACK beat already in the register.
+
+Load pipe timing
+----------------
+
+============ ===============================================================
+Stage        Work in the L1
+============ ===============================================================
+1            the pipe's tag copy is read with VA[11:6]. VA[11:3] is
+             registered for stage 2
+2            the 16 tags of the row are compared with PA[39:12], the colour
+             PA[13:12] picks four of them, and the MESI flops of the set
+             give the hit way. The bank arbiter grants the bank, and the
+             four way macros of the bank are read at the end of the cycle
+             with the set {PA[13:12], VA[11:6]}
+3            the macro outputs of the bank are selected by the registered
+             hit way. MSHR compare, allocation, quota and outcome. PLRU is
+             updated for a hit
+4            outcome and doubleword are registers
+============ ===============================================================
+
+The stage 2 hit is the tag compare and colour select behind the TLB, which
+is the path that sets the clock. Everything after it in stage 2 is a
+register input.
+
+Bank arbiter
+------------
+
+Each bank takes one access per cycle, granted in stage 2 of the loads:
+
+- A load in stage 2 with ``dc_ld_valid_s2`` wants the bank PA[5:3]. Pipe 0
+  gets the bank if it wants it. Pipe 1 is served when pipe 0 does not want
+  that bank, or when both read the same doubleword (equal PA[13:3]).
+  Otherwise pipe 1 replays with ``LK_RPL_BANK``.
+- Background requests (snoop copy reads, eviction copy reads, fill writes,
+  drain writes, lock reads) take a bank that no load wants, in that order
+  of priority.
+- A background request counts the cycles in which it waited for a bank and
+  got none. After ``LK_URGENT_WAIT`` (8) such cycles it is urgent and takes
+  its bank ahead of the loads, and every load to that bank replays with
+  ``LK_RPL_BANK``. Among urgent requests the order above holds.
+- A drain write to a line is not granted in a cycle in which a load in
+  stage 2 reads a row of the same PA[11:6], in any bank. We compare the
+  page offset bits only, which is cheap and early. An urgent drain write is
+  granted and every stage 2 load with that PA[11:6] replays with
+  ``LK_RPL_BANK``. No load therefore reads a line at the clock edge at
+  which the store buffer writes it.
+
+``dc_sb_bank_busy`` bit ``b`` is high when a stage 2 load wanted bank ``b``
+or a background request for it was pending in the cycle before.
+
+Load misses and MSHRs
+---------------------
+
+A stage 3 load whose stage 2 found no valid way compares its line with every
+live MSHR. The outcome below leaves in stage 4 (``LK_RPL_MISS`` with the
+MSHR, ``LK_RPL_BANK`` or ``LK_RPL_MSHR``):
+
+============================================ =================================
+Case                                         Outcome
+============================================ =================================
+an MSHR holds the line, fill not yet done    miss with that MSHR
+an MSHR holds the line, installed and        miss with that MSHR if stage 3 is
+waiting to send GRANTACK                     in the cycle of its
+                                             ``dc_fill_done``, else BANK
+an ownership request allocates an MSHR for   BANK
+the line in this cycle
+pipe 1, and pipe 0 misses on the same line   BANK for pipe 1
+with no MSHR holding it
+no MSHR holds the line, the thread has       miss with a new MSHR, allocated
+fewer MSHRs than its quota and one is free   when ``dc_ld_xlat_s2`` was high
+otherwise                                    MSHR
+============================================ =================================
+
+The quota of a thread is 6 (``LK_MSHR_QUOTA_SHARED``) while
+``thread_active`` of the other thread is high, and 12 otherwise. Pipe 0
+takes the free MSHR of lowest index and pipe 1 the one of highest index. For
+pipe 1's quota, a pipe 0 miss that would allocate counts as allocated, even
+when pipe 0 had no translation. A stage 3 hit with a bank not served gives
+BANK.
+
+A load can merge into an MSHR up to the cycle of its ``dc_fill_done``, so
+a parked load must also match the wake of the cycle before its park, which
+is stage 4. From the cycle after ``dc_fill_done`` every stage 2 lookup sees
+the line.
+
+An MSHR is freed when its GRANTACK is taken by the L2, and its thread gets
+a ``dc_mshr_free`` pulse in the next cycle. ``dc_mshr_count`` counts every
+MSHR of the thread held at the start of the cycle, including ownership
+requests, so it drops in the cycle of the pulse.
+
+An MSHR holds the line, thread, request kind (GETS, GETM or UPGRADE), the
+set and way of an UPGRADE, a flag for a waiting store buffer ownership
+request, and a 64-byte fill buffer. It moves through these states:
+
+========= =====================================================================
+State     Meaning
+========= =====================================================================
+REQ       request waits for the request channel
+WAIT      request sent, waiting for DATA (both beats) or UPGRADEACK
+FILLED    both DATA beats are in the fill buffer, waiting for the installer
+INSTALL   the installer works on the line
+ACK       line installed with its state, GRANTACK waits for the snoop
+          response channel
+========= =====================================================================
+
+Ownership requests
+------------------
+
+``sb_own_*`` is taken into a one-entry register and looked up on the
+service port:
+
+- Line in E or M, not leaving: ``dc_sb_own_done`` at once, no request.
+- Line leaving: looked up again later, because the L2 must see the PUTM of
+  the line before any new request for it.
+- An MSHR holds the line: its ownership flag is set.
+- Line in S: a new MSHR sends UPGRADE. Line absent: a new MSHR sends GETM.
+  The lookup hands the request to an allocation register, and the MSHR is
+  taken from it in a later cycle ahead of the loads, when one is free within
+  the thread's quota. The S way is pinned from the lookup on. While the
+  register is full, or while a stage 3 load misses on the same line, the
+  lookup is repeated four cycles later.
+
+When an MSHR with the ownership flag has sent its GRANTACK, it ends with
+``dc_sb_own_done`` for its line if the line is now E or M. When it was
+granted S, the same MSHR sends an UPGRADE as a new transaction with the same
+id.
+
+Fill install
+------------
+
+The installer takes one FILLED MSHR at a time, lowest index first, and runs
+these steps:
+
+1. On the service port it reads the set and picks the victim: an invalid
+   way if there is one, else the PLRU way, else the first way after it in
+   way order. A way is never picked while it is pinned: by a pending
+   UPGRADE on a valid line, an installed line whose GRANTACK has not been
+   taken, an LR hold (``sb_dc_hold_line``), a drain lock, an eviction or
+   snoop copy, or another install. With every way pinned the
+   fill stays in its buffer, no GRANTACK is sent, and the installer tries
+   again four cycles later.
+2. A clean or invalid victim is made invalid and the new tag is written in
+   the same cycle. A dirty victim needs a free writeback buffer, and none
+   holding the same line (else the installer tries again later). The way is
+   marked leaving, then copied into the buffer (eight reads in the bank
+   cycles that loads leave), and only then made invalid, with the new tag
+   written in the same cycle.
+3. The eight doublewords are written from the fill buffer as banks allow.
+4. In the cycle of the last write the state is set (the grant) and the way
+   becomes the PLRU's most recent. The MSHR goes to ACK and
+   ``dc_fill_done`` names it in the next cycle, which wakes its parked
+   loads.
+5. GRANTACK is sent on the snoop response channel. Every step changes the
+   line only in the cycles after the loads in stage 2 that hit the old line
+   have read it.
+
+A victim that was valid gives a line event with ``inv`` high, in the cycle
+after it became invalid. An UPGRADEACK sets the line to M in the cycle it
+arrives and the MSHR goes to ACK.
+
+Writeback buffers
+-----------------
+
+Each buffer holds a line, its 64 bytes and a state: COPY (the eviction is
+reading the way), PUTM (the two beats wait for the request channel) and
+PUTACK. PUTACK frees the buffer. A snoop to a line in a buffer in state PUTM
+or PUTACK is answered with ACKDATA from the buffer. A request (GETS, GETM,
+UPGRADE) for a line whose buffer is in COPY or PUTM waits, so the L2 sees
+the PUTM first.
+
+Store buffer drain
+------------------
+
+A lock takes one of four slots, and ``dc_sb_lock_ready`` is high while a
+slot will be free. The service port looks the line up:
+
+=========================================== ================================
+Line                                        Answer
+=========================================== ================================
+present and marked leaving (eviction or     LEAVING
+dirty snoop copy), or present while the
+snoop engine holds a snoop for it that is
+not yet answered or copying
+M or E otherwise                            GRANT. E becomes M, the way is
+                                            locked for the entry
+S, I or absent                              NOTOWN
+=========================================== ================================
+
+A GRANT reads the doublewords of ``sb_dc_lock_rd_banks`` as background bank
+reads and answers with them. The slot is held until the answer, which comes
+three or more cycles after the lock is taken. Answers can come in another order than the requests. The
+other words of ``dc_sb_lock_rsp_data`` are undefined.
+
+Writes enter a two-entry queue (``dc_sb_wr_ready`` while it will have
+room). The head writes each of ``sb_dc_wr_banks`` into the locked way. In
+the cycle after the last bank is written, ``dc_sb_wr_done`` names the entry
+and the lock ends. ``dc_sbw_*`` reports the line in the cycle after the first
+bank is written. A write with no banks ends the lock in the cycle after it
+is taken.
+
+Snoops
+------
+
+``snp_ready`` is high while the snoop engine is idle. A snoop is looked up
+on the service port ahead of every other request. The answer is the table of
+the interface specification. The snoop waits and looks up again four cycles
+later while its line:
+
+- is marked leaving for an eviction copy,
+- is locked for a drain or an atomic,
+- is held by an LR hold of either thread, or
+- is to be invalidated (SNPINV) while ``dis_lev_ready`` is low. Evictions
+  wait for it in the same way, so every event with ``inv`` high finds room
+  in the probe queue.
+
+A dirty line (M) is marked leaving, copied into the snoop buffer with eight
+background reads, then set to S (SNPSHARED) or I (SNPINV), and ACKDATA is
+sent from the buffer. Other states change in the lookup cycle, and ACK is
+sent. A line that is absent but in a writeback buffer after its copy gets
+ACKDATA from that buffer, for every snoop until the PUTACK, also after an
+earlier snoop took the data. The L2 then drops the data of an L1 that is no
+longer owner, as it does for a PUTM. A snoop that finds an S line with a pending
+UPGRADE invalidates it like any S line.
+
+``dc_sb_hold_snoop`` of a thread is high in every cycle in which the snoop
+engine holds a snoop that is not yet answered or copying, the thread's hold
+is valid, and its hold line is the snoop's line. It is the one store buffer
+output that is not a register: it compares the snoop line with the hold
+registers of the store buffer in the same cycle, so it falls in the cycle in
+which the hold ends or moves to another line.
+
+Every answered snoop gives a line event in the cycle after its state
+change, with ``inv`` high for SNPINV. A snoop never waits for the request
+channel or for an L2 response.
+
+Line events keep the order of the state changes behind them. The event of
+a snoop comes in the cycle after its lookup (or after its copy), and so can
+come before its response. When a dirty eviction and a snoop of one line
+overlap, the eviction event comes at the end of the copy and the snoop,
+which waited for the copy, gives its event after it.
+
+An event with ``inv`` high is decided only in a cycle in which
+``dis_lev_ready`` is high and appears in the next cycle, one per cycle. So
+at most one such event appears in the cycle after ``dis_lev_ready`` was low
+for the first time, and the probe queue must keep room for it.
+
+Service port
+------------
+
+The service port reads the service tag copy in one cycle and decides in the
+next, one request per cycle, in this order: the snoop engine (a snoop, or
+the finish of its copy), the installer (a victim choice, or the finish of an
+eviction copy), a lock, an ownership request. Each source keeps
+its request until the decision is taken. Every change of MESI state, pins
+and tags made by the port happens at the end of its decision cycle, so the
+next decision sees it. A tag row written in one cycle and read for the next
+request at the same edge is taken from a bypass register.
+
+Registered outputs
+------------------
+
+Every ready, every request and response towards the L2 and the store
+buffer except ``dc_sb_hold_snoop``, the events, ``dc_mshr_free``,
+``dc_fill_done_*`` and the stage 4 load outputs are registers.
+``dc_mshr_count`` is a count of MSHR valid flops.
+
+Reset
+-----
+
+Reset makes every line invalid, clears the PLRU, the MSHRs, fill and
+writeback buffers, the queues, the locks and the snoop engine. Outstanding
+L2 transactions are abandoned. Readies are low while ``rst_n`` is low and
+rise at the first clock edge at which it is high, so the unit takes its
+first transfer at the second edge.
+
+Verification
+------------
+
+The smoke test (``dv/unit/dc_smoke``) drives the load port, the drain port
+and the L2 channels against its own L2 directory model and a reference
+memory written from this note and the interface specification. Its directed
+phases are:
+
+- a load miss filled from the L2, a hit, and one GRANTACK per fill,
+- a drain of an E line (ownership, lock with reads of every word, write of
+  two banks) and loads of the new words,
+- four more lines in the set of the written line, which evict it with one
+  PUTM carrying the stored data,
+- SNPSHARED of an M line (ACKDATA with the stored data, the line stays
+  readable), SNPINV of the S line and of an absent line (ACK),
+- two pipes on one row of a bank (both served) and on two rows (pipe 1
+  replays with BANK),
+- a lock of an S line (NOTOWN), its ownership by UPGRADE, and ownership of
+  an absent line by GETM,
+- an LR hold that keeps a SNPINV of the held line waiting and raises
+  ``dc_sb_hold_snoop``,
+- the quota: with the sibling active the seventh miss of a thread replays
+  with ``LK_RPL_MSHR``,
+- both pipes reading one bank in every cycle while a lock read and a drain
+  write need that bank in another row: both become urgent, finish within 20
+  cycles, and loads replay with ``LK_RPL_BANK``,
+- a fill into a set whose four ways are pinned by two LR holds and two drain
+  locks: no GRANTACK for 80 cycles, then the install and its GRANTACK once a
+  lock ends, with the held lines still present.
+
+A random phase of 8,000 cycles follows on sixteen lines of two sets: loads
+on both pipes with and without a translation, drains with full lock reads
+and random writes, snoops of both kinds with an outside write after some
+SNPINV, random grants of S or E, backpressure on ``l2_req_ready`` and
+``snp_rsp_ready``, probe queue stalls, LR holds of up to 64 cycles and
+changes of ``thread_active``. Every load hit on a line that no write
+touched during the load is compared, as are every lock answer and every
+ACKDATA. Every load that gets ``LK_RPL_MISS`` after a translation must see
+``dc_fill_done`` of its MSHR in its stage 3 cycle or later. Seed 1 checked 1,646 hits, 159 drains and 250 snoops, with 54
+UPGRADE (3 of them answered with DATA after a SNPINV) and 10 LEAVING
+answers. The test ends with a reset in the middle of misses and a snoop,
+and a load in the first cycle after it. The test list runs seeds 1 to 3,
+about 2 s each in the simulator. The same testbench also runs in Verilator,
+where seeds 1 to 3 together reach 98 % of the lines of the unit (1,677 of
+1,708 coverage points, testbench and checker included). In the RTL only the
+default arms of two state machines and the retry of an ownership lookup
+that finds its line leaving are not reached. Three runs from a random register
+state of the unit (seeds 1 to 3) passed as well.
+
+Nine single-line faults were each caught at seed 1: the PUTM beat order,
+the way select of load data, the state after SNPINV, the fill beat
+placement, a lock answer that ignores the leaving mark, a victim choice that
+ignores drain locks or LR holds, a snoop that ignores drain locks, and an
+arbiter without urgent grants. A fault that lets
+loads merge into an MSHR after its ``dc_fill_done`` was not caught, because
+the smoke test does not park loads.
+
+The bound checker (``lk_dc_chk``) asserts one way per line at every service
+lookup, drain writes only into a locked way in M, one open request per line
+among the MSHRs, the quota at every allocation, GRANTACK only for a granted
+id whose line is installed, no snoop answer that starts while an eviction
+copy of its line is under way, stable requests and snoop responses until
+taken, PUTM and ACKDATA beats in pairs, one lock answer per lock and one
+write done per write, one snoop response per snoop, quiet outputs in reset
+and readies high after it.
+
+The unit is clean under Verilator ``-Wall`` and slang, and under the
+elaboration check, when the macro models of ``dv/macros`` are given with
+its file list (as trusted cells for the elaboration check).
+
+Synthesis of the unit alone for the ASAP7 RVT cells and macros at the slow
+corner, with a 3.125 ns clock and 600 ps of input and output delay, gave
+81,241 cells (17,394 registers) and met the clock with 22 ps to spare by the
+synthesis estimate of wires and buffers, after trading spare time for
+area. The latest path runs from the service port's request register through
+the tag compare into the MESI flops. The unit has not been placed and
+routed.
