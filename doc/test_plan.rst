@@ -51,16 +51,24 @@ tlb_ref        exists  random lookups, walks, SFENCE.VMA and generations against
 tlb_directed   exists  every page size and permission rule, access faults, stale
                        walks after SFENCE.VMA, ASID and privilege changes (R8),
                        held faults, the 40-entry limit
-rpl            planned each replay reason and its wake, caps and the wait limit
+rpl            exists  each replay reason and its wake, caps and the wait limit
                        (R6), oldest-first re-issue, core flush and violation in one
                        cycle, reset in mid-traffic
+agu            exists  splits and page crossings, sign extension, writeback cycle,
+                       arbitration, readies under credit and MSHR-quota pressure,
+                       kills, exceptions and tval per half, against models of the
+                       TLB, L1 load port, forwarding and replay queue
 dis            planned filter counts, saturation and drain, probe queue, snapshot
                        capture, needless-search count
-dc             planned tags, banks, MSHRs, fills, writebacks and snoops against an
-                       L2 model, pinned ways (R4), leaving lines (S1)
+dc             exists  independent class-based bench: both load ports, the drain
+                       port and the L2 channels against an L2 directory model with
+                       snoops and outside writes, every byte checked against a
+                       memory model, pinned ways (R4), leaving lines (S1), LR spin
+                       (S5), GRANTACK channel, reset in mid-traffic
+dc_smoke       exists  directed miss, hit, dirty eviction and snoop
 ============== ======= ============================================================
 
-The AGU and the MDP are tested at the top level only. A unit test listed
+The MDP will be tested at the top level only. A unit test listed
 as existing is in ``dv/unit/tests.list``. ``make test`` reports whether it
 passes, and a failing one is listed in the known issues.
 
