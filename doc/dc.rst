@@ -28,6 +28,15 @@ of the whole row that the service port has just read.
 The MESI state (2 bits, ``LK_MESI_I`` is invalid), the PLRU tree (3 bits per
 set) and every pin are flops. Nothing is read from a RAM in a search loop.
 
+The PLRU tree of a set has three bits. Bit 0 picks the pair (0 for ways 0
+and 1, 1 for ways 2 and 3), bit 1 the way of the first pair and bit 2 the
+way of the second (0 for the lower way). The PLRU way is therefore way
+``bit1`` when bit 0 is 0, else way ``2 + bit2``. A load hit in stage 3 and
+the state set of an install make their way the most recent: bit 0 becomes
+``~w[1]``, and the bit of the way's pair becomes ``~w[0]``. Two loads of one
+set in one cycle touch in pipe order. Reset clears every tree, so way 0 is
+the first PLRU way.
+
 Data lives in eight banks selected by PA[5:3]. A bank is four
 ``lk_ram_sp`` of 256 x 64, one per way, addressed by the set. A load reads
 all four ways of its bank and picks the way in stage 3. A background access
@@ -431,6 +440,10 @@ phases are:
   ``dc_sb_hold_snoop``,
 - the quota: with the sibling active the seventh miss of a thread replays
   with ``LK_RPL_MSHR``,
+- replacement order: four dirty lines fill one set, loads touch the ways in
+  the orders 3 2 1 0, 1 0 3 2, 2 3 0 1 and 0 1 2 3, and each following
+  ownership miss must send the PUTM of the PLRU way of the tree above, so
+  every way is the victim once,
 - both pipes reading one bank in every cycle while a lock read and a drain
   write need that bank in another row: both become urgent, finish within 20
   cycles, and loads replay with ``LK_RPL_BANK``,
@@ -446,8 +459,9 @@ SNPINV, random grants of S or E, backpressure on ``l2_req_ready`` and
 changes of ``thread_active``. Every load hit on a line that no write
 touched during the load is compared, as are every lock answer and every
 ACKDATA. Every load that gets ``LK_RPL_MISS`` after a translation must see
-``dc_fill_done`` of its MSHR in its stage 3 cycle or later. Seed 1 checked 1,646 hits, 159 drains and 250 snoops, with 54
-UPGRADE (3 of them answered with DATA after a SNPINV) and 10 LEAVING
+``dc_fill_done`` of its MSHR in its stage 3 cycle or later.
+Seed 1 checked 1,759 hits, 149 drains and 243 snoops, with 53
+UPGRADE (1 of them answered with DATA after a SNPINV) and 7 LEAVING
 answers. The test ends with a reset in the middle of misses and a snoop,
 and a load in the first cycle after it. The test list runs seeds 1 to 3,
 about 2 s each in the simulator. The same testbench also runs in Verilator,
@@ -461,7 +475,8 @@ Nine single-line faults were each caught at seed 1: the PUTM beat order,
 the way select of load data, the state after SNPINV, the fill beat
 placement, a lock answer that ignores the leaving mark, a victim choice that
 ignores drain locks or LR holds, a snoop that ignores drain locks, and an
-arbiter without urgent grants. A fault that lets
+arbiter without urgent grants. The replacement phase also catches an inverted update
+of PLRU bit 2, which no other phase observed. A fault that lets
 loads merge into an MSHR after its ``dc_fill_done`` was not caught, because
 the smoke test does not park loads.
 

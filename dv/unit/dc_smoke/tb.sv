@@ -159,6 +159,7 @@ module tb;
   bit [255:0] data_beat1[16];
   int cycle = 0;
   int putm_count = 0;
+  bit [LW-1:0] last_putm_line;
   int putm_dropped = 0;
   int grantack_count = 0;
   int upgrade_count = 0;
@@ -220,6 +221,7 @@ module tb;
               l2_mem[l2_req_line] = {l2_req_data, putm_beat0[l2_req_id]};
               l1_dir[l2_req_line] = DIR_I;
               putm_count++;
+              last_putm_line = l2_req_line;
             end else begin
               putm_dropped++;
             end
@@ -734,6 +736,54 @@ module tb;
              upgrade_count, upgrade_as_data, leaving_count);
   endtask
 
+  // REPLACEMENT ORDER
+  // Four dirty lines fill one set, way k by the invalid-way rule. Loads touch every way in a
+  // chosen order, and the next ownership miss must evict the victim of the PLRU tree of the
+  // note: bit 0 picks the pair (0 for ways 0 and 1), bits 1 and 2 the way in each pair.
+  task automatic plru_phase();
+    bit [LW-1:0] way_line[4];
+    bit [LW-1:0] next_line;
+    bit [2:0] tree;
+    int order[4][4] = '{'{3, 2, 1, 0}, '{1, 0, 3, 2}, '{2, 3, 0, 1}, '{0, 1, 2, 3}};
+    int victim;
+    int misses;
+    int putms_before;
+    int waited;
+    bit [3:0] victims_seen = 4'b0000;
+    for (int way = 0; way < 4; way++) begin
+      way_line[way] = 34'h0_0aaa_0013 + (way << 8);
+      own(way_line[way]);
+    end
+    next_line = 34'h0_0aaa_0413;
+    for (int round = 0; round < 4; round++) begin
+      tree = 3'b000;
+      for (int step = 0; step < 4; step++) begin
+        load_until_hit({way_line[order[round][step]], 6'h00}, misses);
+        if (misses != 0)
+          `DC_ERROR(("replacement round %0d: way %0d missed", round, order[round][step]))
+        tree[0] = !order[round][step][1];
+        if (order[round][step][1]) tree[2] = !order[round][step][0];
+        else tree[1] = !order[round][step][0];
+      end
+      victim = tree[0] ? (tree[2] ? 3 : 2) : (tree[1] ? 1 : 0);
+      putms_before = putm_count;
+      own(next_line);
+      waited = 0;
+      while (putm_count == putms_before && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (putm_count != putms_before + 1 || last_putm_line != way_line[victim]) begin
+        `DC_ERROR(
+            ("replacement round %0d: PUTM of line %h, expected way %0d line %h", round, last_putm_line, victim, way_line[victim]))
+      end
+      victims_seen[victim] = 1'b1;
+      way_line[victim] = next_line;
+      next_line = next_line + 34'h100;
+    end
+    if (victims_seen != 4'b1111) `DC_ERROR(("replacement phase did not evict every way"))
+  endtask
+
   // URGENT BACKGROUND ACCESS
   // Both pipes read one bank in every cycle. A lock read and a drain write to that bank of
   // another row must become urgent and replay the loads.
@@ -1043,6 +1093,7 @@ module tb;
     l2_latency = L2_DEFAULT_LATENCY;
     repeat (260) @(posedge clk);
 
+    plru_phase();
     urgent_phase();
     pinned_phase();
     random_phase();
