@@ -381,6 +381,7 @@ run at 8.
 The testbench also builds and passes in Verilator. The bound checker
 (``lk_rpl_chk``) asserts the caps, the wait cap, that an
 insert always finds a free entry, that no killed or stale entry is woken or
-re-issued, and that a kill changes only its thread. The reference model and
-the RTL were written by the same designer from this note. No formal proof
+re-issued, and that a kill changes only its thread. The reference model is
+not independent of the RTL, because both were written from one reading of
+this note. No formal proof
 has been run on the unit.
