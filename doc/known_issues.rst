@@ -58,3 +58,18 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
+   * - Replay queue reference model
+     - The ``rpl`` testbench model and the RTL follow one reading of the unit
+       note, so that test is not independent of the design.
+   * - L1 ownership requests and snoops
+     - Store buffer ownership requests wait in a one-entry register and count
+       against the MSHR quota, so one thread's stores can hold back the
+       sibling's. The snoop engine and the fill installer each handle one line
+       at a time. The throughput cost has not been measured.
+   * - L1 replacement observed only by a directed test
+     - The independent ``dc`` bench does not check the victim choice. The PLRU
+       order is checked by the replacement phase of ``dc_smoke`` only.
+   * - Split load arbitration
+     - The upper half of a split load goes ahead of a woken replay, because the
+       two halves must take consecutive slots of one pipe. The replay goes in the
+       next slot, still ahead of core issue.
