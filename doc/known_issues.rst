@@ -20,9 +20,6 @@ the run. A listed test that passes is reported so that its row can be removed.
      - ``lk_dis`` (filters, probe queue, violation decision) and ``lk_mdp`` (store
        sets) have no RTL. The pipe control and the LQ define the signals they
        expect from them in their unit notes.
-   * - LQ ROB id port
-     - The pipe control takes the ROB id of every LQ entry (``lq_rob``), which the
-       LQ does not export yet. Integration must add it.
    * - Store buffer release port
      - The release port from the SQ has one ready for both threads. A thread at
        its store buffer cap holds back the other thread's releases until one of

@@ -372,6 +372,12 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - out
      - epoch bit of every entry, register
      - c
+   * - ``lq_rob``
+     - LQ entries x 8
+     - out
+     - ROB id of every entry, register (the pipe control names a core issue's
+       load by it, because ``ld_*`` carries no ROB id)
+     - c
    * - ``lq_flt_ins``
      - 2 x LQ entries
      - out
@@ -436,8 +442,8 @@ Rules for the neighbours
 Timing
 ------
 
-Every output is a register except ``lq_epoch`` and ``lq_flt_ins``, which
-are entry state. A store CAM search takes one cycle: the compares, the age
+Every output is a register except ``lq_epoch``, ``lq_rob`` and
+``lq_flt_ins``, which are entry state. A store CAM search takes one cycle: the compares, the age
 select and the result mux run in S4 and the result is registered for S5.
 A line search is the same, one cycle from ``lcam_valid`` to ``lcam_hit``.
 Re-issue picks from the registered woken set and loads the re-issue

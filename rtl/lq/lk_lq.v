@@ -83,6 +83,7 @@ module lk_lq #(
     rm_flt_idx,
     lq_free,
     lq_epoch,
+    lq_rob,
     lq_flt_ins,
 
     scam_valid,
@@ -217,6 +218,7 @@ module lk_lq #(
   output wire [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx;
   output wire [N-1:0] lq_free;
   output wire [N-1:0] lq_epoch;
+  output wire [N*LK_ROB_W-1:0] lq_rob;
   output wire [2*N-1:0] lq_flt_ins;
 
   // STORE CAM
@@ -598,6 +600,7 @@ module lk_lq #(
 
   // OUTPUTS
   assign lq_epoch   = entry_epoch;
+  assign lq_rob     = entry_rob;
   assign lq_flt_ins = entry_flt_ins;
 
 endmodule

@@ -73,6 +73,7 @@ module tb;
   wire [9:0] rm_flt_valid;
   wire [10*HIW-1:0] rm_flt_idx;
   wire [N-1:0] lq_free, lq_epoch;
+  wire [N*8-1:0] lq_rob;
   wire [2*N-1:0] lq_flt_ins;
   logic scam_valid, scam_thread;
   logic [7:0] scam_rob;
@@ -168,6 +169,7 @@ module tb;
       .rm_flt_idx(rm_flt_idx),
       .lq_free(lq_free),
       .lq_epoch(lq_epoch),
+      .lq_rob(lq_rob),
       .lq_flt_ins(lq_flt_ins),
       .scam_valid(scam_valid),
       .scam_thread(scam_thread),
@@ -300,6 +302,7 @@ module tb;
   task automatic check_outputs();
     for (int i = 0; i < N; i++) begin
       if (lq_epoch[i] !== m.e[i].epoch) fail($sformatf("lq_epoch[%0d]", i));
+      if (m.live(i) && lq_rob[i*8+:8] !== m.e[i].rob) fail($sformatf("lq_rob[%0d]", i));
       if (lq_flt_ins[i] !== m.e[i].flt_ins[0] || lq_flt_ins[N+i] !== m.e[i].flt_ins[1])
         fail($sformatf("lq_flt_ins of entry %0d", i));
     end
