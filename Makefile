@@ -155,7 +155,7 @@ mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/status) | $(MUTANT_TABLE) $(MUTANT_UN
 	[ $$survived = 0 ] && [ $$other = 0 ]
 
 $(BUILD)/mutants/%/status: $(if $(MUTANT_IDS),$(TEST_STATUS)) FORCE
-	@dv/mutants/run.sh $*
+	@BUILD=$(BUILD) dv/mutants/run.sh $*
 
 # PROTOCOL MODELS
 MODELS := $(wildcard model/*.m)

@@ -3,7 +3,9 @@ set -euo pipefail
 
 id=${1:?usage: run.sh MUTANT_ID}
 root=$(cd "$(dirname "$0")/../.." && pwd)
-out=$root/build/mutants/$id
+build=${BUILD:-build}
+case $build in /*) ;; *) build=$root/$build ;; esac
+out=$build/mutants/$id
 copy=$out/repo
 
 row=$(awk -F'\t' -v id="$id" '$1 == id' "$root/dv/mutants/mutants.tsv")
@@ -30,7 +32,7 @@ run=$(env -u MAKEFLAGS -u MAKELEVEL make -s --no-print-directory -C "$root" test
 if [ -z "$run" ]; then
   finish NO-TEST "$test is not in dv/unit/tests.list"
 fi
-if [ "$(cat "$root/build/test/$run/status" 2>/dev/null)" != PASS ]; then
+if [ "$(cat "$build/test/$run/status" 2>/dev/null)" != PASS ]; then
   finish NO-BASELINE "$test does not pass on the unchanged design"
 fi
 
