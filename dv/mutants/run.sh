@@ -54,20 +54,19 @@ mv "$out/mutated.v" "$copy/$file"
 # combinational variable only where nothing reads it is judged by what it drives.
 if awk -F'\t' -v id="$id" '$1 == id {found = 1} END {exit !found}' "$root/dv/mutants/equivalent.tsv"; then
   module=$(basename "$file" .v)
+  design() {
+    echo "read_verilog -I $root/rtl/include -I $root/rtl/common $1"
+    echo "prep -top $module"
+    echo "setundef -zero"
+    echo "opt_clean -purge"
+    echo "rename -hide w:* x:* %d c:* %co:+[Q] w:* %i %d"
+  }
   cat >"$out/proof.eqy" <<EOF
 [gold]
-read_verilog -I $root/rtl/include -I $root/rtl/common $root/$file
-prep -top $module
-setundef -zero
-opt_clean -purge
-rename -hide w:* x:* %d c:* %co:+[Q] w:* %i %d
+$(design "$root/$file")
 
 [gate]
-read_verilog -I $root/rtl/include -I $root/rtl/common $copy/$file
-prep -top $module
-setundef -zero
-opt_clean -purge
-rename -hide w:* x:* %d c:* %co:+[Q] w:* %i %d
+$(design "$copy/$file")
 
 [strategy sby]
 use sby
