@@ -1,11 +1,11 @@
 # SIMULATOR
-# PARAMS are NAME=VALUE words. sim_build only elaborates, so that a build error
-# can be told apart from a failing test.
+# PARAMS are NAME=VALUE words and PLUSARGS +NAME=VALUE words. sim_build only
+# elaborates, so that a build error can be told apart from a failing test.
 SIM := poppy sim
 SIM_FLAGS := --threads 1
 SIM_ERROR_RE := ^(ERROR|FATAL):|^poppy: error|: error:
 sim_build = $(SIM) --lint-only -f $1 --top $2 $(addprefix -G,$3)
-sim_run = $(SIM) $(SIM_FLAGS) -f $1 --top $2 --seed $4 $(addprefix -G,$3)
+sim_run = $(SIM) $(SIM_FLAGS) -f $1 --top $2 --seed $4 $(addprefix -G,$3) $5
 
 # ELABORATION CHECK
 # The chip rules refuse undriven and multiply driven nets and combinational loops,
