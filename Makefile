@@ -78,24 +78,30 @@ $(BUILD)/elab/%.log: FORCE | check-units
 # A run is named TEST.SEED[.NAME-VALUE ...] after its line in the test list.
 TEST_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
 ifdef ONLY
-TEST_IDS := $(firstword $(filter $(ONLY).%,$(TEST_IDS)))
+TEST_IDS := $(firstword $(filter $(ONLY).%,$(TEST_IDS)) $(foreach id,$(TEST_IDS),$(if $(filter $(ONLY),$(call test_key,$(id))),$(id))))
 endif
 TEST_STATUS := $(TEST_IDS:%=$(BUILD)/test/%/status)
 KNOWN_TESTS := $(shell sed -n 's/^ *\* - `*\([A-Za-z0-9_]*\)`*.*/\1/p' $(KNOWN_ISSUES) 2>/dev/null)
 
 test_name = $(word 1,$(subst ., ,$1))
 test_seed = $(word 2,$(subst ., ,$1))
-test_params = $(subst -,=,$(wordlist 3,$(words $(subst ., ,$1)),$(subst ., ,$1)))
-test_label = $(strip $(call test_name,$1) seed $(call test_seed,$1) $(call test_params,$1))
-known_note = $(if $(filter $(call test_name,$1),$(KNOWN_TESTS)), (known issue))
+# A line's -G words are parameters and its + words plusargs. +TEST=NAME picks a
+# top-level test, which the known-issues list names TEST_NAME.
+test_words = $(subst -,=,$(wordlist 3,$(words $(subst ., ,$1)),$(subst ., ,$1)))
+test_params = $(filter-out +%,$(call test_words,$1))
+test_plusargs = $(filter +%,$(call test_words,$1))
+test_key = $(call test_name,$1)$(patsubst +TEST=%,_%,$(filter +TEST=%,$(call test_plusargs,$1)))
+test_files = $(firstword $(wildcard dv/unit/$(call test_name,$1)/files.f dv/$(call test_name,$1)/files.f) dv/unit/$(call test_name,$1)/files.f)
+test_label = $(strip $(call test_key,$1) seed $(call test_seed,$1) $(call test_params,$1) $(filter-out +TEST=%,$(call test_plusargs,$1)))
+known_note = $(if $(filter $(call test_key,$1),$(KNOWN_TESTS)), (known issue))
 
 check-tests: $(TEST_LIST) $(KNOWN_ISSUES)
-	@sed -e 's/$(HASH).*//' $< | awk 'NF {ok = $$1 ~ /^[A-Za-z0-9_]+$$/ && $$2 ~ /^[0-9]+$$/; for (i = 3; i <= NF; i++) ok = ok && $$i ~ /^-G[A-Za-z_][A-Za-z0-9_]*=[A-Za-z0-9_]+$$/; if (!ok) {print "$<: bad line: " $$0; bad = 1} $$1 = $$1; if (seen[$$0]++) {print "$<: listed twice: " $$0; bad = 1}} END {exit bad}'
+	@sed -e 's/$(HASH).*//' $< | awk 'NF {ok = $$1 ~ /^[A-Za-z0-9_]+$$/ && $$2 ~ /^[0-9]+$$/; for (i = 3; i <= NF; i++) ok = ok && $$i ~ /^(-G|\+)[A-Za-z_][A-Za-z0-9_]*=[A-Za-z0-9_]+$$/; if (!ok) {print "$<: bad line: " $$0; bad = 1} $$1 = $$1; if (seen[$$0]++) {print "$<: listed twice: " $$0; bad = 1}} END {exit bad}'
 
 test: $(TEST_STATUS) | check-tests
 	@passed=0; failed=0; unexpected=0; \
-	for id in $(TEST_IDS); do \
-	  name=$${id%%.*}; known=no; \
+	for pair in $(foreach id,$(TEST_IDS),$(id):$(call test_key,$(id))); do \
+	  id=$${pair%%:*}; name=$${pair#*:}; known=no; \
 	  case " $(KNOWN_TESTS) " in *" $$name "*) known=yes;; esac; \
 	  if [ "$$(cat $(BUILD)/test/$$id/status)" = PASS ]; then \
 	    passed=$$((passed + 1)); \
@@ -113,13 +119,13 @@ test: $(TEST_STATUS) | check-tests
 # fails, so that every run finishes and the summary above decides.
 $(BUILD)/test/%/status: FORCE
 	@dir=$(@D); rm -rf $$dir; mkdir -p $$dir; \
-	files=dv/unit/$(call test_name,$*)/files.f; log=$$dir/sim.log; note=; \
+	files=$(call test_files,$*); log=$$dir/sim.log; note=; \
 	if [ ! -f $$files ]; then \
 	  result=FAIL; note="$$files is missing"; \
 	elif ! timeout -k 10 $(TEST_TIMEOUT) $(call sim_build,$$files,tb,$(call test_params,$*)) > $$dir/build.log 2>&1; then \
 	  result=BUILD-ERROR; note="log $$dir/build.log"; \
 	else \
-	  timeout -k 10 $(TEST_TIMEOUT) $(call sim_run,$$files,tb,$(call test_params,$*),$(call test_seed,$*)) > $$log 2>&1; code=$$?; \
+	  timeout -k 10 $(TEST_TIMEOUT) $(call sim_run,$$files,tb,$(call test_params,$*),$(call test_seed,$*),$(call test_plusargs,$*)) > $$log 2>&1; code=$$?; \
 	  note="log $$log"; \
 	  if [ $$code = 124 ] || [ $$code = 137 ]; then result=TIMEOUT; \
 	  elif [ $$code != 0 ]; then result=FAIL; \
