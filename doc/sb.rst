@@ -82,18 +82,26 @@ highest index). The merged bytes overwrite older bytes, and the entry's ROB
 id becomes the store's. At most one entry of a thread is open for a line and
 epoch at any time.
 
-``sq_rel_ready`` is a register. It is high in a cycle when, counting the
-store being applied and the one taken in the cycle before as two new entries
-each of their thread, at least two entries are free and each thread holds at
-most 10. Any offer then fits, including a store that needs two entries. A
-thread therefore reaches 12 entries only through a store across two lines.
+The store buffer gives the SQ two registered readies per thread.
+``sq_rel_ready[t]`` is high when thread ``t`` has room for one more entry,
+and ``sq_rel_pair_ready[t]`` when it has room for two. Both are computed a
+cycle ahead. They count the store being applied at its exact need after
+merging, and the store being taken as one new entry, two for a store across
+two lines and none for a fence. Each must fit the free entries as well as
+the thread's cap. A transfer happens when ``sq_rel_valid`` is high with
+``sq_rel_ready`` of ``sq_rel_thread``. The SQ offers a thread only while
+its ready is high, and a store across two lines only while its pair ready
+is high, so every offer is taken and a thread can fill all 12 of its
+entries with single-line stores.
 
-Note that the ready is one bit for both threads and the SQ holds an offer
-that was not taken. A thread at or near its cap, for example with every
-entry waiting for ownership, therefore holds back the releases of the
-sibling until one of its entries drains. The sibling's entries already in
-the store buffer keep draining. Removing this needs a ready per thread and
-an SQ that may withdraw an offer.
+The readies of the two threads are independent. A thread at its cap, for
+example with every entry waiting for ownership, does not hold back the
+other thread's releases, which can be taken in every cycle while two or
+more entries are free. Note that a store being taken is counted as a new entry
+although it may merge, because the line compare runs only in the next
+cycle. A thread that streams stores into lines whose entries are still
+draining can therefore see its ready drop for a cycle when a single entry
+is left.
 
 A fence takes no entry. It advances the thread's epoch and is held as the
 thread's pending fence. LR, SC and AMO each take a new entry, never merge and
@@ -183,13 +191,18 @@ line, because a store that arrived meanwhile took a new entry. A granted
 line is locked in the L1 until the entry's write is done: it is not evicted,
 not marked leaving and no snoop is answered for it.
 
-OWNREQ entries send ``sb_own_*`` one per cycle, oldest first, and wait in
-OWNWAIT. The L1 chooses GetM or Upgrade. Every accepted ownership request
-gets one ``dc_sb_own_done`` for its line, which returns every OWNWAIT entry
-of that line to IDLE. The line may have been taken away again by then, in
-which case the next lock answer is NOTOWN once more. An entry waiting for
-ownership keeps merging, and entries of other lines and of the other thread
-keep draining.
+Each thread has one pending ownership request register, which takes the
+thread's oldest OWNREQ entry when it is empty or being emptied. The entry
+then waits in OWNWAIT. The output register ``sb_own_*`` is loaded from the
+two pending registers, alternating between the threads when both hold a
+request, and is held until the L1 takes it. A thread with many lines to own
+therefore gets at most every other request slot while the other thread has a
+request waiting. The L1 chooses GetM or Upgrade. Every accepted ownership
+request gets one ``dc_sb_own_done`` for its line, which returns every
+OWNWAIT entry of that line to IDLE. The line may have been taken away again
+by then, in which case the next lock answer is NOTOWN once more. An entry
+waiting for ownership keeps merging, and entries of other lines and of the
+other thread keep draining.
 
 The write request carries the whole doublewords of every touched bank with
 the merged data, because the data macros have no write mask. A write ends
@@ -289,6 +302,32 @@ the cycle after the store buffer applies a fence or an atomic with aq
 (``r+2``) through the cycle after its ordered completion. The SQ covers the
 cycles before.
 
+Files
+-----
+
+``lk_sb`` holds the entries, the per-entry decode and the forwarding view,
+and instantiates one module for each section above:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Contents
+   * - ``lk_sb_release``
+     - release register, line compares and merge, free entry picks, age and
+       line matrices, release readies
+   * - ``lk_sb_drain``
+     - drain conditions and select, lock, ownership and write requests,
+       write done events
+   * - ``lk_sb_atomic``
+     - atomic state and execution, with the ALU ``lk_sb_amo``
+   * - ``lk_sb_hold``
+     - both threads' reservations and holds (``lk_sb_resv``) and the yields
+   * - ``lk_sb_order``
+     - fence epochs and pending fences, ordered completion, order busy
+   * - ``lk_sb_entry``
+     - one entry
+
 Ports
 -----
 
@@ -315,9 +354,13 @@ thread 0 in bit 0.
      - in
      - PA[39:3] and bytes of each half, data in place
    * - ``sq_rel_ready``
-     - 1
+     - 2
      - out
-     - release taken, register (low in reset)
+     - room for one entry per thread, register (low in reset)
+   * - ``sq_rel_pair_ready``
+     - 2
+     - out
+     - room for two entries per thread, register (low in reset)
    * - ``sb_dc_lock_valid``, ``sb_dc_lock_entry``, ``sb_dc_lock_thread``, ``sb_dc_lock_line``, ``sb_dc_lock_rd_banks``
      - 1, 4, 1, 34, 8
      - out
@@ -436,22 +479,25 @@ Rules for the L1
 Timing
 ------
 
-Every output is a register: the request registers, ``sq_rel_ready``,
-``ord_*``, ``sb_drain_*``, ``sb_lev_*``, ``sb_order_busy``, the holds, and
-``sb_fwd_*``, which are the entry registers and the age matrix themselves.
-The release applies in the cycle after it is taken: two 34-bit compares per
-entry, the free-entry picks and the byte merge. The drain select is one
-AND-OR over 16 bits per entry for each condition (age, line and epoch
-matrices), an oldest pick over the same matrix, and a thread alternation.
-The AMO ALU has its own cycle (AMOEXEC) because a 64-bit add and compare
-with the doubleword select do not fit behind the lock answer.
+Every output is a register: the request registers, ``sq_rel_ready`` and
+``sq_rel_pair_ready``, ``ord_*``, ``sb_drain_*``, ``sb_lev_*``,
+``sb_order_busy``, the holds, and ``sb_fwd_*``, which are the entry
+registers and the age matrix themselves. The release applies in the cycle
+after it is taken: two 34-bit compares per entry, the free-entry picks and
+the byte merge. The drain select is one AND-OR over 16 bits per entry for
+each condition (age, line and epoch matrices), an oldest pick over the same
+matrix, and a thread alternation. The AMO ALU has its own cycle (AMOEXEC)
+because a 64-bit add and compare with the doubleword select do not fit
+behind the lock answer.
 
 Synthesis of the unit alone for the ASAP7 RVT cells at the slow corner, with
 a 3.125 ns clock and 600 ps of input and output delay, gave about 77,000
 cells (12,100 registers, most of them line data) and met the clock with
 57 ps to spare by the synthesis estimate of wires and buffers. The longest
 path runs from an entry's valid bit through the release compare and merge
-into the data of another entry. The unit has not been placed and routed.
+into the data of another entry. These figures were taken before the
+per-thread readies and ownership requests were added, and synthesis has not
+been run since. The unit has not been placed and routed.
 
 Reset
 -----
@@ -487,10 +533,20 @@ released and not yet written and the reservation, and checks:
 - that a snoop waits for a hold at most 72 cycles and that no LR to a
   yielded line is requested.
 
+The release side offers a thread only while its ready is high and a store
+across two lines only while its pair ready is high, as the SQ does.
+
 Directed phases cover a release in the first cycle after reset, merging of
 twelve stores to one unowned line into at most two writes, one thread
 draining 40 stores while eight entries of the other wait for ownership, the
-cap of 12 reached through a store across two lines, fences, LR/SC success,
+cap of 12 reached through a store across two lines, and isolation at the
+cap. In the last, thread 0 fills all 12 entries with single-line stores to
+lines whose ownership is withheld, its 13th store is not taken, and 64 word
+stores of thread 1 to four owned lines must be taken in 64 consecutive
+cycles while thread 0's ready stays low. A further phase gives thread 0 ten
+ownership requests behind an L1 that takes one request in ten cycles, and
+checks that once thread 1's lock is answered NOTOWN at most two requests of
+thread 0 go before thread 1's. The phases go on with fences, LR/SC success,
 SC without a reservation, the sibling's store breaking a reservation, every
 AMO operation on a doubleword and on both words, an SC that succeeds because
 the hold keeps a snoop away, a hold expiring with a waiting snoop and
@@ -500,18 +556,25 @@ random phase of 4,000 ops (stores of every size and alignment, fences and
 atomics on ten lines) follows, and the final memory is compared.
 
 The test list runs seeds 1 to 4, each in under a second in the simulator.
-Eight single-line faults (merge byte order, the read-modify-write fill, the
-MIN compare, the same-line drain order, the sibling's reservation clear, the
-probe wait of a fence, the hold start after a yield and the release cap)
-were each caught at seed 1. The same testbench also passes in Verilator,
-where seeds 1, 2 and 4 together cover every line and branch point of the
-four RTL files except the default arm of the AMO operation case, which no
-defined operation reaches. Three runs from a random register state (seeds 7
-to 9) passed as well.
+The split into the present files was checked by running seeds 1 to 4 before
+and after it, which printed the same summary lines. With the ownership
+requests of the earlier design (one register, oldest first over both
+threads) the ownership phase saw four to nine requests of thread 0 first,
+and with a ready that left room for two entries the isolation phase saw
+thread 0 stop at 11 at seed 1. Earlier, eight single-line faults (merge byte
+order, the read-modify-write fill, the MIN compare, the same-line drain
+order, the sibling's reservation clear, the probe wait of a fence, the hold
+start after a yield and the release cap) were each caught at seed 1. Before
+the split, the testbench also passed in Verilator, where seeds 1, 2 and 4
+together covered every line and branch point of the four RTL files of that
+time except the default arm of the AMO operation case, which no defined
+operation reaches. Three runs from a random register state (seeds 7 to 9)
+passed as well.
 
-The bound checker (``lk_sb_chk``) asserts the per-thread cap, one open entry
-per thread, line and epoch, the drain conditions with lines compared
-directly, writes only under a granted lock (so never after a LEAVING
-answer), write banks that match the mask, one atomic at a time, the request
-handshakes, quiet outputs in reset, holds of at most 64 cycles and never
-two holds on one line.
+The bound checker (``lk_sb_chk``) asserts the per-thread cap, that the pair
+ready implies the ready and comes with every store across two lines, one
+open entry per thread, line and epoch, the drain conditions with lines
+compared directly, writes only under a granted lock (so never after a
+LEAVING answer), write banks that match the mask, one atomic at a time, the
+request handshakes, quiet outputs in reset, holds of at most 64 cycles and
+never two holds on one line.

@@ -131,13 +131,19 @@ A thread's ring head is ready to leave when it is committed and:
   valid.
 
 An entry with exception never becomes ready, and the core never commits
-it. The release port carries a ready head's fields while ``sq_rel_valid`` is
-high, and the transfer happens in a cycle with ``sq_rel_ready`` high. When
-both heads are ready the threads alternate, so at most one entry leaves per
-cycle and each thread's entries leave in ring order. An offer that is not
-taken stays on the port, with the same entry, until it is taken. The data
-leaves in place: byte lane ``(VA[2:0] + k) mod 8`` holds store byte ``k``. A
-fence carries zero masks and zero data, and an LR zero data.
+it. The store buffer gives two registered readies per thread:
+``sq_rel_ready[t]`` means room for one entry and ``sq_rel_pair_ready[t]``
+room for two. A thread can be offered when its head is ready and its ready
+is high, and, when the head is a store whose halves fall in two lines,
+its pair ready is high too. The halves fall in two lines when mask1 is not
+zero and either VA[5:3] is 7 or the two frames differ. The release port
+carries the offered head's fields while ``sq_rel_valid`` is high, and every
+offer is taken in its cycle. When both threads can be offered they
+alternate, so at most one entry leaves per cycle and each thread's entries
+leave in ring order. A thread whose ready is low never holds back the other
+thread's releases. The data leaves in place: byte lane
+``(VA[2:0] + k) mod 8`` holds store byte ``k``. A fence carries zero masks
+and zero data, and an LR zero data.
 
 An entry released in cycle r leaves its ring at the end of r, stays visible
 on ``sq_fwd_*`` through r+1, so that the store buffer has until r+2 to show
@@ -293,9 +299,14 @@ thread 0 in the low bits and per-entry vectors entry 0 in bit 0. ``N`` is
      - a ring head is ready to leave
      - r
    * - ``sq_rel_ready``
-     - 1
+     - 2
      - in
-     - the store buffer takes it (a register in the store buffer)
+     - per thread, the store buffer has room for one entry (register)
+     - r
+   * - ``sq_rel_pair_ready``
+     - 2
+     - in
+     - per thread, the store buffer has room for two entries (register)
      - r
    * - ``sq_rel_thread``, ``sq_rel_sq``, ``sq_rel_kind``, ``sq_rel_amo_op``, ``sq_rel_aq``, ``sq_rel_rl``, ``sq_rel_rob``
      - 1, I, 3, 4, 1, 1, 8
@@ -362,7 +373,9 @@ Rules for the neighbours
 - S1 and S2 writes name a valid entry. The store-address pipe kills its
   stages by ROB compare on a kill, so no write reaches an entry after its
   kill cycle.
-- ``sq_rel_ready`` must not depend on ``sq_rel_valid`` in the same cycle.
+- ``sq_rel_ready`` and ``sq_rel_pair_ready`` are registers. ``sq_rel_valid``
+  depends on them in the same cycle, and ``sq_rel_pair_ready[t]`` is never
+  high without ``sq_rel_ready[t]``.
 - A commit lane names its thread's next uncommitted store-kind op.
 
 Timing
@@ -370,17 +383,28 @@ Timing
 
 Every output is a register except the release port, ``sq_order_busy`` and
 the ``sq_fwd_*`` entry state, which are entry registers or a mux of them.
-The release path reads each ring's head slot, the head entry's flags,
-alternates the threads and muxes the entry, so the fields arrive late in the
-cycle and the store buffer must register them before any compare. The flush
-path is the per-entry ROB compare, the kill mask and a population count per
-thread of the killed entries for the tail. The re-issue pick is one AND-OR
+The release path reads each ring's head slot, the head entry's flags and
+two-line bit, gates them with the readies, alternates the threads and muxes
+the entry, so the fields arrive late in the cycle and the store buffer must
+register them before any compare. Each entry's two-line bit is a compare
+of its own two frames, which runs beside the head select. The flush path is
+the per-entry ROB compare, the kill mask and a population count per thread
+of the killed entries for the tail. The re-issue pick is one AND-OR
 over N bits per entry through the age matrix.
 
 Synthesis of ``lk_sq`` alone at the slow corner (ASAP7 RVT, SS), with 300 ps
-of delay on every port, meets 3.125 ns at 56 and at 64 entries. The longest
-path runs from a ring head pointer to the release port. This was a unit run
-without layout.
+of delay on every port, met 3.125 ns at 56 and at 64 entries. The longest
+path ran from a ring head pointer to the release port. This was a unit run
+without layout, made before the per-thread readies were added, and it has
+not been repeated since.
+
+Files
+-----
+
+``lk_sq`` holds the lanes, the flush, the rings, store data, events, frees
+and the entries, and instantiates ``lk_sq_release`` (release select and
+port fields) and ``lk_sq_reissue`` (re-issue pick and register) beside
+``lk_sq_entry``, ``lk_sq_ring`` and ``lk_sq_age``.
 
 Sizes
 -----
@@ -395,15 +419,25 @@ Verification
 
 The unit testbench (``dv/unit/sq``) drives random allocation, S1, S2 with
 misses and faults, walks, store data, commits, kills of one or both threads
-and releases against a queue model written from this note, at 56, 24, 64
-and 6 entries. It checks every release, free, wake and re-issue, a
-page-crossing store that keeps both frames, the tail rollback, and committed
-entries whose reused ROB id falls in a kill range. Long store buffer stalls
-let committed stores fall more than 128 ids behind. The bound checker (``lk_sq_chk``)
-asserts ring consistency, that no entry is lost or held twice, that
-releases leave in ring order at most one per cycle, and that a kill changes
-only its thread.
+and releases against a queue model written from this note, at 56, 24, 64 and
+6 entries. Each thread's ready has its own long stalls, at different times,
+and the pair ready is high on 60 percent of the cycles with the ready. The
+run must see a release while the other thread had a ready head and a low
+ready, and a store across two lines held back by its pair ready. It checks
+every release, free, wake and re-issue, a page-crossing store that keeps
+both frames, the tail rollback, and committed entries whose reused ROB id
+falls in a kill range. Long store buffer stalls let committed stores fall
+more than 128 ids behind. The bound checker (``lk_sq_chk``) asserts ring
+consistency, that no entry is lost or held twice, that releases leave in
+ring order at most one per cycle, that an offer comes only with its thread's
+ready (and pair ready for a store across two lines) and is taken, and that a
+kill changes only its thread.
 
-The testbench passed in the simulator on seeds 1 to 24 at 56 entries and on
-six seeds at each of 24, 64 and 6 entries, with the checker bound. It also
-builds and passes in Verilator. No formal proof has been run on this unit.
+Before the per-thread readies, the testbench passed in the simulator on
+seeds 1 to 24 at 56 entries and on six seeds at each of 24, 64 and 6
+entries, with the checker bound. With them, it passes the five lines of the
+test list. The split into ``lk_sq_release`` and ``lk_sq_reissue`` was
+checked by running those five lines before and after it, which printed the
+same summary lines. Before the per-thread readies it also built and passed
+in Verilator, which has not been repeated since. No formal proof has been
+run on this unit.

@@ -6,7 +6,13 @@ module lk_sb_chk #(
 ) (
     input logic clk,
     input logic rst_n,
-    input logic sq_rel_ready,
+    input logic sq_rel_valid,
+    input logic sq_rel_thread,
+    input logic [1:0] sq_rel_ready,
+    input logic [1:0] sq_rel_pair_ready,
+    input logic [36:0] sq_rel_word0,
+    input logic [36:0] sq_rel_word1,
+    input logic [7:0] sq_rel_mask1,
     input logic [15:0] ent_valid,
     input logic [15:0] ent_thread,
     input logic [16*34-1:0] ent_line,
@@ -15,7 +21,7 @@ module lk_sb_chk #(
     input logic [16*3-1:0] ent_state,
     input logic [15:0] ent_atomic,
     input logic [15:0] ent_inflight,
-    input logic [15:0] older_row[0:15],
+    input logic [16*16-1:0] older,
     input logic [15:0] pick,
     input logic sb_dc_lock_valid,
     input logic dc_sb_lock_ready,
@@ -66,6 +72,17 @@ module lk_sb_chk #(
   thread_cap1 :
   assert property (@(posedge clk) disable iff (!rst_n) count_of(1) <= THREAD_MAX);
 
+  // RELEASE READIES
+  // The pair ready implies the ready, and a store across two lines comes only with it.
+  logic two_lines;
+  always_comb two_lines = sq_rel_mask1 != '0 && sq_rel_word1[36:3] != sq_rel_word0[36:3];
+
+  pair_within_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) (sq_rel_pair_ready & ~sq_rel_ready) == '0);
+  split_needs_pair :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_rel_valid && sq_rel_ready[sq_rel_thread] && two_lines |-> sq_rel_pair_ready[sq_rel_thread]);
+
   // ONE OPEN ENTRY PER THREAD, LINE AND EPOCH
   for (genvar e = 0; e < B; e++) begin : g_pair
     for (genvar f = e + 1; f < B; f++) begin : g_other
@@ -87,7 +104,7 @@ module lk_sb_chk #(
     logic [B-1:0] blocking;
     logic [B-1:0] line_busy;
     for (genvar f = 0; f < B; f++) begin : g_cmp
-      assign older_same_thread[f] = ent_valid[f] && older_row[e][f] && ent_thread[f] == ent_thread[e];
+      assign older_same_thread[f] = ent_valid[f] && older[e*B+f] && ent_thread[f] == ent_thread[e];
       assign blocking[f] = older_same_thread[f] && (ent_atomic[e] || line_of(
           f
       ) == line_of(
@@ -187,7 +204,7 @@ module lk_sb_chk #(
   ));
   reset_quiet :
   assert property (@(posedge clk)
-      !rst_n |-> !sq_rel_ready && !sb_dc_lock_valid && !sb_dc_wr_valid && !sb_own_valid && !ord_valid &&
+      !rst_n |-> sq_rel_ready == '0 && sq_rel_pair_ready == '0 && !sb_dc_lock_valid && !sb_dc_wr_valid && !sb_own_valid && !ord_valid &&
       !sb_drain_valid && ent_valid == '0);
 
   // LR HOLD BOUND
@@ -221,7 +238,13 @@ bind lk_sb lk_sb_chk #(
 ) u_lk_sb_chk (
     .clk                  (clk),
     .rst_n                (rst_n),
+    .sq_rel_valid         (sq_rel_valid),
+    .sq_rel_thread        (sq_rel_thread),
     .sq_rel_ready         (sq_rel_ready),
+    .sq_rel_pair_ready    (sq_rel_pair_ready),
+    .sq_rel_word0         (sq_rel_word0),
+    .sq_rel_word1         (sq_rel_word1),
+    .sq_rel_mask1         (sq_rel_mask1),
     .ent_valid            (ent_valid),
     .ent_thread           (ent_thread),
     .ent_line             (ent_line),
@@ -230,7 +253,7 @@ bind lk_sb lk_sb_chk #(
     .ent_state            (ent_state),
     .ent_atomic           (ent_atomic),
     .ent_inflight         (ent_inflight),
-    .older_row            (older_q),
+    .older                (older),
     .pick                 (pick),
     .sb_dc_lock_valid     (sb_dc_lock_valid),
     .dc_sb_lock_ready     (dc_sb_lock_ready),

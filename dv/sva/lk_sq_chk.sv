@@ -27,10 +27,14 @@ module lk_sq_chk #(
     input logic [47:0] sq_rei_va,
     input logic rei_killed,
     input logic sq_rel_valid,
-    input logic sq_rel_ready,
+    input logic [1:0] sq_rel_ready,
+    input logic [1:0] sq_rel_pair_ready,
     input logic sq_rel_thread,
     input logic [$clog2(SQ_ENTRIES)-1:0] sq_rel_sq,
     input logic [7:0] sq_rel_rob,
+    input logic [36:0] sq_rel_word0,
+    input logic [36:0] sq_rel_word1,
+    input logic [7:0] sq_rel_mask1,
     input logic [SQ_ENTRIES-1:0] sq_free,
     input logic [SQ_ENTRIES-1:0] valid,
     input logic [SQ_ENTRIES-1:0] linger,
@@ -145,13 +149,17 @@ module lk_sq_chk #(
   end
 
   // RELEASE
+  // A thread is offered only while its ready is high, and a store across two lines only
+  // while its pair ready is high, so every offer is taken.
+  logic two_lines;
+  always_comb two_lines = sq_rel_mask1 != '0 && sq_rel_word1[36:3] != sq_rel_word0[36:3];
+
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(release_we_entry));
+  assert property (@(posedge clk) disable iff (!rst_n) sq_rel_valid |-> sq_rel_ready[sq_rel_thread]);
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_rel_valid && !sq_rel_ready |=> sq_rel_valid && $stable(
-      sq_rel_sq
-  ) && $stable(
-      sq_rel_rob
-  ));
+      sq_rel_valid && two_lines |-> sq_rel_pair_ready[sq_rel_thread]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_rel_valid |-> release_we_entry[sq_rel_sq]);
   assert property (@(posedge clk) disable iff (!rst_n)
       sq_rel_valid |-> valid[sq_rel_sq] && committed[sq_rel_sq] &&
                        sq_fwd_thread[sq_rel_sq] == sq_rel_thread);

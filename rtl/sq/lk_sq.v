@@ -51,6 +51,7 @@ module lk_sq #(
 
     sq_rel_valid,
     sq_rel_ready,
+    sq_rel_pair_ready,
     sq_rel_thread,
     sq_rel_sq,
     sq_rel_kind,
@@ -132,12 +133,12 @@ module lk_sq #(
   input wire sta_s2_fault;
   input wire [LK_PPN_W-1:0] sta_s2_frame;
   input wire [LK_THREADS-1:0] walk_done;  // per thread, the TLB ended a walk
-  output reg sq_rei_valid;
+  output wire sq_rei_valid;
   input wire sq_rei_ready;
-  output reg [LK_TID_W-1:0] sq_rei_thread;
-  output reg [IW-1:0] sq_rei_sq;
-  output reg [LK_VA_W-1:0] sq_rei_va;
-  output reg [LK_SIZE_W-1:0] sq_rei_size;
+  output wire [LK_TID_W-1:0] sq_rei_thread;
+  output wire [IW-1:0] sq_rei_sq;
+  output wire [LK_VA_W-1:0] sq_rei_va;
+  output wire [LK_SIZE_W-1:0] sq_rei_size;
 
   // STORE-DATA PIPE
   input wire std_valid;
@@ -160,7 +161,8 @@ module lk_sq #(
 
   // RELEASE
   output wire sq_rel_valid;
-  input wire sq_rel_ready;
+  input wire [LK_THREADS-1:0] sq_rel_ready;  // per thread, room for one entry
+  input wire [LK_THREADS-1:0] sq_rel_pair_ready;  // per thread, room for two
   output wire [LK_TID_W-1:0] sq_rel_thread;
   output wire [IW-1:0] sq_rel_sq;
   output wire [LK_KIND_W-1:0] sq_rel_kind;
@@ -238,6 +240,11 @@ module lk_sq #(
   wire [N-1:0] datav;
   wire [LK_XLEN-1:0] data[0:N-1];
   wire [N-1:0] leave_ok;
+  wire [N-1:0] two_lines;
+  wire [N*LK_AMO_OP_W-1:0] entry_amo_op;
+  wire [N*LK_SIZE_W-1:0] entry_size;
+  wire [N*LK_VA_W-1:0] entry_va;
+  wire [N*LK_PAGE_OFF_W-1:0] entry_offset;
   wire [N*N-1:0] younger;
 
   // ENTRY STROBES
@@ -254,17 +261,6 @@ module lk_sq #(
   integer entry;
   integer thread_index;
   genvar index;
-
-  function automatic [IW-1:0] encode;
-    input [N-1:0] onehot;
-    integer bit_index;
-    begin
-      encode = {IW{1'b0}};
-      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
-        if (onehot[bit_index]) encode = encode | bit_index[IW-1:0];
-      end
-    end
-  endfunction
 
   function automatic at_or_after;
     input [LK_ROB_W-1:0] rob_id;
@@ -361,9 +357,9 @@ module lk_sq #(
   wire [N-1:0] head_onehot[0:LK_THREADS-1];
   wire [IW-1:0] ring_commit_index[0:LK_THREADS-1];
   wire [LK_SQ_CNT_W-1:0] ring_committed[0:LK_THREADS-1];
+  wire [LK_THREADS*N-1:0] head_onehot_flat;
   wire [LK_THREADS-1:0] head_ready;
   wire [LK_THREADS-1:0] ring_pop;
-  reg last_thread_q;
   wire release_thread;
   wire release_fire;
   wire [N-1:0] release_onehot;
@@ -397,184 +393,94 @@ module lk_sq #(
 
       assign head_ready[index] = (ring_committed[index] != {LK_SQ_CNT_W{1'b0}}) &&
           (|(head_onehot[index] & leave_ok));
+      assign head_onehot_flat[index*N+:N] = head_onehot[index];
       assign ring_pop[index] = release_fire && (release_thread == index);
     end
   endgenerate
 
   assign commit_index = ring_commit_index[commit_thread];
 
-  // RELEASE SELECT
-  // Threads alternate when both heads are ready. An offer that was not taken is held,
-  // which is safe because a committed head stays ready.
-  reg hold_q;
-  reg hold_thread_q;
-
-  assign release_thread = hold_q ? hold_thread_q :
-      (head_ready[0] && head_ready[1]) ? ~last_thread_q : head_ready[1];
-  assign release_onehot = head_onehot[release_thread];
-  assign sq_rel_valid = |head_ready;
-  assign release_fire = sq_rel_valid && sq_rel_ready;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      last_thread_q <= 1'b0;
-      hold_q <= 1'b0;
-      hold_thread_q <= 1'b0;
-    end else begin
-      if (release_fire) last_thread_q <= release_thread;
-      hold_q <= sq_rel_valid && !sq_rel_ready;
-      hold_thread_q <= release_thread;
-    end
-  end
-
-  // RELEASE FIELDS
-  reg [IW-1:0] release_index;
-  reg [LK_TID_W-1:0] release_thread_field;
-  reg [LK_KIND_W-1:0] release_kind;
-  reg [LK_AMO_OP_W-1:0] release_amo_op;
-  reg release_aq;
-  reg release_rl;
-  reg [LK_ROB_W-1:0] release_rob;
-  reg [LK_SIZE_W-1:0] release_size;
-  reg [LK_PAGE_OFF_W-1:0] release_offset;
-  reg [LK_PPN_W-1:0] release_frame0;
-  reg [LK_PPN_W-1:0] release_frame1;
-  reg [LK_WORD_BYTES-1:0] release_mask0;
-  reg [LK_WORD_BYTES-1:0] release_mask1;
-  reg [LK_XLEN-1:0] release_raw;
-  reg [LK_XLEN-1:0] release_in_place;
-  reg [LK_WORD_OFF_W-1:0] source_byte;
-  wire [WORD_IDX_W-1:0] release_next_word;
-  wire release_fence;
-  integer byte_index;
-
-  always @(*) begin
-    release_index = {IW{1'b0}};
-    release_thread_field = {LK_TID_W{1'b0}};
-    release_kind = {LK_KIND_W{1'b0}};
-    release_amo_op = {LK_AMO_OP_W{1'b0}};
-    release_aq = 1'b0;
-    release_rl = 1'b0;
-    release_rob = {LK_ROB_W{1'b0}};
-    release_size = {LK_SIZE_W{1'b0}};
-    release_offset = {LK_PAGE_OFF_W{1'b0}};
-    release_frame0 = {LK_PPN_W{1'b0}};
-    release_frame1 = {LK_PPN_W{1'b0}};
-    release_mask0 = {LK_WORD_BYTES{1'b0}};
-    release_mask1 = {LK_WORD_BYTES{1'b0}};
-    release_raw = {LK_XLEN{1'b0}};
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      if (release_onehot[entry]) begin
-        release_index = release_index | entry[IW-1:0];
-        release_thread_field = release_thread_field | thread[entry];
-        release_kind = release_kind | kind[entry];
-        release_amo_op = release_amo_op | amo_op[entry];
-        release_aq = release_aq | aq[entry];
-        release_rl = release_rl | rl[entry];
-        release_rob = release_rob | rob[entry];
-        release_size = release_size | size[entry];
-        release_offset = release_offset | va[entry][LK_PAGE_OFF_W-1:0];
-        release_frame0 = release_frame0 | frame0[entry];
-        release_frame1 = release_frame1 | frame1[entry];
-        release_mask0 = release_mask0 | mask0[entry];
-        release_mask1 = release_mask1 | mask1[entry];
-        release_raw = release_raw | data[entry];
-      end
-    end
-  end
-
-  // Lane j takes store byte (j - VA[2:0]) mod 8.
-  always @(*) begin
-    for (byte_index = 0; byte_index < LK_WORD_BYTES; byte_index = byte_index + 1) begin
-      source_byte = byte_index[LK_WORD_OFF_W-1:0] - release_offset[LK_WORD_OFF_W-1:0];
-      release_in_place[8*byte_index+:8] = release_raw[8*source_byte+:8];
-    end
-  end
-
-  assign release_next_word = release_offset[LK_PAGE_OFF_W-1:LK_WORD_OFF_W] + 1'b1;
-  assign release_fence = (release_kind == LK_KIND_FENCE);
-
-  assign sq_rel_thread = release_thread_field;
-  assign sq_rel_sq = release_index;
-  assign sq_rel_kind = release_kind;
-  assign sq_rel_amo_op = release_amo_op;
-  assign sq_rel_aq = release_aq;
-  assign sq_rel_rl = release_rl;
-  assign sq_rel_rob = release_rob;
-  assign sq_rel_size = release_size;
-  assign sq_rel_word0 = {release_frame0, release_offset[LK_PAGE_OFF_W-1:LK_WORD_OFF_W]};
-  assign sq_rel_word1 = {release_frame1, release_next_word};
-  assign sq_rel_mask0 = release_fence ? {LK_WORD_BYTES{1'b0}} : release_mask0;
-  assign sq_rel_mask1 = release_fence ? {LK_WORD_BYTES{1'b0}} : release_mask1;
-  assign sq_rel_data = (release_fence || (release_kind == LK_KIND_LR)) ? {LK_XLEN{1'b0}} :
-      release_in_place;
-
-  // RE-ISSUE PICK
-  wire [N-1:0] rei_request;
-  wire [N-1:0] rei_grant;
-  wire rei_load;
-  wire rei_killed;
-  wire [IW-1:0] rei_index;
-  reg [LK_ROB_W-1:0] rei_rob_q;
-
-  // A split store re-enters once, after the S2 of its second half.
-  assign rei_request = rei & valid & ~in_pass & ~kill;
-
-  generate
-    for (index = 0; index < N; index = index + 1) begin : g_rei
-      assign rei_grant[index] = rei_request[index] && !(|(rei_request & younger[index*N+:N]));
-    end
-  endgenerate
-
-  reg [ LK_TID_W-1:0] rei_thread;
-  reg [ LK_ROB_W-1:0] rei_rob;
-  reg [  LK_VA_W-1:0] rei_va;
-  reg [LK_SIZE_W-1:0] rei_size;
-
-  assign rei_index = encode(rei_grant);
-
-  always @(*) begin
-    rei_thread = {LK_TID_W{1'b0}};
-    rei_rob = {LK_ROB_W{1'b0}};
-    rei_va = {LK_VA_W{1'b0}};
-    rei_size = {LK_SIZE_W{1'b0}};
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      if (rei_grant[entry]) begin
-        rei_thread = rei_thread | thread[entry];
-        rei_rob = rei_rob | rob[entry];
-        rei_va = rei_va | va[entry];
-        rei_size = rei_size | size[entry];
-      end
-    end
-  end
-
-  assign rei_killed = kill_valid[sq_rei_thread] && at_or_after(
-      rei_rob_q, kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W]
+  // RELEASE
+  lk_sq_release #(
+      .LQ_ENTRIES  (LQ_ENTRIES),
+      .SQ_ENTRIES  (SQ_ENTRIES),
+      .FLT_COUNTERS(FLT_COUNTERS)
+  ) u_release (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .head_ready       (head_ready),
+      .head_onehot      (head_onehot_flat),
+      .two_lines        (two_lines),
+      .entry_thread     (sq_fwd_thread),
+      .entry_kind       (sq_fwd_kind),
+      .entry_amo_op     (entry_amo_op),
+      .entry_aq         (aq),
+      .entry_rl         (rl),
+      .entry_rob        (sq_fwd_rob),
+      .entry_size       (entry_size),
+      .entry_offset     (entry_offset),
+      .entry_frame0     (sq_fwd_frame0),
+      .entry_frame1     (sq_fwd_frame1),
+      .entry_mask0      (sq_fwd_mask0),
+      .entry_mask1      (sq_fwd_mask1),
+      .entry_data       (sq_fwd_data),
+      .release_fire     (release_fire),
+      .release_thread   (release_thread),
+      .release_onehot   (release_onehot),
+      .sq_rel_valid     (sq_rel_valid),
+      .sq_rel_ready     (sq_rel_ready),
+      .sq_rel_pair_ready(sq_rel_pair_ready),
+      .sq_rel_thread    (sq_rel_thread),
+      .sq_rel_sq        (sq_rel_sq),
+      .sq_rel_kind      (sq_rel_kind),
+      .sq_rel_amo_op    (sq_rel_amo_op),
+      .sq_rel_aq        (sq_rel_aq),
+      .sq_rel_rl        (sq_rel_rl),
+      .sq_rel_rob       (sq_rel_rob),
+      .sq_rel_size      (sq_rel_size),
+      .sq_rel_word0     (sq_rel_word0),
+      .sq_rel_mask0     (sq_rel_mask0),
+      .sq_rel_word1     (sq_rel_word1),
+      .sq_rel_mask1     (sq_rel_mask1),
+      .sq_rel_data      (sq_rel_data)
   );
-  assign rei_load = (|rei_request) && (!sq_rei_valid || sq_rei_ready || rei_killed);
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      sq_rei_valid <= 1'b0;
-      sq_rei_thread <= {LK_TID_W{1'b0}};
-      rei_rob_q <= {LK_ROB_W{1'b0}};
-    end else if (rei_load) begin
-      sq_rei_valid <= 1'b1;
-      sq_rei_thread <= rei_thread;
-      rei_rob_q <= rei_rob;
-    end else if (sq_rei_ready || rei_killed) begin
-      sq_rei_valid <= 1'b0;
-    end
-  end
+  // RE-ISSUE
+  wire rei_load;
+  wire [N-1:0] rei_grant;
+  // The kill of the re-issue register is read only by the bound checker.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire rei_killed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  always @(posedge clk) begin
-    if (rei_load) begin
-      sq_rei_sq   <= rei_index;
-      sq_rei_va   <= rei_va;
-      sq_rei_size <= rei_size;
-    end
-  end
-
+  lk_sq_reissue #(
+      .LQ_ENTRIES  (LQ_ENTRIES),
+      .SQ_ENTRIES  (SQ_ENTRIES),
+      .FLT_COUNTERS(FLT_COUNTERS)
+  ) u_reissue (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .rei          (rei),
+      .valid        (valid),
+      .in_pass      (in_pass),
+      .kill         (kill),
+      .younger      (younger),
+      .entry_thread (sq_fwd_thread),
+      .entry_rob    (sq_fwd_rob),
+      .entry_va     (entry_va),
+      .entry_size   (entry_size),
+      .kill_valid   (kill_valid),
+      .kill_rob     (kill_rob),
+      .rei_load     (rei_load),
+      .rei_grant    (rei_grant),
+      .rei_killed   (rei_killed),
+      .sq_rei_valid (sq_rei_valid),
+      .sq_rei_ready (sq_rei_ready),
+      .sq_rei_thread(sq_rei_thread),
+      .sq_rei_sq    (sq_rei_sq),
+      .sq_rei_va    (sq_rei_va),
+      .sq_rei_size  (sq_rei_size)
+  );
   // STORE DATA
   wire std_accept;
 
@@ -708,6 +614,15 @@ module lk_sq #(
           .data        (data[index]),
           .leave_ok    (leave_ok[index])
       );
+
+      // A store whose halves fall in two lines takes two store buffer entries.
+      assign two_lines[index] = offv[index] && (mask1[index] != {LK_WORD_BYTES{1'b0}}) &&
+          ((&va[index][LK_LINE_OFF_W-1:LK_WORD_OFF_W]) || (frame0[index] != frame1[index]));
+
+      assign entry_amo_op[index*LK_AMO_OP_W+:LK_AMO_OP_W] = amo_op[index];
+      assign entry_size[index*LK_SIZE_W+:LK_SIZE_W] = size[index];
+      assign entry_va[index*LK_VA_W+:LK_VA_W] = va[index];
+      assign entry_offset[index*LK_PAGE_OFF_W+:LK_PAGE_OFF_W] = va[index][LK_PAGE_OFF_W-1:0];
 
       // Export
       assign sq_fwd_valid[index] = valid[index] || linger[index];

@@ -24,7 +24,8 @@ module tb;
 
   // DUT PORTS
   logic sq_rel_valid;
-  wire sq_rel_ready;
+  wire [1:0] sq_rel_ready;
+  wire [1:0] sq_rel_pair_ready;
   logic sq_rel_thread;
   logic [2:0] sq_rel_kind;
   logic [3:0] sq_rel_amo_op;
@@ -100,6 +101,7 @@ module tb;
       .rst_n                (rst_n),
       .sq_rel_valid         (sq_rel_valid),
       .sq_rel_ready         (sq_rel_ready),
+      .sq_rel_pair_ready    (sq_rel_pair_ready),
       .sq_rel_thread        (sq_rel_thread),
       .sq_rel_kind          (sq_rel_kind),
       .sq_rel_amo_op        (sq_rel_amo_op),
@@ -273,8 +275,13 @@ module tb;
   int evict_rate = 1;
   int probe_rate = 1;
   bit traffic_on = 1'b0;
+  bit own_slow = 1'b0;  // the L1 takes an ownership request one cycle in ten
 
   // observations
+  bit own_armed;
+  bit [LW-1:0] own_armed_line;
+  bit own_watch;
+  int own_passed;
   int writes_per_line[bit [LW-1:0]];
   int max_thread_entries[2];
   int drains_seen[2];
@@ -423,10 +430,12 @@ module tb;
   endfunction
 
   // RELEASE SIDE
-  // Offers are held until taken, as the store queue does, and the threads alternate.
-  bit offer_valid;
-  bit offer_thread;
+  // As the store queue does, a thread is offered only while its ready is high, and a
+  // store across two lines only while its pair ready is high, so every offer is taken.
+  // The threads alternate when both can go.
   bit last_thread;
+  bit [1:0] released_now;
+  bit [1:0] release_waiting;
 
   task automatic record_release(bit t, op_t op);
     part_t part;
@@ -459,21 +468,26 @@ module tb;
     end
   endtask
 
+  function automatic bit two_lines(op_t op);
+    return op.mask1 != 0 && op.word1[36:3] != op.word0[36:3];
+  endfunction
+
   task automatic drive_release();
     op_t op;
     bit  can[2];
-    if (!offer_valid) begin
-      for (int t = 0; t < 2; t++) can[t] = traffic_on && opq[t].size() != 0 && !ord_block[t];
-      if (can[0] || can[1]) begin
-        offer_valid  = 1'b1;
-        offer_thread = (can[0] && can[1]) ? !last_thread : can[1];
-        if (first_offer_cycle < 0) first_offer_cycle = cycle;
-      end
+    bit  t;
+    released_now = 2'b00;
+    for (int u = 0; u < 2; u++) begin
+      release_waiting[u] = traffic_on && opq[u].size() != 0 && !ord_block[u];
+      if (release_waiting[u] && first_offer_cycle < 0) first_offer_cycle = cycle;
+      can[u] = release_waiting[u] && sq_rel_ready[u] &&
+          (!two_lines(opq[u][0]) || sq_rel_pair_ready[u]);
     end
-    sq_rel_valid = offer_valid;
-    if (offer_valid) begin
-      op = opq[offer_thread][0];
-      sq_rel_thread = offer_thread;
+    sq_rel_valid = can[0] || can[1];
+    if (sq_rel_valid) begin
+      t = (can[0] && can[1]) ? !last_thread : can[1];
+      op = opq[t].pop_front();
+      sq_rel_thread = t;
       sq_rel_kind = op.kind;
       sq_rel_amo_op = op.op;
       sq_rel_aq = op.aq;
@@ -484,13 +498,10 @@ module tb;
       sq_rel_word1 = op.word1;
       sq_rel_mask1 = op.mask1;
       sq_rel_data = op.data;
-      if (sq_rel_ready) begin
-        void'(opq[offer_thread].pop_front());
-        record_release(offer_thread, op);
-        last_thread = offer_thread;
-        offer_valid = 1'b0;
-        if (first_take_cycle < 0) first_take_cycle = cycle;
-      end
+      record_release(t, op);
+      last_thread = t;
+      released_now[t] = 1'b1;
+      if (first_take_cycle < 0) first_take_cycle = cycle;
     end
   endtask
 
@@ -575,6 +586,11 @@ module tb;
         grant_atomic(t, line);
     end else begin
       dc_sb_lock_rsp_status = RSP_NOTOWN;
+      if (own_armed && line == own_armed_line) begin
+        own_armed  = 1'b0;
+        own_watch  = 1'b1;
+        own_passed = 0;
+      end
     end
   endtask
 
@@ -843,7 +859,7 @@ module tb;
     // readies of this cycle, never a function of the valids
     dc_sb_lock_ready = $urandom_range(9) != 0;
     dc_sb_wr_ready = $urandom_range(7) != 0;
-    dc_sb_own_ready = $urandom_range(5) != 0;
+    dc_sb_own_ready = own_slow ? ($urandom_range(9) == 0) : ($urandom_range(5) != 0);
 
     // handshakes of this cycle
     lock_take = sb_dc_lock_valid && dc_sb_lock_ready;
@@ -879,6 +895,10 @@ module tb;
         fail($sformatf("write of entry %0d without its lock", wr.entry));
       if (leaving[wr.line] != 0) fail("write to a leaving line");
       write_q.push_back(wr);
+    end
+    if (own_take && own_watch) begin
+      if (sb_own_thread) own_watch = 1'b0;
+      else own_passed++;
     end
     if (own_take) begin
       orq.line = sb_own_line;
@@ -966,7 +986,7 @@ module tb;
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      if (sq_rel_ready || sb_dc_lock_valid || sb_dc_wr_valid || sb_own_valid || ord_valid ||
+      if (sq_rel_ready != 0 || sq_rel_pair_ready != 0 || sb_dc_lock_valid || sb_dc_wr_valid || sb_own_valid || ord_valid ||
           sb_drain_valid || sb_lev_valid || (|sb_fwd_valid))
         fail("output active in reset");
     end else begin
@@ -998,7 +1018,7 @@ module tb;
       leaving[l] = 0;
       locked[l]  = -1;
     end
-    offer_valid = 1'b0;
+    released_now = 2'b00;
     expect_drain = 1'b0;
     expect_lev = 1'b0;
     hold_prev = 2'b00;
@@ -1030,7 +1050,7 @@ module tb;
   task automatic wait_idle(int limit, string what);
     int n = 0;
     while ((opq[0].size() != 0 || opq[1].size() != 0 || pending[0].size() != 0 || pending[1].size() != 0 ||
-            ord_wait[0] || ord_wait[1] || offer_valid || sb_fwd_valid != 0) && n < limit) begin
+            ord_wait[0] || ord_wait[1] || sb_fwd_valid != 0) && n < limit) begin
       @(negedge clk);
       n++;
     end
@@ -1091,7 +1111,7 @@ module tb;
       push(0, make_store(0, line, 8 * k + $urandom_range(3), $urandom_range(2)));
     for (int k = 0; k < 4; k++) push(0, make_store(0, line, 8 * $urandom_range(7), 3));
     earlier = writes_per_line.exists(line) ? writes_per_line[line] : 0;
-    while (opq[0].size() != 0 || offer_valid) @(negedge clk);
+    while (opq[0].size() != 0) @(negedge clk);
     repeat (20) @(negedge clk);
     frozen.delete();
     wait_idle(2000, "merge");
@@ -1133,9 +1153,96 @@ module tb;
     if (max_thread_entries[1] != LK_SB_THREAD_MAX)
       fail($sformatf(
            "thread 1 reached %0d entries, expected %0d", max_thread_entries[1], LK_SB_THREAD_MAX));
-    if (opq[1].size() == 0 && !offer_valid) fail("thread 1 passed its cap");
+    if (opq[1].size() == 0) fail("thread 1 passed its cap");
     frozen.delete();
     wait_idle(4000, "cap");
+  endtask
+
+  // Thread 0 fills all twelve of its entries with single-line stores to lines whose
+  // ownership is withheld. Thread 1 then streams word stores through, filling four owned
+  // lines in turn, and must be taken in every cycle while thread 0 stays at its cap. Each
+  // line takes 16 cycles, longer than a drain, so thread 1 needs at most two entries.
+  task automatic scenario_isolation();
+    bit [LW-1:0] held_lines[$];
+    bit [LW-1:0] stream[$];
+    int stream_cycles;
+    int missed;
+    for (int k = 0; k < 13; k++) begin
+      bit [LW-1:0] line = line_of(frame_b, 30 + k);
+      touch(line);
+      lstate[line] = LK_MESI_I;
+      frozen[line] = 1'b1;
+      held_lines.push_back(line);
+    end
+    for (int k = 0; k < 4; k++) stream.push_back(line_of(frame_a, 52 + k));
+    own_lines(stream);
+
+    max_thread_entries[0] = 0;
+    for (int k = 0; k < 13; k++) push(0, make_store(0, held_lines[k], 8 * (k % 8), 3));
+    repeat (60) @(negedge clk);
+    if (max_thread_entries[0] != LK_SB_THREAD_MAX)
+      fail($sformatf(
+           "thread 0 reached %0d entries with single-line stores, expected %0d",
+           max_thread_entries[0],
+           LK_SB_THREAD_MAX
+           ));
+    if (opq[0].size() != 1)
+      fail($sformatf("thread 0 holds %0d stores back, expected the one past its cap", opq[0].size()));
+
+    // Pushes and checks run just after the falling edge, once the environment has driven
+    // that cycle's release.
+    #1;
+    foreach (stream[i]) for (int w = 0; w < 16; w++) push(1, make_store(1, stream[i], 4 * w, 2));
+    stream_cycles = 0;
+    missed = 0;
+    while (opq[1].size() != 0 && stream_cycles < 200) begin
+      @(negedge clk);
+      #1;
+      stream_cycles++;
+      if (sq_rel_ready[0]) fail("thread 0 ready while at its cap");
+      if (released_now[0]) fail("thread 0 released while at its cap");
+      if (!released_now[1]) missed++;
+    end
+    if (missed != 0 || stream_cycles != 64)
+      fail($sformatf(
+           "thread 1 streamed 64 stores in %0d cycles, %0d without a release", stream_cycles, missed
+           ));
+    frozen.delete();
+    wait_idle(4000, "isolation");
+  endtask
+
+  // Thread 0 builds a backlog of ownership requests behind a slow L1 port. Once a store
+  // of thread 1 is refused its lock for want of ownership, at most two requests of
+  // thread 0 (the one presented and one loaded in the same cycle) may go before its own.
+  task automatic scenario_own_turns();
+    bit [LW-1:0] line = line_of(frame_b, 50);
+    int waited = 0;
+    for (int k = 0; k < 10; k++) begin
+      bit [LW-1:0] held = line_of(frame_b, 52 + k);
+      touch(held);
+      lstate[held] = LK_MESI_I;
+      frozen[held] = 1'b1;
+      push(0, make_store(0, held, 0, 3));
+    end
+    touch(line);
+    lstate[line] = LK_MESI_I;
+    own_slow = 1'b1;
+    repeat (30) @(negedge clk);
+    own_armed_line = line;
+    own_armed = 1'b1;
+    push(1, make_store(1, line, 16, 3));
+    while ((own_armed || own_watch) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (own_armed || own_watch) fail("thread 1 sent no ownership request");
+    else if (own_passed > 2)
+      fail($sformatf("thread 0 sent %0d ownership requests ahead of thread 1", own_passed));
+    own_armed = 1'b0;
+    own_watch = 1'b0;
+    own_slow = 1'b0;
+    frozen.delete();
+    wait_idle(4000, "ownership turns");
   endtask
 
   task automatic scenario_fence();
@@ -1265,13 +1372,16 @@ module tb;
     traffic_on = 1'b1;
     #1 rst_n = 1'b1;
     @(negedge clk);
-    if (!sq_rel_ready) fail("release ready low in the first cycle after reset");
+    if (sq_rel_ready != 2'b11 || sq_rel_pair_ready != 2'b11)
+      fail("release readies low in the first cycle after reset");
     wait_idle(2000, "first release");
     if (first_take_cycle != first_offer_cycle)
       fail("first release not taken in the first cycle after reset");
 
     scenario_merge();
     scenario_cap_and_fairness();
+    scenario_isolation();
+    scenario_own_turns();
     scenario_fence();
     scenario_lr_sc();
     scenario_amo();

@@ -59,7 +59,8 @@ module tb;
   logic [31:0] cmt_rob;
   logic [11:0] cmt_kind;
   wire sq_rel_valid;
-  logic sq_rel_ready;
+  logic [1:0] sq_rel_ready;
+  logic [1:0] sq_rel_pair_ready;
   wire sq_rel_thread;
   wire [IW-1:0] sq_rel_sq;
   wire [2:0] sq_rel_kind;
@@ -148,6 +149,7 @@ module tb;
       .cmt_kind            (cmt_kind),
       .sq_rel_valid        (sq_rel_valid),
       .sq_rel_ready        (sq_rel_ready),
+      .sq_rel_pair_ready   (sq_rel_pair_ready),
       .sq_rel_thread       (sq_rel_thread),
       .sq_rel_sq           (sq_rel_sq),
       .sq_rel_kind         (sq_rel_kind),
@@ -219,8 +221,6 @@ module tb;
   int order[2][$];
   longint seq_counter;
   bit last_thread;
-  bit hold;
-  bit hold_thread;
 
   // Stimulus side: what the core and the store-address pipe have done.
   bit t_free[N];
@@ -266,6 +266,8 @@ module tb;
   int first_allocs;
   int committed_in_range;
   int both_killed;
+  int isolated_releases;
+  int pair_waits;
 
   // HELPERS
   function automatic bit at_or_after(bit [7:0] rob, bit [7:0] base);
@@ -302,14 +304,22 @@ module tb;
     return (m_kind[e] == LK_KIND_LR) || m_datav[e];
   endfunction
 
+  // A store whose halves fall in two lines needs two store buffer entries.
+  function automatic bit head_two_lines(int t);
+    int e;
+    if (order[t].size() == 0) return 1'b0;
+    e = order[t][0];
+    return m_offv[e] && m_mask1[e] != 0 && (m_va[e][5:3] == 3'd7 || m_frame0[e] != m_frame1[e]);
+  endfunction
+
+  // A thread is offered only while the store buffer has room for its head.
+  function automatic bit offer_ok(int t);
+    return head_ready(t) && sq_rel_ready[t] && (!head_two_lines(t) || sq_rel_pair_ready[t]);
+  endfunction
+
   function automatic bit release_thread_model();
-    bit r0;
-    bit r1;
-    r0 = head_ready(0);
-    r1 = head_ready(1);
-    if (hold) return hold_thread;
-    if (r0 && r1) return !last_thread;
-    return r1;
+    if (offer_ok(0) && offer_ok(1)) return !last_thread;
+    return offer_ok(1);
   endfunction
 
   task automatic fail(string what);
@@ -334,8 +344,6 @@ module tb;
     reissue_pending.delete();
     s2_schedule.delete();
     last_thread = 0;
-    hold = 0;
-    hold_thread = 0;
     e_free = '0;
     e_stdw_valid = 0;
     e_drain_valid = 0;
@@ -374,7 +382,8 @@ module tb;
     cmt_thread = '0;
     cmt_rob = '0;
     cmt_kind = '0;
-    sq_rel_ready = 0;
+    sq_rel_ready = '0;
+    sq_rel_pair_ready = '0;
     kill_valid = '0;
     kill_rob = '0;
     sb_drain_valid = 0;
@@ -392,7 +401,7 @@ module tb;
     bit [1:0] busy;
 
     // Release port
-    expected_valid = head_ready(0) || head_ready(1);
+    expected_valid = offer_ok(0) || offer_ok(1);
     if (sq_rel_valid !== expected_valid)
       fail($sformatf("sq_rel_valid %0b expected %0b", sq_rel_valid, expected_valid));
     if (expected_valid && sq_rel_valid === 1'b1) begin
@@ -735,8 +744,19 @@ module tb;
     end
 
     // Store buffer side
-    // Long store buffer stalls let committed stores fall more than 128 ids behind.
-    sq_rel_ready = stop_traffic ? 1'b1 : ((cycle % 1500) < 400) ? 1'b0 : ($urandom_range(99) < 70);
+    // Long stalls of each thread's ready, at different times, let committed stores fall
+    // more than 128 ids behind and let the other thread release meanwhile.
+    for (int th = 0; th < 2; th++) begin
+      if (stop_traffic) sq_rel_ready[th] = 1'b1;
+      else if (((cycle + 700 * th) % 1500) < 400) sq_rel_ready[th] = 1'b0;
+      else sq_rel_ready[th] = $urandom_range(99) < 70;
+      sq_rel_pair_ready[th] = sq_rel_ready[th] && (stop_traffic || $urandom_range(99) < 60);
+    end
+    for (int th = 0; th < 2; th++) begin
+      if (head_ready(th) && !sq_rel_ready[th] && offer_ok(1 - th)) isolated_releases++;
+      if (head_ready(th) && head_two_lines(th) && sq_rel_ready[th] && !sq_rel_pair_ready[th])
+        pair_waits++;
+    end
     if ($urandom_range(99) < 10) begin
       sb_drain_valid = 1;
       sb_drain_thread = $urandom_range(1);
@@ -754,7 +774,7 @@ module tb;
     int killed_count[2];
 
     next_free = '0;
-    release_fire = sq_rel_valid && sq_rel_ready;
+    release_fire = offer_ok(0) || offer_ok(1);
     release_thread_now = release_thread_model();
 
     // Linger lasts one cycle
@@ -867,8 +887,6 @@ module tb;
       releases++;
       if (page_cross_seen[e] && m_frame0[e] != m_frame1[e]) page_cross_releases++;
     end
-    hold = sq_rel_valid && !sq_rel_ready;
-    hold_thread = release_thread_now;
 
     // Flush: the killed entries are the youngest of the ring
     killed_count[0] = 0;
@@ -1016,9 +1034,12 @@ module tb;
     if (first_allocs != 2) fail("no allocation in the first cycle after a reset");
     if (committed_in_range == 0) fail("no committed entry with a reused ROB id met a flush");
     if (both_killed == 0) fail("no cycle killed both threads");
+    if (isolated_releases == 0) fail("no release while the other thread's ready was low");
+    if (pair_waits == 0) fail("no store across two lines waited for the pair ready");
     $display(
-        "releases %0d, page-crossing %0d, rolled back %0d, re-issued %0d, killed allocs %0d, committed in a flush range %0d",
-        releases, page_cross_releases, rollbacks, reissues, alloc_kills, committed_in_range);
+        "releases %0d, page-crossing %0d, rolled back %0d, re-issued %0d, killed allocs %0d, committed in a flush range %0d, released past a stalled thread %0d, pair waits %0d",
+        releases, page_cross_releases, rollbacks, reissues, alloc_kills, committed_in_range,
+        isolated_releases, pair_waits);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;

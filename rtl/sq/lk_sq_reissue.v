@@ -1,0 +1,174 @@
+// Store queue re-issue pick and register.
+module lk_sq_reissue #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    rei,
+    valid,
+    in_pass,
+    kill,
+    younger,
+    entry_thread,
+    entry_rob,
+    entry_va,
+    entry_size,
+    kill_valid,
+    kill_rob,
+
+    rei_load,
+    rei_grant,
+    rei_killed,
+
+    sq_rei_valid,
+    sq_rei_ready,
+    sq_rei_thread,
+    sq_rei_sq,
+    sq_rei_va,
+    sq_rei_size
+);
+
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam N = SQ_ENTRIES;
+  localparam IW = LK_SQ_IDX_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  // ENTRY STATE
+  input wire [N-1:0] rei;  // waits for re-issue
+  input wire [N-1:0] valid;
+  input wire [N-1:0] in_pass;
+  input wire [N-1:0] kill;
+  input wire [N*N-1:0] younger;
+  input wire [N*LK_TID_W-1:0] entry_thread;
+  input wire [N*LK_ROB_W-1:0] entry_rob;
+  input wire [N*LK_VA_W-1:0] entry_va;
+  input wire [N*LK_SIZE_W-1:0] entry_size;
+  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+
+  // PICK
+  output wire rei_load;
+  output wire [N-1:0] rei_grant;
+  output wire rei_killed;
+
+  // RE-ISSUE REGISTER
+  output reg sq_rei_valid;
+  input wire sq_rei_ready;
+  output reg [LK_TID_W-1:0] sq_rei_thread;
+  output reg [IW-1:0] sq_rei_sq;
+  output reg [LK_VA_W-1:0] sq_rei_va;
+  output reg [LK_SIZE_W-1:0] sq_rei_size;
+
+  integer entry;
+  genvar index;
+
+  function automatic [IW-1:0] encode;
+    input [N-1:0] onehot;
+    integer bit_index;
+    begin
+      encode = {IW{1'b0}};
+      for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
+        if (onehot[bit_index]) encode = encode | bit_index[IW-1:0];
+      end
+    end
+  endfunction
+
+  function automatic at_or_after;
+    input [LK_ROB_W-1:0] rob_id;
+    input [LK_ROB_W-1:0] base;
+    reg [LK_ROB_W-1:0] distance;
+    begin
+      distance = rob_id - base;
+      at_or_after = ~distance[LK_ROB_W-1];
+    end
+  endfunction
+
+  // ENTRY FIELDS
+  wire [LK_TID_W-1:0] thread[0:N-1];
+  wire [LK_ROB_W-1:0] rob[0:N-1];
+  wire [LK_VA_W-1:0] va[0:N-1];
+  wire [LK_SIZE_W-1:0] size[0:N-1];
+
+  generate
+    for (index = 0; index < N; index = index + 1) begin : g_field
+      assign thread[index] = entry_thread[index*LK_TID_W+:LK_TID_W];
+      assign rob[index] = entry_rob[index*LK_ROB_W+:LK_ROB_W];
+      assign va[index] = entry_va[index*LK_VA_W+:LK_VA_W];
+      assign size[index] = entry_size[index*LK_SIZE_W+:LK_SIZE_W];
+    end
+  endgenerate
+
+  // RE-ISSUE PICK
+  wire [N-1:0] rei_request;
+  wire [IW-1:0] rei_index;
+  reg [LK_ROB_W-1:0] rei_rob_q;
+
+  // A split store re-enters once, after the S2 of its second half.
+  assign rei_request = rei & valid & ~in_pass & ~kill;
+
+  generate
+    for (index = 0; index < N; index = index + 1) begin : g_rei
+      assign rei_grant[index] = rei_request[index] && !(|(rei_request & younger[index*N+:N]));
+    end
+  endgenerate
+
+  reg [ LK_TID_W-1:0] rei_thread;
+  reg [ LK_ROB_W-1:0] rei_rob;
+  reg [  LK_VA_W-1:0] rei_va;
+  reg [LK_SIZE_W-1:0] rei_size;
+
+  assign rei_index = encode(rei_grant);
+
+  always @(*) begin
+    rei_thread = {LK_TID_W{1'b0}};
+    rei_rob = {LK_ROB_W{1'b0}};
+    rei_va = {LK_VA_W{1'b0}};
+    rei_size = {LK_SIZE_W{1'b0}};
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      if (rei_grant[entry]) begin
+        rei_thread = rei_thread | thread[entry];
+        rei_rob = rei_rob | rob[entry];
+        rei_va = rei_va | va[entry];
+        rei_size = rei_size | size[entry];
+      end
+    end
+  end
+
+  assign rei_killed = kill_valid[sq_rei_thread] && at_or_after(
+      rei_rob_q, kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W]
+  );
+  assign rei_load = (|rei_request) && (!sq_rei_valid || sq_rei_ready || rei_killed);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sq_rei_valid <= 1'b0;
+      sq_rei_thread <= {LK_TID_W{1'b0}};
+      rei_rob_q <= {LK_ROB_W{1'b0}};
+    end else if (rei_load) begin
+      sq_rei_valid <= 1'b1;
+      sq_rei_thread <= rei_thread;
+      rei_rob_q <= rei_rob;
+    end else if (sq_rei_ready || rei_killed) begin
+      sq_rei_valid <= 1'b0;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rei_load) begin
+      sq_rei_sq   <= rei_index;
+      sq_rei_va   <= rei_va;
+      sq_rei_size <= rei_size;
+    end
+  end
+
+
+endmodule
