@@ -77,23 +77,25 @@ $(BUILD)/elab/%.log: FORCE | check-units
 # UNIT TESTS
 # A run is named TEST.SEED[.NAME-VALUE ...] after its line in the test list.
 TEST_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
-ifdef ONLY
-TEST_IDS := $(firstword $(filter $(ONLY).%,$(TEST_IDS)) $(foreach id,$(TEST_IDS),$(if $(filter $(ONLY),$(call test_key,$(id))),$(id))))
-endif
-TEST_STATUS := $(TEST_IDS:%=$(BUILD)/test/%/status)
 KNOWN_TESTS := $(shell sed -n 's/^ *\* - `*\([A-Za-z0-9_]*\)`*.*/\1/p' $(KNOWN_ISSUES) 2>/dev/null)
 
 test_name = $(word 1,$(subst ., ,$1))
 test_seed = $(word 2,$(subst ., ,$1))
 # A line's -G words are parameters and its + words plusargs. +TEST=NAME picks a
-# top-level test, which the known-issues list names TEST_NAME.
+# top-level test and +CASE=FILE its case file, which the known-issues list names
+# top_NAME or top_NAME_FILE.
 test_words = $(subst -,=,$(wordlist 3,$(words $(subst ., ,$1)),$(subst ., ,$1)))
 test_params = $(filter-out +%,$(call test_words,$1))
 test_plusargs = $(filter +%,$(call test_words,$1))
-test_key = $(call test_name,$1)$(patsubst +TEST=%,_%,$(filter +TEST=%,$(call test_plusargs,$1)))
+test_key = $(call test_name,$1)$(patsubst +TEST=%,_%,$(filter +TEST=%,$(call test_plusargs,$1)))$(patsubst +CASE=%,_%,$(filter +CASE=%,$(call test_plusargs,$1)))
 test_files = $(firstword $(wildcard dv/unit/$(call test_name,$1)/files.f dv/$(call test_name,$1)/files.f) dv/unit/$(call test_name,$1)/files.f)
-test_label = $(strip $(call test_key,$1) seed $(call test_seed,$1) $(call test_params,$1) $(filter-out +TEST=%,$(call test_plusargs,$1)))
+test_label = $(strip $(call test_key,$1) seed $(call test_seed,$1) $(call test_params,$1) $(filter-out +TEST=% +CASE=%,$(call test_plusargs,$1)))
 known_note = $(if $(filter $(call test_key,$1),$(KNOWN_TESTS)), (known issue))
+
+ifdef ONLY
+TEST_IDS := $(firstword $(filter $(ONLY).%,$(TEST_IDS)) $(foreach id,$(TEST_IDS),$(if $(filter $(ONLY),$(call test_key,$(id))),$(id))))
+endif
+TEST_STATUS := $(TEST_IDS:%=$(BUILD)/test/%/status)
 
 check-tests: $(TEST_LIST) $(KNOWN_ISSUES)
 	@sed -e 's/$(HASH).*//' $< | awk 'NF {ok = $$1 ~ /^[A-Za-z0-9_]+$$/ && $$2 ~ /^[0-9]+$$/; for (i = 3; i <= NF; i++) ok = ok && $$i ~ /^(-G|\+)[A-Za-z_][A-Za-z0-9_]*=[A-Za-z0-9_]+$$/; if (!ok) {print "$<: bad line: " $$0; bad = 1} $$1 = $$1; if (seen[$$0]++) {print "$<: listed twice: " $$0; bad = 1}} END {exit bad}'
@@ -177,3 +179,50 @@ $(BUILD)/model/%.log: model/%.m FORCE
 
 clean:
 	rm -rf $(BUILD)
+
+# SYNTHESIS
+# The whole block at its default size, or one unit top of the unit list (SYNTH_TOP=lk_dc), at the
+# slow corner of the PDK with RVT cells. The RAM macros are read last, as the first library sets
+# the time unit.
+PLATFORM_DIR ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_TOP := $(TOP)
+SYNTH_FILES = $(if $(filter $(TOP),$(SYNTH_TOP)),$(TOP_FILES),$(call files_of,$(SYNTH_TOP).unit))
+SYNTH_SDC := syn/lk_lsu.sdc
+SYNTH_CELL_LIBS := AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib
+SYNTH_MACROS := fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
+SYNTH_LIBS := $(SYNTH_CELL_LIBS:%=$(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_%) $(SYNTH_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+SYNTH_LEFS := $(PLATFORM_DIR)/lef/asap7_tech_1x_201209.lef $(PLATFORM_DIR)/lef/asap7sc7p5t_28_R_1x_220121a.lef $(SYNTH_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+# The platform's own list of cells kept out of synthesis.
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)
+
+.PHONY: synth
+
+synth: | check-units
+	@for file in $(SYNTH_LIBS) $(SYNTH_LEFS) $(SYNTH_SDC) $(or $(SYNTH_FILES),"the file list of $(SYNTH_TOP)"); do \
+	  [ -f "$$file" ] || { echo "FAILED      synth $(SYNTH_TOP) ($$file is missing)"; exit 1; }; \
+	done; \
+	dir=$(SYNTH_DIR); rm -rf $$dir; mkdir -p $$dir; \
+	if ! $(call synth_run,$(SYNTH_TOP),$(SYNTH_FILES),$(SYNTH_SDC),$$dir,$(SYNTH_LIBS),$(SYNTH_LEFS),$(INCDIRS),$(SYNTH_DONT_USE)) > $$dir/synth.log 2>&1; then \
+	  tail -n 20 $$dir/synth.log; echo "FAILED      synth $(SYNTH_TOP) (log $$dir/synth.log)"; exit 1; \
+	fi; \
+	awk '$$1 ~ /^(worst_slack_ps|total_negative_ps|cells|area_um2)$$/ && $$2 ~ /^-?[0-9.]+$$/ {n++} $$1 == "path" {p++} END {exit !(n == 4 && p >= 10)}' $$dir/summary.txt 2>/dev/null \
+	  || { echo "FAILED      synth $(SYNTH_TOP) (no figures in $$dir/summary.txt)"; exit 1; }; \
+	grep -E '$(SYNTH_NOTE_RE)' $$dir/synth.log | sed -e 's/^[A-Za-z]*: //' > $$dir/estimate_notes.txt; \
+	cat $$dir/summary.txt $$dir/estimate_notes.txt
+
+# PERFORMANCE
+# The top-level runs with +TEST=perf go through the test flow like every other line, and
+# their measured figures are printed after it.
+PERF_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF && / \+TEST=perf( |$$)/ {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
+
+.PHONY: perf
+
+perf: $(PERF_IDS:%=$(BUILD)/test/%/status) | check-tests
+	@if [ -z "$(PERF_IDS)" ]; then echo "no +TEST=perf line in $(TEST_LIST)"; exit 1; fi; \
+	failed=0; \
+	for id in $(PERF_IDS); do \
+	  grep -h '^PERF ' $(BUILD)/test/$$id/sim.log 2>/dev/null || echo "no PERF line from $$id"; \
+	  [ "$$(cat $(BUILD)/test/$$id/status)" = PASS ] || failed=1; \
+	done; \
+	[ $$failed = 0 ]
