@@ -138,7 +138,10 @@ Within one half the first of these decides:
 
 Forwarded data wins over an L1 replay, because the load needs no L1 byte.
 Each half writes its own executed and forwarded-from state into the LQ at its
-own stage 4. A half is executed when its outcome is data.
+own stage 4. A half is executed when its outcome is data. A half that forwarded
+from an SQ store that had already committed (``fwd_committed_s4``) is written
+as forwarded from the store buffer, because the core may have reused that
+store's ROB id. The writeback still reports FWD_SQ with the entry.
 
 A split store reports one store complete, in the upper half's S5. A lower
 half that faulted wins. When the lower half missed, an upper-half fault is
@@ -326,16 +329,16 @@ Load queue
    * - ``agu_s4_fwd_sq``, ``agu_s4_fwd_rob``, ``agu_s4_fwd_sb``
      - 2, 2 x 8, 2
      - out
-     - forwarded from the SQ store with this ROB id, or from the store buffer
+     - forwarded from the uncommitted SQ store with this ROB id, or from the
+       store buffer or a committed SQ store
    * - ``agu_snap_valid``, ``agu_snap_lq``, ``agu_snap_half``
      - 4, 4 x I, 4
      - out
      - halves in stage 3 (lanes 0, 1) and stage 4 (lanes 2, 3) after a
        stage 2 hit, for the line snapshot
 
-``lq_rob`` is not among the LQ note's ports yet. The core's issue port
-carries no ROB id, so the unit reads it from the entry, as it reads the
-epoch. The entry reads are an AND-OR over the entries, so an index beyond
+The core's issue port carries no ROB id, so the unit reads it from the
+entry (``lq_rob``), as it reads the epoch. The entry reads are an AND-OR over the entries, so an index beyond
 the queue reads zero.
 
 Store queue
@@ -441,6 +444,10 @@ Forwarding network
      - 2 x J, 2 x 8, 2 x 64
      - in
      - deciding store, its ROB id, forwarded bytes in place
+   * - ``fwd_committed_s4``
+     - 2
+     - in
+     - the deciding SQ store had committed
 
 L1 load port
 ~~~~~~~~~~~~

@@ -91,7 +91,8 @@ of precedence:
      - 0
      - store's ROB id
 
-``fwd_sq_s4`` is the deciding entry's index for all four. The forwarded
+``fwd_sq_s4`` is the deciding entry's index for all four, and
+``fwd_committed_s4`` is its ``sq_fwd_committed`` bit in stage 3. The forwarded
 doubleword is the store's data placed at its address: byte lane
 ``(sq_fwd_lane[i] + k) mod 8`` holds byte ``k`` of ``sq_fwd_data[i]``, that is
 ``sq_fwd_data[i]`` rotated left by ``8 * sq_fwd_lane[i]`` bits. Only the
@@ -400,6 +401,11 @@ port is sampled or valid.
      - 2 x 8
      - out
      - ROB id of the deciding store, or the store buffer entry's, register
+     - 4
+   * - ``fwd_committed_s4``
+     - 2
+     - out
+     - the deciding SQ store had committed, meaningful with FWD_SQ, register
      - 4
    * - ``fwd_word_s4``
      - 2 x 64

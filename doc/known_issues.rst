@@ -11,23 +11,6 @@ the run. A listed test that passes is reported so that its row can be removed.
 
    * - Test or item
      - Reason
-   * - Top level not wired
-     - ``lk_lsu`` instantiates only the reset synchronizer and the register block.
-       The built units are tested on their own, so the block does not yet carry
-       loads and stores, and no top-level test, measured target, formal proof,
-       coverage figure or layout exists.
-   * - Disambiguation and dependence prediction
-     - ``lk_dis`` (filters, probe queue, violation decision) and ``lk_mdp`` (store
-       sets) have no RTL. The pipe control and the LQ define the signals they
-       expect from them in their unit notes.
-   * - Store buffer release port
-     - The release port from the SQ has one ready for both threads. A thread at
-       its store buffer cap holds back the other thread's releases until one of
-       its own entries drains, which costs the other thread throughput.
-   * - Store buffer per-thread cap
-     - The registered release ready counts every offer as two entries, so a
-       thread reaches 12 entries only with a line-crossing store and otherwise
-       stops at 11.
    * - Fence completion under line searches
      - A fence or acquire completion waits while its thread has any pending line
        search, not only the searches pending when it became ready. A steady
@@ -70,3 +53,19 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
+   * - Top level without disambiguation and prediction
+     - ``lk_dis`` is not built yet, and ``lk_mdp`` is built and tested on its own
+       but not instantiated. ``lk_lsu`` ties the inputs they will drive to their
+       idle values: no filter insert, no pending line search, no store or line
+       CAM search, no violation, a probe queue that always has room, and no
+       prediction. A load that runs ahead of an older store to the same bytes
+       keeps its stale value without a violation, and line events order no
+       loads. The top-level core model therefore keeps each load behind the
+       older store-kind ops of its thread on the same line, and behind older
+       same-line loads, fences and acquires.
+   * - ``top_perf``
+     - Both threads on L1 hits free of bank conflicts reach 1.04 loads and 0.52
+       stores per cycle against the targets of 1.85 and 0.9 (``make perf``).
+       Committed stores leave the SQ at about one every two cycles, so
+       ``alloc_ready`` is low about half the time. The 4-cycle load-to-use
+       latency is met.

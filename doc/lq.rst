@@ -196,9 +196,10 @@ Line CAM and snapshots
 
 A line search is judged against the LQ as it stood at its event. The LQ
 keeps four snapshot slots, one per probe queue entry. In the event cycle the
-probe queue writes a slot (``lsnap_valid``, ``lsnap_slot``,
-``lsnap_thread``) and the LQ captures, per half, for every live load of that
-thread:
+probe queue marks each slot it writes (``lsnap_valid``, one bit per slot) with
+the thread of that slot (``lsnap_thread``). An invalidation is probed for both
+threads, so up to three slots are written in one cycle. For each marked slot
+the LQ captures, per half, for every live load of the slot's thread:
 
 - whether the half had read its data: its executed bit is set, or the pipes
   name it on ``lsnap_pipe_*``,
@@ -393,10 +394,11 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - out
      - oldest stale load, register
      - c+1 (S5)
-   * - ``lsnap_valid``, ``lsnap_slot``, ``lsnap_thread``
-     - 1, 2, 1
+   * - ``lsnap_valid``, ``lsnap_thread``
+     - 4, 4
      - in
-     - capture a snapshot at a line event
+     - capture a snapshot of the slot's thread into each marked slot at a
+       line event
      - c
    * - ``lsnap_pipe_valid``, ``lsnap_pipe_lq``, ``lsnap_pipe_half``
      - 4 lanes

@@ -109,6 +109,22 @@ The replay counters follow the order of the replay reason codes
 (``LK_RPL_BANK`` to ``LK_RPL_PROBE``), so the counter of a reason r is
 ``LK_CNT_REPLAY_BANK + r``.
 
+The top level takes the events from these signals:
+
+- LOADS and the replay counters count the writebacks of the load pipes by
+  their outcome and reason, up to two per cycle.
+- STORES counts the SQ releases of kind STORE that the store buffer takes.
+  SC and AMO are not counted.
+- MISSES counts the load accesses with a translation whose L1 result in
+  stage 4 is a miss with an MSHR, whatever the pipe decides for the load.
+  A split load whose halves both miss counts twice, and a load that forwards
+  all its bytes still counts when its L1 access took an MSHR.
+- FLUSHES counts the kills of the flush controller, one per thread and
+  cycle, so a core flush and a violation of one thread in one cycle count
+  once.
+- VIOLATIONS counts ``viol_valid``.
+- FLT_PROBES, LQ_SEARCHES and NEEDLESS come from the disambiguation unit.
+
 Event port
 ----------
 

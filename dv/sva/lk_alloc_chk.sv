@@ -145,9 +145,11 @@ module lk_alloc_chk #(
       sq_taken > 0 |-> sq_held + sq_taken <=
       ($past(dc_mshr_count[thread*4+:4]) > 3 ? LK_SQ_MISS_CAP : LK_SQ_CAP));
     // The queues are empty after reset, so only a miss cap below one group can keep it low.
+    // The release is taken from sampled values, because the synchronized reset rises at a
+    // clock edge, where the disable condition already sees it high.
     a_ready_after_reset :
     assert property (@(posedge clk) disable iff (!rst_n)
-      !$past(rst_n) |-> !alloc_ready[thread] ##1
+      $rose(rst_n) |-> !alloc_ready[thread] ##1
       (alloc_ready[thread] || $past(dc_mshr_count[thread*4+:4]) > 3 &&
        (LK_LQ_MISS_CAP < 3 || LK_SQ_MISS_CAP < 1)));
     a_reserve_ready :

@@ -87,8 +87,8 @@ module lk_lq_chk #(
   input logic [11:0] cmt_kind;
   input logic [1:0] kill_valid;
   input logic [15:0] kill_rob;
-  input logic lsnap_valid;
-  input logic lsnap_thread;
+  input logic [3:0] lsnap_valid;
+  input logic [3:0] lsnap_thread;
   input logic [3:0] lsnap_pipe_valid;
   input logic [4*IW-1:0] lsnap_pipe_lq;
   input logic [3:0] lsnap_pipe_half;
@@ -281,11 +281,14 @@ module lk_lq_chk #(
   end
 
   // A load that the pipes name at a line event is past its stage 2, so its half has a PA.
+  wire [1:0] snap_threads = {
+    |(lsnap_valid & lsnap_thread), |(lsnap_valid & ~lsnap_thread)
+  };
   for (genvar lane = 0; lane < 4; lane++) begin : g_snap
     a_snapshot_pipe_addressed :
     assert property (@(posedge clk) disable iff (!rst_n)
-      lsnap_valid && lsnap_pipe_valid[lane] && entry_live[lsnap_pipe_lq[lane*IW+:IW]] &&
-      entry_thread[lsnap_pipe_lq[lane*IW+:IW]] == lsnap_thread |->
+      lsnap_pipe_valid[lane] && entry_live[lsnap_pipe_lq[lane*IW+:IW]] &&
+      snap_threads[entry_thread[lsnap_pipe_lq[lane*IW+:IW]]] |->
       entry_addressed[lsnap_pipe_half[lane]*N+lsnap_pipe_lq[lane*IW+:IW]]);
   end
 

@@ -152,6 +152,7 @@ module lk_agu #(
     fwd_reason_s4,
     fwd_sq_s4,
     fwd_rob_s4,
+    fwd_committed_s4,
     fwd_word_s4,
 
     dc_ld_valid_s1,
@@ -355,6 +356,7 @@ module lk_agu #(
   input wire [P*LK_REASON_W-1:0] fwd_reason_s4;
   input wire [P*JW-1:0] fwd_sq_s4;
   input wire [P*LK_ROB_W-1:0] fwd_rob_s4;
+  input wire [P-1:0] fwd_committed_s4;
   input wire [P*LK_XLEN-1:0] fwd_word_s4;
 
   // L1 LOAD PORT
@@ -592,6 +594,14 @@ module lk_agu #(
           .probe_slot_s4       (probe_slot_s4)
       );
 
+      // A forward from a committed SQ store is written into the LQ as one from the
+      // store buffer, because the core may already have reused that store's ROB id.
+      wire half_fwd_sq;
+      wire half_fwd_sb;
+
+      assign agu_s4_fwd_sq[pipe] = half_fwd_sq && !fwd_committed_s4[pipe];
+      assign agu_s4_fwd_sb[pipe] = half_fwd_sb || (half_fwd_sq && fwd_committed_s4[pipe]);
+
       lk_agu_wb #(
           .LQ_ENTRIES  (LQ_ENTRIES),
           .SQ_ENTRIES  (SQ_ENTRIES),
@@ -639,9 +649,9 @@ module lk_agu #(
           .agu_s4_epoch   (agu_s4_epoch[pipe]),
           .agu_s4_half    (agu_s4_half[pipe]),
           .agu_s4_exec    (agu_s4_exec[pipe]),
-          .agu_s4_fwd_sq  (agu_s4_fwd_sq[pipe]),
+          .agu_s4_fwd_sq  (half_fwd_sq),
           .agu_s4_fwd_rob (agu_s4_fwd_rob[pipe*LK_ROB_W+:LK_ROB_W]),
-          .agu_s4_fwd_sb  (agu_s4_fwd_sb[pipe]),
+          .agu_s4_fwd_sb  (half_fwd_sb),
           .ins_valid_s4   (ins_valid_s4[pipe]),
           .ins_thread_s4  (ins_thread_s4[pipe*LK_TID_W+:LK_TID_W]),
           .ins_rob_s4     (ins_rob_s4[pipe*LK_ROB_W+:LK_ROB_W]),

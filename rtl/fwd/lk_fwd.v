@@ -49,6 +49,7 @@ module lk_fwd #(
     fwd_reason_s4,
     fwd_sq_s4,
     fwd_rob_s4,
+    fwd_committed_s4,
     fwd_word_s4,
     fwd_data_s4
 );
@@ -114,6 +115,7 @@ module lk_fwd #(
   output wire [P*LK_REASON_W-1:0] fwd_reason_s4;
   output wire [P*IW-1:0] fwd_sq_s4;
   output wire [P*LK_ROB_W-1:0] fwd_rob_s4;
+  output wire [P-1:0] fwd_committed_s4;
   output wire [P*LK_XLEN-1:0] fwd_word_s4;
   output wire [P*LK_XLEN-1:0] fwd_data_s4;
 
@@ -167,6 +169,7 @@ module lk_fwd #(
           .fwd_reason_s4   (fwd_reason_s4[pipe*LK_REASON_W+:LK_REASON_W]),
           .fwd_sq_s4       (fwd_sq_s4[pipe*IW+:IW]),
           .fwd_rob_s4      (fwd_rob_s4[pipe*LK_ROB_W+:LK_ROB_W]),
+          .fwd_committed_s4(fwd_committed_s4[pipe]),
           .fwd_word_s4     (fwd_word_s4[pipe*LK_XLEN+:LK_XLEN]),
           .fwd_data_s4     (fwd_data_s4[pipe*LK_XLEN+:LK_XLEN])
       );

@@ -49,6 +49,7 @@ module lk_fwd_pipe #(
     fwd_reason_s4,
     fwd_sq_s4,
     fwd_rob_s4,
+    fwd_committed_s4,
     fwd_word_s4,
     fwd_data_s4
 );
@@ -109,6 +110,7 @@ module lk_fwd_pipe #(
   output reg [LK_REASON_W-1:0] fwd_reason_s4;
   output reg [IW-1:0] fwd_sq_s4;
   output reg [LK_ROB_W-1:0] fwd_rob_s4;
+  output reg fwd_committed_s4;  // the deciding SQ store had committed
   output reg [LK_XLEN-1:0] fwd_word_s4;
   output wire [LK_XLEN-1:0] fwd_data_s4;
 
@@ -144,6 +146,7 @@ module lk_fwd_pipe #(
   wire sq_atomic;
   wire sq_cover;
   wire sq_datav;
+  wire sq_committed;
   wire [LK_XLEN-1:0] sq_data;
   wire sb_hit;
   wire [LK_ROB_W-1:0] sb_rob;
@@ -187,6 +190,7 @@ module lk_fwd_pipe #(
       .atomic_s3       (sq_atomic),
       .cover_s3        (sq_cover),
       .datav_s3        (sq_datav),
+      .committed_s3    (sq_committed),
       .data_s3         (sq_data)
   );
 
@@ -285,12 +289,13 @@ module lk_fwd_pipe #(
   end
 
   always @(posedge clk) begin
-    fwd_sq_s4   <= sq_index_out;
-    fwd_rob_s4  <= rob_out;
-    fwd_word_s4 <= word;
-    addr_s4     <= addr_s3;
-    size_s4     <= size_s3;
-    signed_s4   <= signed_s3;
+    fwd_sq_s4        <= sq_index_out;
+    fwd_rob_s4       <= rob_out;
+    fwd_committed_s4 <= sq_hit && sq_committed;
+    fwd_word_s4      <= word;
+    addr_s4          <= addr_s3;
+    size_s4          <= size_s3;
+    signed_s4        <= signed_s3;
   end
 
   // STAGE 4 EXTRACT

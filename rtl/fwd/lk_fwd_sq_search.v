@@ -38,6 +38,7 @@ module lk_fwd_sq_search #(
     atomic_s3,
     cover_s3,
     datav_s3,
+    committed_s3,
     data_s3
 );
 
@@ -84,6 +85,7 @@ module lk_fwd_sq_search #(
   output reg atomic_s3;
   output reg cover_s3;
   output reg datav_s3;
+  output reg committed_s3;
   output reg [LK_XLEN-1:0] data_s3;
 
   genvar entry;
@@ -183,6 +185,7 @@ module lk_fwd_sq_search #(
     atomic_s3 = 1'b0;
     cover_s3 = 1'b0;
     datav_s3 = 1'b0;
+    committed_s3 = 1'b0;
     lane = {LK_WORD_OFF_W{1'b0}};
     raw = {LK_XLEN{1'b0}};
     for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
@@ -192,6 +195,7 @@ module lk_fwd_sq_search #(
         atomic_s3 = atomic_s3 | (sq_fwd_kind[bit_index*LK_KIND_W+:LK_KIND_W] != LK_KIND_STORE);
         cover_s3 = cover_s3 | covers_q[bit_index];
         datav_s3 = datav_s3 | sq_fwd_datav[bit_index];
+        committed_s3 = committed_s3 | sq_fwd_committed[bit_index];
         lane = lane | sq_fwd_lane[bit_index*LK_WORD_OFF_W+:LK_WORD_OFF_W];
         raw = raw | sq_fwd_data[bit_index*LK_XLEN+:LK_XLEN];
       end

@@ -97,7 +97,6 @@ module lk_lq #(
     scam_ld_pc,
 
     lsnap_valid,
-    lsnap_slot,
     lsnap_thread,
     lsnap_pipe_valid,
     lsnap_pipe_lq,
@@ -233,9 +232,8 @@ module lk_lq #(
   output wire [LK_PC_W-1:0] scam_ld_pc;
 
   // LINE CAM
-  input wire lsnap_valid;
-  input wire [SNAP_IW-1:0] lsnap_slot;
-  input wire [LK_TID_W-1:0] lsnap_thread;
+  input wire [LK_PROBE_QUEUE-1:0] lsnap_valid;  // capture into this slot
+  input wire [LK_PROBE_QUEUE*LK_TID_W-1:0] lsnap_thread;
   input wire [PIPE_LOADS-1:0] lsnap_pipe_valid;
   input wire [PIPE_LOADS*IW-1:0] lsnap_pipe_lq;
   input wire [PIPE_LOADS-1:0] lsnap_pipe_half;
@@ -572,7 +570,6 @@ module lk_lq #(
       .clk             (clk),
       .rst_n           (rst_n),
       .lsnap_valid     (lsnap_valid),
-      .lsnap_slot      (lsnap_slot),
       .lsnap_thread    (lsnap_thread),
       .lsnap_pipe_valid(lsnap_pipe_valid),
       .lsnap_pipe_lq   (lsnap_pipe_lq),

@@ -242,9 +242,9 @@ module lk_lq_entries #(
     input [LK_REASON_W-1:0] reason;
     input [EVENT_W-1:0] event_id;
     input thread;
-    input std_valid;
-    input std_thread;
-    input [LK_ROB_W-1:0] std_rob;
+    input data_valid;
+    input data_thread;
+    input [LK_ROB_W-1:0] data_rob;
     input drain_valid;
     input drain_thread;
     input [LK_ROB_W-1:0] drain_rob;
@@ -253,8 +253,8 @@ module lk_lq_entries #(
     reg [LK_ROB_W-1:0] distance;
     begin
       distance = drain_rob - event_id;
-      wakes = (std_valid && reason == LK_RPL_STDATA && std_thread == thread &&
-               std_rob == event_id) ||
+      wakes = (data_valid && reason == LK_RPL_STDATA && data_thread == thread &&
+               data_rob == event_id) ||
           (drain_valid && (reason == LK_RPL_PARTIAL || reason == LK_RPL_ATOMIC) &&
            drain_thread == thread && !distance[LK_ROB_W-1]) ||
           (fill_valid && reason == LK_RPL_MISS && fill_mshr == event_id[LK_MSHR_IDX_W-1:0]);

@@ -8,7 +8,6 @@ module lk_lq_lcam #(
     rst_n,
 
     lsnap_valid,
-    lsnap_slot,
     lsnap_thread,
     lsnap_pipe_valid,
     lsnap_pipe_lq,
@@ -53,9 +52,8 @@ module lk_lq_lcam #(
   input wire clk;
   input wire rst_n;
 
-  input wire lsnap_valid;
-  input wire [SLOT_IW-1:0] lsnap_slot;
-  input wire [LK_TID_W-1:0] lsnap_thread;
+  input wire [SLOTS-1:0] lsnap_valid;  // capture into this slot
+  input wire [SLOTS*LK_TID_W-1:0] lsnap_thread;
   input wire [PIPE_LOADS-1:0] lsnap_pipe_valid;
   input wire [PIPE_LOADS*IW-1:0] lsnap_pipe_lq;
   input wire [PIPE_LOADS-1:0] lsnap_pipe_half;
@@ -88,29 +86,35 @@ module lk_lq_lcam #(
   reg [N-1:0] ordered_q[0:SLOTS-1];
   reg [LK_TID_W-1:0] thread_q[0:SLOTS-1];
 
-  // Sets of the event cycle
-  // A load in stage 2 in the event cycle is never named by the pipes. It lands in the unread
-  // set, and its stage 3 replays on the pending search.
+  // Sets of the event cycle, per thread
+  // One event can snapshot both threads, so the sets of each thread are formed every cycle. A
+  // load in stage 2 in the event cycle is never named by the pipes. It lands in the unread set,
+  // and its stage 3 replays on the pending search.
   reg [N-1:0] mine;
-  reg [2*N-1:0] read_now;
-  reg [2*N-1:0] unread_now;
-  reg [N-1:0] ordered_now;
+  reg [2*N-1:0] read_thread;
+  reg [LK_THREADS*2*N-1:0] read_now;
+  reg [LK_THREADS*2*N-1:0] unread_now;
+  reg [LK_THREADS*N-1:0] ordered_now;
+  integer thread;
   integer entry;
   integer load;
   integer slot;
 
   always @(*) begin
-    for (entry = 0; entry < N; entry = entry + 1)
-    mine[entry] = entry_live[entry] && entry_thread[entry] == lsnap_thread;
-    read_now = entry_exec & {mine, mine};
-    for (load = 0; load < PIPE_LOADS; load = load + 1)
-    for (entry = 0; entry < N; entry = entry + 1)
-    if (lsnap_pipe_valid[load] && lsnap_pipe_lq[load*IW+:IW] == entry[IW-1:0]) begin
-      if (lsnap_pipe_half[load]) read_now[N+entry] = mine[entry];
-      else read_now[entry] = mine[entry];
+    for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
+      for (entry = 0; entry < N; entry = entry + 1)
+      mine[entry] = entry_live[entry] && entry_thread[entry] == thread[LK_TID_W-1:0];
+      read_thread = entry_exec & {mine, mine};
+      for (load = 0; load < PIPE_LOADS; load = load + 1)
+      for (entry = 0; entry < N; entry = entry + 1)
+      if (lsnap_pipe_valid[load] && lsnap_pipe_lq[load*IW+:IW] == entry[IW-1:0]) begin
+        if (lsnap_pipe_half[load]) read_thread[N+entry] = mine[entry];
+        else read_thread[entry] = mine[entry];
+      end
+      read_now[thread*2*N+:2*N] = read_thread;
+      unread_now[thread*2*N+:2*N] = {mine, mine} & ~read_thread;
+      ordered_now[thread*N+:N] = mine & entry_ordered;
     end
-    unread_now  = {mine, mine} & ~read_now;
-    ordered_now = mine & entry_ordered;
   end
 
   // A reallocated entry leaves every slot, so a slot never speaks for a later load.
@@ -124,11 +128,13 @@ module lk_lq_lcam #(
       end
     end else begin
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-        if (lsnap_valid && lsnap_slot == slot[SLOT_IW-1:0]) begin
-          read_q[slot] <= read_now & ~{alloc_hot, alloc_hot};
-          unread_q[slot] <= unread_now & ~{alloc_hot, alloc_hot};
-          ordered_q[slot] <= ordered_now & ~alloc_hot;
-          thread_q[slot] <= lsnap_thread;
+        if (lsnap_valid[slot]) begin
+          read_q[slot] <= read_now[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*2*N+:2*N] &
+              ~{alloc_hot, alloc_hot};
+          unread_q[slot] <= unread_now[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*2*N+:2*N] &
+              ~{alloc_hot, alloc_hot};
+          ordered_q[slot] <= ordered_now[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*N+:N] & ~alloc_hot;
+          thread_q[slot] <= lsnap_thread[slot*LK_TID_W+:LK_TID_W];
         end else begin
           read_q[slot] <= read_q[slot] & ~{alloc_hot, alloc_hot};
           unread_q[slot] <= unread_q[slot] & ~{alloc_hot, alloc_hot};

@@ -220,9 +220,9 @@ module lk_rpl_entries #(
     input [LK_REASON_W-1:0] reason;
     input [RW-1:0] event_id;
     input [T-1:0] walk_done;
-    input std_valid;
-    input [LK_TID_W-1:0] std_thread;
-    input [RW-1:0] std_rob;
+    input data_valid;
+    input [LK_TID_W-1:0] data_thread;
+    input [RW-1:0] data_rob;
     input drain_valid;
     input [LK_TID_W-1:0] drain_thread;
     input [RW-1:0] drain_rob;
@@ -231,7 +231,8 @@ module lk_rpl_entries #(
       case (reason)
         LK_RPL_BANK: event_hit = 1'b1;
         LK_RPL_TLB: event_hit = walk_done[thread_id];
-        LK_RPL_STDATA: event_hit = std_valid && (std_thread == thread_id) && (std_rob == event_id);
+        LK_RPL_STDATA:
+        event_hit = data_valid && (data_thread == thread_id) && (data_rob == event_id);
         LK_RPL_PARTIAL, LK_RPL_ATOMIC:
         event_hit = drain_valid && (drain_thread == thread_id) && at_or_after(drain_rob, event_id);
         LK_RPL_PROBE: event_hit = probe_done[event_id[PROBE_W-1:0]];

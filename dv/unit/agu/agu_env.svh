@@ -57,6 +57,7 @@ always @(posedge clk or negedge rst_n) begin
       fwd_reason_s4[pipe*3+:3] <= 3'd0;
       fwd_sq_s4[pipe*JW+:JW] <= '0;
       fwd_rob_s4[pipe*8+:8] <= 8'd0;
+      fwd_committed_s4[pipe] <= 1'b0;
       fwd_word_s4[pipe*64+:64] <= 64'd0;
       if (fwd_held(key, cycle) && (fwd_tab[key].mask & mask) != 0) begin
         fwd_entry_t entry;
@@ -71,6 +72,7 @@ always @(posedge clk or negedge rst_n) begin
           fwd_reason_s4[pipe*3+:3]  <= 3'(RPL_PARTIAL);
         end else begin
           fwd_outcome_s4[pipe*3+:3] <= 3'(entry.kind == FWD_SQ ? OUT_FWD_SQ : OUT_FWD_SB);
+          fwd_committed_s4[pipe] <= entry.kind == FWD_SQ && entry.committed;
           fwd_word_s4[pipe*64+:64]  <= entry.data & byte_mask(mask);
         end
       end

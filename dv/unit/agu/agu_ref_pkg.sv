@@ -39,6 +39,7 @@ package agu_ref_pkg;
     logic [7:0] rob;
     logic [7:0] mask;
     logic [63:0] data;
+    bit committed;  // FWD_SQ from a store the core has committed
   } fwd_entry_t;
 
   typedef struct {
@@ -57,6 +58,7 @@ package agu_ref_pkg;
     bit fwd_sb;
     int sq;
     logic [7:0] fwd_rob;
+    bit fwd_committed;
     logic [63:0] word;
     bit hit;  // translated
     logic [39:0] pa;
@@ -189,6 +191,7 @@ package agu_ref_pkg;
       half.fwd_sb = entry.kind == FWD_SB;
       half.sq = half.fwd_sq ? entry.sq : 0;
       half.fwd_rob = entry.rob;
+      half.fwd_committed = half.fwd_sq && entry.committed;
       half.word = entry.data & byte_mask(mask);
       return half;
     end

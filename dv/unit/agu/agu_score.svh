@@ -227,9 +227,9 @@ function automatic void add_load(int pipe, longint s1, int thread, logic [7:0] r
         epoch,
         half,
         !h.except && !h.replay,
-        h.fwd_sq && !h.replay && !h.except,
+        h.fwd_sq && !h.fwd_committed && !h.replay && !h.except,
         h.fwd_rob,
-        h.fwd_sb && !h.replay && !h.except,
+        (h.fwd_sb || h.fwd_committed) && !h.replay && !h.except,
         h.hit
     };
   end

@@ -239,6 +239,7 @@ task automatic random_tables(int level);
             entry.mask = $urandom_range(0, 2) == 0 ? 8'($urandom()) : 8'hff;
             entry.data = {$urandom(), $urandom()};
             if (entry.mask == 0) entry.mask = 8'h0f;
+            entry.committed = entry.kind == FWD_SQ && $urandom_range(0, 2) == 0;
             fwd_tab[{1'(thread), paword}] = entry;
             fwd_end[{1'(thread), paword}] = cycle + $urandom_range(10, 600);
           end

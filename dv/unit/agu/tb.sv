@@ -158,6 +158,7 @@ module tb;
   logic [5:0] fwd_reason_s4;
   logic [2*JW-1:0] fwd_sq_s4;
   logic [15:0] fwd_rob_s4;
+  logic [1:0] fwd_committed_s4;
   logic [127:0] fwd_word_s4;
   wire [1:0] dc_ld_valid_s1;
   wire [17:0] dc_ld_index_s1;
@@ -330,6 +331,7 @@ module tb;
       .fwd_reason_s4       (fwd_reason_s4),
       .fwd_sq_s4           (fwd_sq_s4),
       .fwd_rob_s4          (fwd_rob_s4),
+      .fwd_committed_s4    (fwd_committed_s4),
       .fwd_word_s4         (fwd_word_s4),
       .dc_ld_valid_s1      (dc_ld_valid_s1),
       .dc_ld_index_s1      (dc_ld_index_s1),

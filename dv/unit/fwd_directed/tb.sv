@@ -31,6 +31,7 @@ module tb;
   wire [5:0] fwd_reason_s4;
   wire [2*IW-1:0] fwd_sq_s4;
   wire [15:0] fwd_rob_s4;
+  wire [1:0] fwd_committed_s4;
   wire [127:0] fwd_word_s4;
   wire [127:0] fwd_data_s4;
 
@@ -180,6 +181,7 @@ module tb;
       .fwd_reason_s4   (fwd_reason_s4),
       .fwd_sq_s4       (fwd_sq_s4),
       .fwd_rob_s4      (fwd_rob_s4),
+      .fwd_committed_s4(fwd_committed_s4),
       .fwd_word_s4     (fwd_word_s4),
       .fwd_data_s4     (fwd_data_s4)
   );
@@ -206,6 +208,7 @@ module tb;
     int sq;
     bit [7:0] rob;
     bit [63:0] word;
+    bit committed;  // the deciding SQ store had committed
   } result_t;
 
   function automatic bit older(bit [7:0] first, bit [7:0] second);
@@ -220,7 +223,7 @@ module tb;
     result_t result;
     int decider;
     bit decider_half;
-    result  = '{LK_OUT_HIT, 0, 0, 8'd0, 64'd0};
+    result  = '{LK_OUT_HIT, 0, 0, 8'd0, 64'd0, 1'b0};
     decider = -1;
     for (int i = 0; i < N; i++) begin
       bit [7:0] mask0;
@@ -252,6 +255,7 @@ module tb;
       covered = decider_half ? mask1 : mask0;
       result.sq = decider;
       result.rob = s_rob[decider];
+      result.committed = s_committed[decider];
       if (s_kind[decider] != LK_KIND_STORE) begin
         result.outcome = LK_OUT_REPLAY;
         result.reason  = LK_RPL_ATOMIC;
@@ -351,7 +355,8 @@ module tb;
     if (outcome != expected.outcome || fwd_reason_s4[pipe*3+:3] != expected.reason ||
         fwd_rob_s4[pipe*8+:8] !== expected.rob || fwd_word_s4[pipe*64+:64] !== expected.word ||
         (expected.outcome != LK_OUT_FWD_SB && fwd_sq_s4[pipe*IW+:IW] != expected.sq) ||
-        (expected.outcome == LK_OUT_FWD_SB && fwd_sq_s4[pipe*IW+:IW] != 0))
+        (expected.outcome == LK_OUT_FWD_SB && fwd_sq_s4[pipe*IW+:IW] != 0) ||
+        (expected.outcome == LK_OUT_FWD_SQ && fwd_committed_s4[pipe] !== expected.committed))
       fail($sformatf(
            "%s: outcome %0d reason %0d sq %0d rob %h word %h, expected %0d %0d %0d %h %h",
            name,
@@ -717,7 +722,7 @@ module tb;
         default: add_line(6, 0, {FRAME_A, 6'h21}, {64{1'b1}}, data, 0, 8'h11);
       endcase
       if (change == 0) b_valid[6] = 0;
-      expected = '{LK_OUT_HIT, 0, 0, 8'd0, 64'd0};
+      expected = '{LK_OUT_HIT, 0, 0, 8'd0, 64'd0, 1'b0};
       @(negedge clk);
       idle();
       drive(0, 0, 8'h40, 9'(12'h878 >> 3), 8'hf0, 3'd4, 2'd2, 1'b0);
@@ -745,7 +750,7 @@ module tb;
     fwd_ld_frame_s3[55:28] = FRAME_A;
     b_valid[6] = 0;
     @(negedge clk);
-    compare(1, '{LK_OUT_HIT, 0, 0, 8'd0, 64'd0}, "store buffer entry drained between stages");
+    compare(1, '{LK_OUT_HIT, 0, 0, 8'd0, 64'd0, 1'b0}, "store buffer entry drained between stages");
   endtask
 
   task automatic cross_thread();

@@ -168,6 +168,7 @@ package fwd_ref_pkg;
     bit        other_thread_overlap;
     bit        fence_overlap;
     bit        committed_by_flag;  // deciding store is older only through its committed bit
+    bit        committed;  // deciding SQ store is committed at stage 3
   } result_t;
 
   // Load value from a 16-byte window, as the write-back extracts it
@@ -208,6 +209,7 @@ package fwd_ref_pkg;
     r.other_thread_overlap = 0;
     r.fence_overlap = 0;
     r.committed_by_flag = 0;
+    r.committed = 0;
 
     // store queue
     best = -1;
@@ -259,6 +261,7 @@ package fwd_ref_pkg;
       r.sq_index = best;
       r.rob = e3.rob;
       r.committed_by_flag = e2.committed && !rob_older(e2.rob, a.rob);
+      r.committed = e3.committed;
       r.deciding_half = best_half;
       covered = 1;
       for (int b = 0; b < 8; b++) if (a.mask[b] && e2.byte_at({a.word, 3'(b)}) < 0) covered = 0;

@@ -55,6 +55,7 @@ module tb;
   wire [5:0] fwd_reason_s4;
   wire [2*IDX_W-1:0] fwd_sq_s4;
   wire [15:0] fwd_rob_s4;
+  wire [1:0] fwd_committed_s4;
   wire [127:0] fwd_word_s4;
   wire [127:0] fwd_data_s4;
 
@@ -104,6 +105,7 @@ module tb;
       .fwd_reason_s4(fwd_reason_s4),
       .fwd_sq_s4(fwd_sq_s4),
       .fwd_rob_s4(fwd_rob_s4),
+      .fwd_committed_s4(fwd_committed_s4),
       .fwd_word_s4(fwd_word_s4),
       .fwd_data_s4(fwd_data_s4)
   );
@@ -652,6 +654,9 @@ module tb;
            ));
     else if (fwd_word_s4[64*p+:64] !== e.word)
       fail($sformatf("%s: expected word %h seen %h", what, e.word, fwd_word_s4[64*p+:64]));
+    else if (e.outcome == OUT_FWD_SQ && fwd_committed_s4[p] !== e.committed)
+      fail($sformatf("%s: deciding store committed %0d, seen %0d", what, e.committed,
+                     fwd_committed_s4[p]));
     else if (fwd_data_s4[64*p+:64] !== e.data)
       fail($sformatf(
            "%s: size %0d addr %0d sign %0d expected data %h seen %h",

@@ -83,8 +83,7 @@ module tb;
   wire [IW-1:0] scam_lq;
   wire [7:0] scam_ld_rob;
   wire [47:0] scam_ld_pc;
-  logic lsnap_valid, lsnap_thread;
-  logic [1:0] lsnap_slot;
+  logic [3:0] lsnap_valid, lsnap_thread;
   logic [3:0] lsnap_pipe_valid, lsnap_pipe_half;
   logic [4*IW-1:0] lsnap_pipe_lq;
   logic lcam_valid;
@@ -181,7 +180,6 @@ module tb;
       .scam_ld_rob(scam_ld_rob),
       .scam_ld_pc(scam_ld_pc),
       .lsnap_valid(lsnap_valid),
-      .lsnap_slot(lsnap_slot),
       .lsnap_thread(lsnap_thread),
       .lsnap_pipe_valid(lsnap_pipe_valid),
       .lsnap_pipe_lq(lsnap_pipe_lq),
@@ -288,7 +286,6 @@ module tb;
     scam_word = '0;
     scam_mask = '0;
     lsnap_valid = 0;
-    lsnap_slot = 0;
     lsnap_thread = 0;
     lsnap_pipe_valid = '0;
     lsnap_pipe_half = '0;
@@ -450,7 +447,7 @@ module tb;
     end
 
     // Snapshot capture, taken from the state of this cycle
-    if (lsnap_valid) begin
+    if (lsnap_valid != 0) begin
       bit pv[4];
       int pl[4];
       bit ph[4];
@@ -459,7 +456,8 @@ module tb;
         pl[k] = lsnap_pipe_lq[k*IW+:IW];
         ph[k] = lsnap_pipe_half[k];
       end
-      m.capture(lsnap_slot, lsnap_thread, pv, pl, ph);
+      for (int slot = 0; slot < 4; slot++)
+      if (lsnap_valid[slot]) m.capture(slot, lsnap_thread[slot], pv, pl, ph);
     end
 
     // Entry updates of live entries
@@ -816,9 +814,10 @@ module tb;
       end
     end
     if ($urandom_range(0, 99) < 10) begin
-      lsnap_valid = 1;
-      lsnap_slot = $urandom_range(0, 3);
-      lsnap_thread = $urandom_range(0, 1);
+      // Up to three slots in one cycle, each for either thread
+      lsnap_valid = 4'($urandom_range(1, 15));
+      if (lsnap_valid == 4'hf) lsnap_valid[$urandom_range(0, 3)] = 1'b0;
+      lsnap_thread = 4'($urandom_range(0, 15));
       for (int k = 0; k < 4; k++) begin
         int i = random_live();
         bit half = $urandom_range(0, 1);
@@ -1206,8 +1205,7 @@ module tb;
   endtask
 
   task automatic put_snapshot(input int slot);
-    lsnap_valid = 1;
-    lsnap_slot = 2'(slot);
+    lsnap_valid = 4'(1 << slot);
     lsnap_thread = 0;
   endtask
 
