@@ -1,0 +1,524 @@
+// With translation on, an access whose pages all translate is predicted not to
+// fault. Other accesses are left unpredicted.
+class lk_mapped_faults extends lk_rvwmo_fault_hook;
+  lk_core core;
+
+  virtual function bit predict(int t, int kind, bit [63:0] va, int size, output bit fault,
+                               output int cause, output bit [63:0] tval);
+    bit [39:0] pa;
+    bit [63:0] last = va + 64'((1 << size) - 1);
+    fault = 0;
+    cause = 0;
+    tval  = 0;
+    if (!core.ptw.translate(core.root[t], core.mode[t], va[47:0], pa)) return 0;
+    return core.ptw.translate(core.root[t], core.mode[t], last[47:0], pa);
+  endfunction
+endclass
+
+class lk_env;
+  virtual lk_core_if core_vif;
+  virtual lk_l2_if l2_vif;
+  virtual lk_ptw_if ptw_vif;
+  lk_mem mem;
+  lk_l2_model l2;
+  lk_ptw_model ptw;
+  lk_rvwmo model;
+  lk_gen gen;
+  lk_core core;
+  lk_case script;
+  lk_reg_agent regs;
+  lk_xlat xlat;
+  lk_xlat_faults xlat_faults;
+
+  // BUILD
+  int lq_entries = 72;
+  int sq_entries = 56;
+  int flt_counters = 512;
+
+  // KNOBS
+  string test = "smoke";
+  int resets = 0;
+  longint max_cycles = 300000;
+  int drain_cycles = 300;
+  int perf_cycles = 20000;
+
+  // STATE
+  bit finished;
+  int errors;
+  int resets_done;
+  longint reset_after[$];  // committed ops before each reset
+  longint quiet_since = -1;
+
+  // MEASUREMENTS
+  real loads_per_cycle = -1.0;
+  real stores_per_cycle = -1.0;
+  int load_to_use = -1;
+  real isolation_solo = -1.0;
+  real isolation_shared = -1.0;
+  real needless_pct = -1.0;
+  longint filter_probes;
+  longint filter_needless;
+  int filter_resident_min = -1;
+  int violation_latency = -1;
+  bit drained;  // the run is over and only the final register reads remain
+
+  function new(virtual lk_core_if core_vif, virtual lk_l2_if l2_vif, virtual lk_ptw_if ptw_vif);
+    this.core_vif = core_vif;
+    this.l2_vif   = l2_vif;
+    this.ptw_vif  = ptw_vif;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("cycle %0d: %s", lk_cycle, message);
+  endfunction
+
+  function int knob(string name, int value);
+    int given;
+    if ($value$plusargs({name, "=%d"}, given)) return given;
+    return value;
+  endfunction
+
+  // BUILD AND KNOBS
+  function void configure();
+    string case_name;
+    void'($value$plusargs("TEST=%s", test));
+    mem = new();
+    l2 = new(l2_vif, mem);
+    ptw = new(ptw_vif, mem);
+    model = new(mem);
+    gen = new();
+    core = new(core_vif, l2_vif, model, gen, ptw);
+    regs = new(core_vif, core);
+    regs.config_value = {8'h0, 4'(LK_THREADS), 4'($clog2(flt_counters)), 8'(sq_entries),
+                         8'(lq_entries)};
+
+    case (test)
+      "smoke": begin
+        gen.ops_per_thread = 16;
+        gen.shared_pct = 0;
+        gen.max_delay = 4;
+      end
+      "random", "reset": begin
+        gen.ops_per_thread = 2000;
+        core.flush_per_mille = 3;
+        l2.req_stall_pct = 20;
+        l2.snp_rsp_stall_pct = 20;
+        l2.snoop_per_mille = 5;
+        l2.write_per_mille = 5;
+        ptw.req_stall_pct = 10;
+        resets = test == "reset" ? 3 : 0;
+      end
+      "perf": begin
+        gen.ops_per_thread = 0;
+        gen.max_delay = 0;
+        core.perf_banks = 1;
+        core.alloc_pct = 100;
+      end
+      "isolation": begin
+        gen.ops_per_thread = 0;
+        gen.max_delay = 0;
+        core.perf_banks = 1;
+        core.alloc_pct = 100;
+        l2.latency = 40;
+      end
+      "filter": begin
+        gen.ops_per_thread = 0;
+        gen.max_delay = 0;
+      end
+      "case": begin
+        if (!$value$plusargs("CASE=%s", case_name)) fail("+TEST=case needs +CASE=<file stem>");
+        script = new(case_name, mem, l2);
+        script.core = core;
+        core.script = script;
+        gen.ops_per_thread = 0;
+        if (!script.load({"dv/tests/cases/", case_name, ".txt"}))
+          fail($sformatf("cannot read dv/tests/cases/%s.txt", case_name));
+      end
+      default: fail($sformatf("unknown test %s", test));
+    endcase
+
+    // Plusargs override the test's defaults.
+    gen.ops_per_thread = knob("OPS", gen.ops_per_thread);
+    gen.thread_on[1] = knob("THREADS", 2) > 1;
+    gen.misalign_pct = knob("MISALIGN", gen.misalign_pct);
+    gen.page_cross_pct = knob("PAGE_CROSS", gen.page_cross_pct);
+    gen.shared_pct = knob("SHARED", gen.shared_pct);
+    gen.atomic_pct = knob("ATOMICS", gen.atomic_pct);
+    gen.fence_pct = knob("FENCES", gen.fence_pct);
+    gen.max_delay = knob("DELAY", gen.max_delay);
+    core.dis = knob("DIS", 0);
+    core.follow_pred = knob("PRED", 1);
+    core.flush_per_mille = knob("FLUSH", core.flush_per_mille);
+    core.watchdog = knob("WATCHDOG", 5000);
+    l2.latency = knob("L2_LAT", l2.latency);
+    l2.req_stall_pct = knob("L2_STALL", l2.req_stall_pct);
+    l2.snp_rsp_stall_pct = knob("SNP_STALL", l2.snp_rsp_stall_pct);
+    l2.snoop_per_mille = knob("SNOOP", l2.snoop_per_mille);
+    l2.write_per_mille = knob("OUTSIDE", l2.write_per_mille);
+    resets = knob("RESETS", resets);
+    max_cycles = knob("MAX_CYCLES", int'(max_cycles));
+    perf_cycles = knob("PERF_CYCLES", perf_cycles);
+    gen.perf_store_every = knob("PERF_STORE_EVERY", gen.perf_store_every);
+    regs.access_per_mille = knob("REGS", 0);
+    regs.reset_accesses = regs.access_per_mille != 0;
+
+    if (knob("XLAT", 0) == 2) begin
+      xlat = new(core, gen, ptw);
+      xlat_faults = new(core, ptw);
+      model.fault_hook = xlat_faults;
+      xlat.change_per_mille = knob("XLAT_CHANGES", xlat.change_per_mille);
+      xlat.satp_per_mille = knob("XLAT_SATP", xlat.satp_per_mille);
+      xlat.sfence_per_mille = knob("XLAT_SFENCE", xlat.sfence_per_mille);
+      gen.extra_pct = knob("EXTRA_PAGES", 25);
+      gen.noncanonical_pct = knob("NONCANONICAL", 3);
+      gen.misaligned_atomic_pct = knob("MISALIGNED_ATOMICS", 10);
+      ptw.extra_delay_max = knob("WALK_DELAY", 30);
+      xlat.build();
+    end else if (knob("XLAT", 0) != 0) begin
+      lk_mapped_faults faults = new();
+      faults.core = core;
+      model.fault_hook = faults;
+      build_tables();
+    end else begin
+      lk_rvwmo_bare_faults faults = new();
+      model.fault_hook = faults;
+    end
+    begin
+      bit [39:0] lines[$];
+      gen.shared_lines(lines);
+      foreach (lines[i]) begin
+        l2.shared_lines.push_back(lines[i]);
+        model.track_line(lines[i]);
+      end
+    end
+    plan_resets();
+    $display("test %s: %0d ops per thread, DIS=%0d PRED=%0d XLAT=%0d RESETS=%0d REGS=%0d", test,
+             gen.ops_per_thread, core.dis, core.follow_pred, core.xlat, resets,
+             regs.access_per_mille);
+  endfunction
+
+  // Thread 0 translates with Sv39 and thread 1 with Sv48, each with its own
+  // root and ASID. Both map the shared pool to the same frames.
+  function void build_tables();
+    gen.xlat  = 1;
+    core.xlat = 1;
+    for (int t = 0; t < 2; t++) begin
+      core.mode[t] = t == 0 ? LK_SATP_SV39 : LK_SATP_SV48;
+      core.root[t] = ptw.new_table();
+      gen.map_pages(ptw, core.root[t], core.mode[t], t);
+      core.satp[t] = ptw.satp(core.mode[t], 16'(t + 1), core.root[t]);
+    end
+  endfunction
+
+  function void plan_resets();
+    longint total = gen.ops_per_thread * (gen.thread_on[1] ? 2 : 1);
+    for (int i = 0; i < resets; i++) begin
+      reset_after.push_back(total * (i + 1) / (resets + 2) + $urandom_range(50));
+    end
+  endfunction
+
+  // RESETS IN MID-TRAFFIC
+  function bit reset_due();
+    if (resets_done >= reset_after.size() || !core.driving) return 0;
+    if (core.ops_committed < reset_after[resets_done]) return 0;
+    resets_done++;
+    return 1;
+  endfunction
+
+  function int reset_cycles();
+    return $urandom_range(20, 2);
+  endfunction
+
+  // RUN
+  task run();
+    fork
+      l2.run();
+      ptw.run();
+      forever begin
+        @(posedge core_vif.clk);
+        core.sample();
+        regs.sample();
+        pass_outside_writes();
+        if (!measuring()) check_end();
+        else if (core.stalled) finished = 1;
+        if (lk_cycle > max_cycles && !finished) begin
+          fail($sformatf(
+               "run ended after %0d cycles with %0d ops allocated and %0d waiting",
+               max_cycles,
+               core.outstanding(),
+               core.pending[0].size() + core.pending[1].size()
+               ));
+          finished = 1;
+        end
+      end
+      forever begin
+        @(negedge core_vif.clk);
+        if (xlat != null) xlat.step();
+        core.drive();
+        regs.drive();
+      end
+    join_none
+    case (test)
+      "perf": perf();
+      "isolation": isolation();
+      "filter": filter();
+      default: begin
+        wait (drained || finished);
+        if (!finished && regs.access_per_mille != 0) regs.final_check();
+        finished = 1;
+      end
+    endcase
+  endtask
+
+  function bit measuring();
+    return test == "perf" || test == "isolation" || test == "filter";
+  endfunction
+
+  function void pass_outside_writes();
+    while (l2.writes.size() != 0) model.outside_write(l2.writes.pop_front());
+  endfunction
+
+  // The run ends once every program has committed and the store buffer has had
+  // time to drain, or at once when the watchdog fires.
+  function void check_end();
+    bit done = core.idle() && gen.done(0) && gen.done(1) && resets_done >= reset_after.size();
+    if (script != null)
+      done = done && script.next_event >= script.events.size() &&
+        script.base >= 0 && lk_cycle - script.base > script.last_at + script.settle;
+    if (core.stalled) finished = 1;
+    if (!done) begin
+      quiet_since = -1;
+      return;
+    end
+    if (quiet_since < 0) quiet_since = lk_cycle;
+    if (lk_cycle - quiet_since >= drain_cycles) drained = 1;
+  endfunction
+
+  // PERFORMANCE
+  task wait_idle();
+    while (!core.idle() && !core.stalled && !finished) @(posedge core_vif.clk);
+  endtask
+
+  task perf();
+    longint loads_start;
+    longint stores_start;
+    while (!core.driving && !finished) @(posedge core_vif.clk);
+
+    // Warm the lines, then let the store buffer drain.
+    gen.perf_warm();
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+
+    // Load to use, on idle pipes.
+    gen.perf_chase();
+    wait_idle();
+    for (int i = 1; i < gen.chase.size(); i++) begin
+      lk_op op = gen.chase[i];
+      int   gap = int'(op.ld_cycle - gen.chase[i-1].ld_cycle);
+      if (!op.ld_done) continue;
+      if (gap > load_to_use) load_to_use = gap;
+    end
+    repeat (20) @(posedge core_vif.clk);
+
+    // Throughput over the window, after a ramp.
+    gen.perf_stream = 1;
+    repeat (500) @(posedge core_vif.clk);
+    loads_start  = core.loads_done;
+    stores_start = core.stores_done;
+    repeat (perf_cycles) @(posedge core_vif.clk);
+    loads_per_cycle  = real'(core.loads_done - loads_start) / perf_cycles;
+    stores_per_cycle = real'(core.stores_done - stores_start) / perf_cycles;
+    gen.perf_stream  = 0;
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+    finished = 1;
+  endtask
+
+  // Thread 0's loads and stores per cycle over the window, with the stream on.
+  task thread0_rate(output real rate);
+    longint start;
+    gen.perf_stream = 1;
+    repeat (500) @(posedge core_vif.clk);
+    start = core.loads_by[0] + core.stores_by[0];
+    repeat (perf_cycles) @(posedge core_vif.clk);
+    rate = real'(core.loads_by[0] + core.stores_by[0] - start) / perf_cycles;
+    gen.perf_stream = 0;
+  endtask
+
+  // Thread 0 runs the perf stream alone, then again while thread 1 misses on
+  // every load.
+  task isolation();
+    while (!core.driving && !finished) @(posedge core_vif.clk);
+    gen.perf_thread = '{1, 0};
+    gen.perf_warm();
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+
+    thread0_rate(isolation_solo);
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+
+    gen.miss_stream = 1;
+    repeat (1000) @(posedge core_vif.clk);
+    $display("isolation: thread 1 holds %0d ops, %0d loads missed so far", core.live[1].size(),
+             gen.miss_lines);
+    thread0_rate(isolation_shared);
+    gen.miss_stream = 0;
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+    finished = 1;
+  endtask
+
+  // FILTER AND VIOLATION MEASUREMENT
+  task read_filter_counts(output longint probes, output longint needless);
+    bit [31:0] value;
+    probes   = 0;
+    needless = 0;
+    for (int t = 0; t < 2; t++) begin
+      regs.read(lk_reg_agent::counter_addr(t, LK_CNT_FLT_PROBES), value);
+      probes += value;
+      regs.read(lk_reg_agent::counter_addr(t, LK_CNT_NEEDLESS), value);
+      needless += value;
+    end
+  endtask
+
+  task wait_for(ref lk_op ops[$], input int what, input int limit);
+    for (int waited = 0; waited < limit && !finished; waited++) begin
+      bit all = 1;
+      foreach (ops[i]) begin
+        if (what == 0 && !(ops[i].allocated && ops[i].final_wb)) all = 0;
+        if (what == 1 && !ops[i].stc_done) all = 0;
+      end
+      if (all) return;
+      @(posedge core_vif.clk);
+    end
+  endtask
+
+  // Both threads hold their loads in the LQ while the older stores of both
+  // threads resolve in random order. Two rounds of 25 store-kind ops fit the SQ
+  // together.
+  task filter_round(int loads, int stores_count);
+    lk_op blocker[2];
+    lk_op stores[$];
+    lk_op load_ops[2][$];
+    lk_op all_loads[$];
+    for (int t = 0; t < 2; t++) begin
+      lk_op made[$];
+      gen.filter_round(t, loads, stores_count, blocker[t], stores, made);
+      load_ops[t] = made;
+    end
+    for (int t = 0; t < 2; t++) foreach (load_ops[t][i]) all_loads.push_back(load_ops[t][i]);
+    wait_for(all_loads, 0, 1000);
+    for (int t = 0; t < 2; t++) begin
+      int resident = 0;
+      foreach (load_ops[t][i]) resident += load_ops[t][i].allocated && !load_ops[t][i].committed;
+      if (filter_resident_min < 0 || resident < filter_resident_min) filter_resident_min = resident;
+    end
+    stores.shuffle();
+    foreach (stores[i]) begin
+      stores[i].delay = 0;
+      repeat ($urandom_range(3)) @(posedge core_vif.clk);
+    end
+    wait_for(stores, 1, 1000);
+    for (int t = 0; t < 2; t++) blocker[t].data_delay = 0;
+    wait_idle();
+  endtask
+
+  // A load runs ahead of an older store to its bytes, and the store's address
+  // resolves after the load has written back.
+  task violation_measure();
+    lk_op store = gen.fixed(0, LK_KIND_STORE, gen.filter_line(0, 1, 5) + 64'h8, {$urandom, $urandom});
+    lk_op load = gen.fixed(0, LK_KIND_LOAD, store.va, 0);
+    store.delay = 40;
+    load.run_ahead = 1;
+    gen.queued[0].push_back(store);
+    gen.queued[0].push_back(load);
+    for (int waited = 0; waited < 500 && !store.sta_done; waited++) @(posedge core_vif.clk);
+    if (!load.final_wb || load.wb_cycle >= store.sta_cycle)
+      fail("the run-ahead load did not write back before the store address");
+    repeat (40) @(posedge core_vif.clk);
+    if (core.last_viol_cycle > store.sta_cycle)
+      violation_latency = int'(core.last_viol_cycle - (store.sta_cycle + 1));
+  endtask
+
+  task filter();
+    longint probes_start;
+    longint needless_start;
+    longint probes_end;
+    longint needless_end;
+    int rounds = knob("ROUNDS", 8);
+    while (!core.driving && !finished) @(posedge core_vif.clk);
+    gen.filter_warm();
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+
+    read_filter_counts(probes_start, needless_start);
+    for (int round = 0; round < rounds && !finished; round++) filter_round(36, 24);
+    repeat (drain_cycles) @(posedge core_vif.clk);
+    read_filter_counts(probes_end, needless_end);
+    filter_probes   = probes_end - probes_start;
+    filter_needless = needless_end - needless_start;
+    if (filter_probes != 0) needless_pct = 100.0 * filter_needless / filter_probes;
+
+    violation_measure();
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+    finished = 1;
+  endtask
+
+  // END OF TEST
+  function void finish();
+    int total;
+    $display(
+        "core: %0d cycles, %0d committed, %0d loads and %0d stores complete, %0d replays, %0d flushes, %0d violations, %0d exceptions, %0d ordered, %0d resets",
+        lk_cycle, core.ops_committed, core.loads_done, core.stores_done, core.replays,
+        core.flushes, core.violations, core.exceptions, core.ordered_done, core.resets_seen);
+    if (!core.idle())
+      fail($sformatf(
+           "the run ends with %0d ops allocated and %0d waiting for alloc",
+           core.outstanding(),
+           core.pending[0].size() + core.pending[1].size()
+           ));
+    if (script != null) script.report();
+    if (test == "perf") begin
+      $display("PERF loads_per_cycle=%0.3f stores_per_cycle=%0.3f", loads_per_cycle,
+               stores_per_cycle);
+      $display("PERF load_to_use=%0d", load_to_use);
+      if (loads_per_cycle < 1.85)
+        fail($sformatf("%0.3f loads per cycle, below 1.85", loads_per_cycle));
+      if (stores_per_cycle < 0.9)
+        fail($sformatf("%0.3f stores per cycle, below 0.9", stores_per_cycle));
+      if (load_to_use != 4) fail($sformatf("load to use %0d cycles, expected 4", load_to_use));
+    end
+    if (test == "isolation") begin
+      real ratio = isolation_solo > 0 ? isolation_shared / isolation_solo : 0.0;
+      $display("PERF isolation_solo=%0.3f isolation_shared=%0.3f isolation_ratio=%0.3f",
+               isolation_solo, isolation_shared, ratio);
+      if (ratio < 0.85)
+        fail($sformatf("thread 0 keeps %0.1f %% of its solo throughput, below 85 %%", ratio * 100));
+    end
+    if (test == "filter") begin
+      $display("filter: %0d probes, %0d needless searches, at least %0d loads resident per thread",
+               filter_probes, filter_needless, filter_resident_min);
+      $display("PERF needless_search_pct=%0.2f", needless_pct);
+      $display("PERF violation_latency=%0d", violation_latency);
+      if (filter_probes == 0) fail("the register block counted no filter probe");
+      else if (needless_pct > 4.0)
+        fail($sformatf("%0.2f %% of filter probes searched needlessly, above 4 %%", needless_pct));
+      if (violation_latency < 0) fail("the store-load violation was not reported");
+      else if (violation_latency > 3)
+        fail($sformatf("violation %0d cycles after the store address resolved, above 3",
+                       violation_latency));
+    end
+    regs.report();
+    if (xlat != null) begin
+      xlat.report();
+      xlat_faults.report();
+    end
+    model.report();
+    total = errors + core.errors + model.errors + regs.errors + (script != null ? script.errors : 0);
+    if (model.checked == 0) fail("the reference model checked no load");
+    else if (total == 0) $display("TEST PASSED");
+  endfunction
+endclass

@@ -1,0 +1,719 @@
+class lk_gen;
+  // KNOBS
+  int ops_per_thread = 2000;
+  bit thread_on[2] = '{1, 1};
+  int load_pct = 55;
+  int fence_pct = 0;
+  int atomic_pct = 0;
+  int misalign_pct = 10;
+  int page_cross_pct = 30;  // share of the misaligned accesses
+  int shared_pct = 20;
+  int pages = 3;
+  int max_delay = 8;
+  bit xlat = 0;
+  int extra_pct = 0;  // accesses to the extra pages of the thread
+  int noncanonical_pct = 0;
+  int misaligned_atomic_pct = 0;
+  bit [63:0] extra_pages[2][$];  // two-page windows outside the pools
+
+  // POOLS
+  // Pool 0 and 1 belong to thread 0 and 1, pool 2 is shared with the other
+  // thread and the outside cores. Each pool has pages + 1 pages, the last one
+  // only reached by page-crossing accesses.
+  localparam bit [63:0] POOL_VA = 64'h8_0000_0000;
+  localparam bit [63:0] POOL_VA_STRIDE = 64'h10_0000;
+  localparam bit [39:0] POOL_PA = 40'h9_0000_0000;
+  localparam int LINES_IN_PAGE = 5;
+  int line_pick[LINES_IN_PAGE] = '{0, 1, 2, 3, 63};
+
+  // PERF POOLS (bare)
+  localparam bit [63:0] PERF_LOAD_VA = 64'h8_2000_0000;
+  localparam bit [63:0] PERF_STORE_VA = 64'h8_2000_8000;
+  localparam int PERF_LOAD_LINES = 64;
+  localparam int PERF_STORE_LINES = 16;
+  localparam int CHASE_LINKS = 4;
+  bit perf_stream;
+  bit perf_thread[2] = '{1, 1};  // threads that take part in the stream
+  int perf_store_every = 3;  // 0 for loads only, 1 for stores only
+  lk_op chase[$];
+
+  // MISS STREAM (bare)
+  // Thread 1 loads a new line each time. The lines avoid the L1 sets of the perf
+  // pools, so that the measurement shows sharing of queues, MSHRs and pipes
+  // rather than lost capacity.
+  localparam bit [63:0] MISS_VA = 64'h8_4000_0000;
+  localparam int MISS_FIRST_SET = 64;
+  localparam int MISS_SETS = 192;
+  bit miss_stream;
+  longint miss_lines;
+
+  // FILTER POOLS (bare)
+  localparam bit [63:0] FILTER_LOAD_VA = 64'h8_6000_0000;
+  localparam bit [63:0] FILTER_STORE_VA = 64'h8_6008_0000;
+  localparam int FILTER_LOAD_LINES = 256;
+  localparam int FILTER_STORE_LINES = 64;
+
+  // PROGRAMS
+  lk_op queued[2][$];  // directed ops, ahead of the random ones
+  int made[2];
+
+  function new();
+  endfunction
+
+  function bit [63:0] pool_page_va(int pool, int page);
+    return POOL_VA + 64'(pool) * POOL_VA_STRIDE + 64'(page) * 64'h1000;
+  endfunction
+
+  // Pages are mapped in reverse order, so that a page-crossing access reaches
+  // two frames that are not adjacent.
+  function bit [39:0] pool_page_pa(int pool, int page);
+    if (!xlat) return pool_page_va(pool, page);
+    return POOL_PA + 40'(pool) * 40'h10_0000 + 40'(pages - page) * 40'h1000;
+  endfunction
+
+  // PA of every line an access of the shared pool can touch.
+  function void shared_lines(ref bit [39:0] lines[$]);
+    for (int page = 0; page <= pages; page++) begin
+      foreach (line_pick[i]) lines.push_back(pool_page_pa(2, page) + 40'(line_pick[i] * 64));
+    end
+  endfunction
+
+  // Maps every pool page of thread t through the walker model.
+  function void map_pages(lk_ptw_model ptw, bit [43:0] root, int mode, int t);
+    for (int page = 0; page <= pages; page++) begin
+      ptw.map(root, mode, pool_page_va(t, page), pool_page_pa(t, page), LK_PG_4K, 8'hc7);
+      ptw.map(root, mode, pool_page_va(2, page), pool_page_pa(2, page), LK_PG_4K, 8'hc7);
+    end
+  endfunction
+
+  // RANDOM OPS
+  function int pick_size();
+    return $urandom_range(3);
+  endfunction
+
+  function bit [11:0] pick_offset();
+    int choice = $urandom_range(3);
+    if (choice < 2) return 12'h0;
+    if (choice == 2) return 12'($signed($urandom_range(128)) - 64);
+    return 12'($urandom);
+  endfunction
+
+  function int pick_delay();
+    if (max_delay == 0 || $urandom_range(1)) return 0;
+    return $urandom_range(max_delay);
+  endfunction
+
+  // Aligned accesses use lines 0 to 3 and 63 of a page. A misaligned access
+  // crosses a doubleword inside lines 0 to 3, sometimes into the next line,
+  // or crosses the end of the page.
+  function bit [63:0] pick_va(int t, int size, bit allow_split);
+    int pool = $urandom_range(99) < shared_pct ? 2 : t;
+    int bytes = 1 << size;
+    bit [63:0] page_va = pool_page_va(pool, $urandom_range(pages - 1));
+    bit [63:0] va;
+    if (extra_pages[t].size() != 0 && $urandom_range(99) < extra_pct)
+      page_va = extra_pages[t][$urandom_range(extra_pages[t].size() - 1)];
+    va = pick_in_page(page_va, size, allow_split);
+    if ($urandom_range(99) < noncanonical_pct) va[50] = ~va[50];
+    return va;
+  endfunction
+
+  function bit [63:0] pick_in_page(bit [63:0] page_va, int size, bit allow_split);
+    int bytes = 1 << size;
+    int line;
+    int word;
+    if (!allow_split || bytes == 1 || $urandom_range(99) >= misalign_pct) begin
+      line = line_pick[$urandom_range(LINES_IN_PAGE-1)];
+      return page_va + 64'(line * 64 + $urandom_range(64 / bytes - 1) * bytes);
+    end
+    if ($urandom_range(99) < page_cross_pct)
+      return page_va + 64'h1000 - 64'($urandom_range(bytes - 1, 1));
+    line = $urandom_range(3);
+    word = line == 3 ? $urandom_range(6) : $urandom_range(7);
+    return page_va + 64'(line * 64 + word * 8 + 8 - $urandom_range(bytes - 1, 1));
+  endfunction
+
+  function lk_op access (int t, int kind, int size, bit allow_split);
+    lk_op op = new();
+    op.thread = t;
+    op.kind = kind;
+    op.size = size;
+    op.va = pick_va(t, size, allow_split);
+    op.offset = pick_offset();
+    op.sign = $urandom_range(1);
+    op.data = {$urandom, $urandom};
+    op.delay = pick_delay();
+    op.data_delay = pick_delay();
+    return op;
+  endfunction
+
+  function lk_op random_op(int t);
+    int roll = $urandom_range(99);
+    if (roll < fence_pct) begin
+      lk_op op = new();
+      op.thread = t;
+      op.kind   = LK_KIND_FENCE;
+      return op;
+    end
+    if (roll < fence_pct + atomic_pct) begin
+      int   size = $urandom_range(LK_SIZE_DOUBLE, LK_SIZE_WORD);
+      lk_op op = access (t, LK_KIND_AMO, size, 0);
+      if ($urandom_range(99) < misaligned_atomic_pct) op.va += 64'($urandom_range((1 << size) - 1, 1));
+      op.aq = $urandom_range(1);
+      op.rl = $urandom_range(1);
+      if ($urandom_range(1)) begin
+        op.amo_op = $urandom_range(LK_AMO_MAXU);
+      end else begin
+        lk_op sc = access (t, LK_KIND_SC, size, 0);
+        op.kind = LK_KIND_LR;
+        sc.va   = op.va;
+        sc.aq   = $urandom_range(1);
+        sc.rl   = $urandom_range(1);
+        queued[t].push_back(sc);
+      end
+      return op;
+    end
+    return access (
+        t, roll < fence_pct + atomic_pct + load_pct ? LK_KIND_LOAD : LK_KIND_STORE, pick_size(), 1
+    );
+  endfunction
+
+  // PERF PROGRAMS
+  function bit [63:0] perf_line(int t, bit store, int line);
+    return (store ? PERF_STORE_VA : PERF_LOAD_VA) + 64'(t) * 64'h1_0000 + 64'(line * 64);
+  endfunction
+
+  function lk_op fixed(int t, int kind, bit [63:0] va, bit [63:0] data);
+    lk_op op = new();
+    op.thread = t;
+    op.kind = kind;
+    op.size = LK_SIZE_DOUBLE;
+    op.va = va;
+    op.data = data;
+    return op;
+  endfunction
+
+  // Brings every perf line into the L1, and leaves a pointer chain in thread 0's
+  // load lines for the load-to-use measurement.
+  function void perf_warm();
+    for (int t = 0; t < 2; t++) begin
+      for (int line = 0; line < PERF_LOAD_LINES; line++) begin
+        queued[t].push_back(fixed(t, LK_KIND_LOAD, perf_line(t, 0, line), 0));
+      end
+      for (int line = 0; line < PERF_STORE_LINES; line++) begin
+        queued[t].push_back(fixed(t, LK_KIND_STORE, perf_line(t, 1, line), {$urandom, $urandom}));
+      end
+    end
+    for (int link = 0; link < CHASE_LINKS; link++) begin
+      bit [63:0] pointer = perf_line(0, 0, 9 + link) + 64'h8;
+      queued[0].push_back(fixed(0, LK_KIND_STORE, perf_line(0, 0, 8 + link) + 64'h8, pointer));
+    end
+  endfunction
+
+  // Each load of the chain takes its base from the value of the one before.
+  function void perf_chase();
+    chase.delete();
+    for (int link = 0; link <= CHASE_LINKS; link++) begin
+      lk_op op = fixed(0, LK_KIND_LOAD, perf_line(0, 0, 8 + link) + 64'h8, 0);
+      if (link != 0) op.producer = chase[link-1];
+      chase.push_back(op);
+      queued[0].push_back(op);
+    end
+  endfunction
+
+  // Aligned doublewords only, loads and stores on their own lines, so that
+  // nothing forwards, waits or replays. By default every third op is a store,
+  // which keeps the one store-kind alloc lane busy without holding back either
+  // thread.
+  function lk_op perf_op(int t);
+    bit store = perf_store_every != 0 && made[t] % perf_store_every == perf_store_every - 1;
+    int line = $urandom_range(store ? PERF_STORE_LINES - 1 : PERF_LOAD_LINES - 1);
+    bit [63:0] va = perf_line(t, store, line) + 64'($urandom_range(7) * 8);
+    bit [63:0] data = {$urandom, $urandom};
+    return fixed(t, store ? LK_KIND_STORE : LK_KIND_LOAD, va, data);
+  endfunction
+
+  function lk_op miss_op(int t);
+    longint line = (miss_lines / MISS_SETS) * 256 + MISS_FIRST_SET + miss_lines % MISS_SETS;
+    miss_lines++;
+    return fixed(t, LK_KIND_LOAD, MISS_VA + 64'(line * 64) + 64'($urandom_range(7) * 8), 0);
+  endfunction
+
+  // FILTER PROGRAMS
+  function bit [63:0] filter_line(int t, bit store, int line);
+    return (store ? FILTER_STORE_VA : FILTER_LOAD_VA) + 64'(t) * 64'h1_0000 + 64'(line * 64);
+  endfunction
+
+  function void filter_warm();
+    for (int t = 0; t < 2; t++) begin
+      for (int line = 0; line < FILTER_LOAD_LINES; line++)
+        queued[t].push_back(fixed(t, LK_KIND_LOAD, filter_line(t, 0, line), 0));
+      for (int line = 0; line < FILTER_STORE_LINES; line++)
+        queued[t].push_back(fixed(t, LK_KIND_STORE, filter_line(t, 1, line), {$urandom, $urandom}));
+    end
+  endfunction
+
+  // A round holds its loads in the LQ behind a store whose data the caller
+  // releases. The stores between them are older than the loads and wait for
+  // the caller to release their addresses.
+  function void filter_round(int t, int loads, int stores_count, output lk_op blocker,
+                             ref lk_op stores[$], ref lk_op load_ops[$]);
+    int picked[$];
+    blocker = fixed(t, LK_KIND_STORE, filter_line(t, 1, $urandom_range(FILTER_STORE_LINES - 1)),
+                    {$urandom, $urandom});
+    blocker.data_delay = 1 << 30;
+    queued[t].push_back(blocker);
+    for (int i = 0; i < stores_count; i++) begin
+      lk_op op = fixed(t, LK_KIND_STORE,
+                       filter_line(t, 1, $urandom_range(FILTER_STORE_LINES - 1)) +
+                       64'($urandom_range(7) * 8), {$urandom, $urandom});
+      op.delay = 1 << 30;
+      stores.push_back(op);
+      queued[t].push_back(op);
+    end
+    while (picked.size() < loads) begin
+      int line = $urandom_range(FILTER_LOAD_LINES - 1);
+      bit fresh = 1;
+      foreach (picked[i]) if (picked[i] == line) fresh = 0;
+      if (!fresh) continue;
+      picked.push_back(line);
+      load_ops.push_back(fixed(t, LK_KIND_LOAD, filter_line(t, 0, line) + 64'($urandom_range(7) * 8),
+                               0));
+      queued[t].push_back(load_ops[load_ops.size()-1]);
+    end
+  endfunction
+
+  // NEXT OP
+  function bit done(int t);
+    return queued[t].size() == 0 && !perf_stream && !miss_stream &&
+        (!thread_on[t] || made[t] >= ops_per_thread);
+  endfunction
+
+  function lk_op next(int t);
+    if (queued[t].size() != 0) return queued[t].pop_front();
+    if (perf_stream && perf_thread[t]) begin
+      made[t]++;
+      return perf_op(t);
+    end
+    if (miss_stream && t == 1) begin
+      made[t]++;
+      return miss_op(t);
+    end
+    if (perf_stream || miss_stream) return null;
+    if (!thread_on[t] || made[t] >= ops_per_thread) return null;
+    made[t]++;
+    return random_op(t);
+  endfunction
+endclass
+
+// CASE FILES
+// One transaction per line, led by its cycle counted from the first cycle after
+// reset, in the transaction language of the interface specification.
+class lk_case_event;
+  longint at;
+  string verb;
+  string words[$];
+  string line;
+  int number;
+endclass
+
+class lk_case;
+  lk_core core;
+  lk_l2_model l2;
+  lk_mem mem;
+  string name;
+  lk_case_event events[$];
+  lk_case_event expects[$];
+  lk_op ops[2][bit [7:0]];  // by thread and ROB id
+  lk_op loads_by_case[$];  // case LQ numbers in alloc order
+  lk_op stores_by_case[$];
+  longint base = -1;
+  longint last_at;
+  longint settle = 200;
+  int checked;
+  int skipped;
+  int errors;
+  int next_event;
+
+  function new(string name, lk_mem mem, lk_l2_model l2);
+    this.name = name;
+    this.mem  = mem;
+    this.l2   = l2;
+  endfunction
+
+  function void fail(string message);
+    errors++;
+    $error("case %s, cycle %0d: %s", name, base < 0 ? -1 : lk_cycle - base, message);
+  endfunction
+
+  // PARSING
+  function void split(string line, ref string words[$]);
+    string word = "";
+    words.delete();
+    for (int i = 0; i < line.len(); i++) begin
+      byte c = line[i];
+      // Tab, line feed and carriage return by code.
+      if (c == " " || c == 8'd9 || c == 8'd10 || c == 8'd13) begin
+        if (word.len() != 0) words.push_back(word);
+        word = "";
+      end else begin
+        word = {word, string'(c)};
+      end
+    end
+    if (word.len() != 0) words.push_back(word);
+  endfunction
+
+  function bit [63:0] number(string text);
+    string digits = "";
+    bit [63:0] value;
+    bit hex = text.len() > 2 && text.substr(0, 1) == "0x";
+    for (int i = hex ? 2 : 0; i < text.len(); i++) begin
+      if (text[i] != "_") digits = {digits, string'(text[i])};
+    end
+    if (hex) void'($sscanf(digits, "%h", value));
+    else void'($sscanf(digits, "%d", value));
+    return value;
+  endfunction
+
+  // Value of KEY=VALUE among the words, or the default.
+  function bit field(string words[$], string key, output string value);
+    foreach (words[i]) begin
+      int eq = -1;
+      for (int j = 0; j < words[i].len(); j++) begin
+        if (words[i][j] == "=") begin
+          eq = j;
+          break;
+        end
+      end
+      if (eq > 0 && words[i].substr(0, eq - 1) == key) begin
+        value = words[i].substr(eq + 1, words[i].len() - 1);
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function bit has_word(string words[$], string word);
+    foreach (words[i]) if (words[i] == word) return 1;
+    return 0;
+  endfunction
+
+  function bit load(string path);
+    int fd = $fopen(path, "r");
+    string line;
+    int line_number = 0;
+    if (fd == 0) return 0;
+    while ($fgets(
+        line, fd
+    )) begin
+      lk_case_event event_ = new();
+      string words[$];
+      line_number++;
+      split(line, words);
+      if (words.size() == 0) continue;
+      event_.line   = line;
+      event_.number = line_number;
+      if (words[0] == "expect") begin
+        void'(words.pop_front());
+        if (words.size() < 2 || words[0].len() == 0 || words[0][0] < "0" || words[0][0] > "9") begin
+          skipped++;
+          continue;
+        end
+      end
+      event_.at = number(words[0]);
+      void'(words.pop_front());
+      event_.verb  = words[0];
+      event_.words = words;
+      if (line.substr(0, 5) == "expect") expects.push_back(event_);
+      else events.push_back(event_);
+      if (event_.at > last_at) last_at = event_.at;
+    end
+    $fclose(fd);
+    prepare();
+    return 1;
+  endfunction
+
+  // Builds the ops of every alloc line, and fills their addresses, data and
+  // times from the issue and commit lines. The L2's data of a line is written
+  // into memory before the run.
+  function void prepare();
+    int loads = 0;
+    int stores = 0;
+    foreach (events[i]) begin
+      lk_case_event e = events[i];
+      string value;
+      int t = thread_of(e.words);
+      if (e.verb == "alloc") begin
+        lk_op op = new();
+        string kinds[6] = '{"ld", "st", "fence", "lr", "sc", "amo"};
+        op.thread = t;
+        op.kind   = -1;
+        foreach (kinds[k]) if (e.words[2] == kinds[k]) op.kind = k;
+        if (op.kind < 0) begin
+          fail($sformatf("line %0d: unknown kind %s", e.number, e.words[2]));
+          continue;
+        end
+        if (field(e.words, "rob", value)) op.rob = number(value);
+        if (field(e.words, "op", value)) op.amo_op = amo_op_of(value);
+        op.aq = has_word(e.words, "aq");
+        op.rl = has_word(e.words, "rl");
+        op.fixed_rob = 1;
+        op.alloc_at = e.at;
+        op.size = LK_SIZE_DOUBLE;
+        if (op.kind == LK_KIND_LOAD) begin
+          op.case_lq = loads++;
+          loads_by_case.push_back(op);
+        end else begin
+          op.case_sq = stores++;
+          stores_by_case.push_back(op);
+        end
+        ops[t][op.rob] = op;
+      end else if (e.verb == "issue") begin
+        lk_op op = by_index(e.words[2] == "ld", e.words);
+        if (op == null) begin
+          fail($sformatf("line %0d: issue of an op that no alloc line names", e.number));
+          continue;
+        end
+        if (field(e.words, "va", value)) op.va = number(value);
+        if (field(e.words, "sz", value)) op.size = $clog2(number(value));
+        if (field(e.words, "data", value)) op.data = number(value);
+        op.sign = has_word(e.words, "sext");
+        if (e.words[2] == "ld") op.ld_at = e.at;
+        else if (e.words[2] == "sta") op.sta_at = e.at;
+        else op.std_at = e.at;
+      end else if (e.verb == "commit") begin
+        bit [7:0] rob;
+        if (field(e.words, "rob", value)) rob = number(value);
+        if (ops[t].exists(rob)) ops[t][rob].commit_at = e.at;
+      end else if (e.verb == "l2" && e.words[1] == "data") begin
+        if (field(e.words, "pa", value)) begin
+          bit [39:0] pa = number(value);
+          bit [63:0] data = 0;
+          if (field(e.words, "data", value)) data = number(value);
+          for (int b = 0; b < 8; b++) mem.write_byte(pa + 40'(b), data[b*8+:8]);
+        end
+      end
+    end
+  endfunction
+
+  function int amo_op_of(string name);
+    string names[9] = '{"swap", "add", "xor", "and", "or", "min", "max", "minu", "maxu"};
+    foreach (names[i]) if (names[i] == name) return i;
+    return 0;
+  endfunction
+
+  function int thread_of(string words[$]);
+    foreach (words[i]) if (words[i] == "t1") return 1;
+    return 0;
+  endfunction
+
+  function lk_op by_index(bit is_load, string words[$]);
+    string value;
+    int index;
+    if (!field(words, is_load ? "lq" : "sq", value)) return null;
+    index = number(value);
+    if (is_load) return index < loads_by_case.size() ? loads_by_case[index] : null;
+    return index < stores_by_case.size() ? stores_by_case[index] : null;
+  endfunction
+
+  // RUNNING
+  function void start(longint now);
+    if (base < 0) base = now;
+  endfunction
+
+  // Hands ops to the core in alloc order, and sends the snoops of their cycle.
+  function void step(longint now);
+    longint at = now - base;
+    while (next_event < events.size() && events[next_event].at <= at) begin
+      lk_case_event e = events[next_event];
+      string value;
+      next_event++;
+      if (e.verb == "alloc") begin
+        lk_op op;
+        bit [7:0] rob;
+        int t = thread_of(e.words);
+        if (field(e.words, "rob", value)) rob = number(value);
+        op = ops[t][rob];
+        if (op != null) core.pending[t].push_back(op);
+      end else if (e.verb == "snoop") begin
+        if (field(e.words, "pa", value)) begin
+          bit [39:0] pa = number(value);
+          l2.directed_snoop({pa[39:6], 6'h0}, e.words[1] == "inv");
+        end
+      end
+    end
+  endfunction
+
+  function bit alloc_allowed(lk_op op, longint now);
+    return op.alloc_at < 0 || now - base >= op.alloc_at;
+  endfunction
+
+  // An issue without a line waits until the case has run out, then goes at once.
+  function bit issue_allowed(lk_op op, longint now, longint at);
+    if (at < 0) return now - base > last_at + settle && op.va != 0;
+    return now - base >= at;
+  endfunction
+
+  function bit commit_allowed(lk_op op, longint now);
+    if (op.commit_at < 0) return now - base > last_at + settle;
+    return now - base >= op.commit_at;
+  endfunction
+
+  // A flush line goes in its cycle if its op is still uncommitted, and ops the
+  // case never issues are flushed once the case has run out.
+  function lk_op flush_due(int t, longint now);
+    longint at = now - base;
+    foreach (events[i]) begin
+      lk_case_event e = events[i];
+      string value;
+      bit [7:0] rob;
+      if (e.verb != "flush" || e.at != at || thread_of(e.words) != t) continue;
+      if (field(e.words, "rob", value)) rob = number(value);
+      return core.find(t, rob);
+    end
+    if (at > last_at + 2 * settle) begin
+      for (int i = 0; i < core.live[t].size(); i++) begin
+        lk_op op = core.live[t][i];
+        if (op.committed) continue;
+        if ((op.kind == LK_KIND_LOAD && op.ld_at < 0 && op.va == 0) ||
+            (op.needs_sta() && op.sta_at < 0 && op.va == 0))
+          return op;
+      end
+    end
+    return null;
+  endfunction
+
+  // A transfer that could not go in its line's cycle shifts the exact checks
+  // that follow it, so it is reported.
+  function void note(string what, lk_op op, longint at, longint now);
+    if (at >= 0 && now - base != at)
+      $display(
+          "case %s: %s of %s in cycle %0d, its line gives %0d",
+          name,
+          what,
+          op.describe(),
+          now - base,
+          at
+      );
+  endfunction
+
+  // CHECKS
+  // Checks the expect lines of this cycle that name a port event exactly.
+  function void check(longint now);
+    longint at = now - base;
+    foreach (expects[i]) begin
+      lk_case_event e = expects[i];
+      if (e.at != at) continue;
+      case (e.verb)
+        "wb": check_wb(e);
+        "violation": check_violation(e);
+        "l2": check_l2(e);
+        default: begin
+          skipped++;
+          $display("case %s line %0d: not checked by the testbench: %s", name, e.number, e.line);
+        end
+      endcase
+    end
+  endfunction
+
+  function void check_wb(lk_case_event e);
+    lk_op op = by_index(1, e.words);
+    string value;
+    string source = "";
+    int outcome = -1;
+    int reason = -1;
+    bit [63:0] data;
+    bit want_data = field(e.words, "data", value);
+    string reasons[8] = '{"bank", "tlb", "mshr", "stdata", "partial", "atomic", "miss", "probe"};
+    if (want_data) data = number(value);
+    if (has_word(e.words, "hit")) outcome = LK_OUT_HIT;
+    if (field(e.words, "fwd", value)) begin
+      source  = value;
+      outcome = source == "sb" ? LK_OUT_FWD_SB : LK_OUT_FWD_SQ;
+    end
+    if (field(e.words, "replay", value)) begin
+      outcome = LK_OUT_REPLAY;
+      foreach (reasons[r]) if (reasons[r] == value) reason = r;
+    end
+    checked++;
+    if (op == null || !op.allocated) begin
+      fail($sformatf("line %0d: its load is not allocated: %s", e.number, e.line));
+      return;
+    end
+    for (int p = 0; p < LK_LD_PIPES; p++) begin
+      virtual lk_core_if vif = core.vif;
+      if (vif.wb_valid[p] !== 1'b1 || vif.wb_thread[p] != op.thread ||
+          vif.wb_rob[p*LK_ROB_W+:LK_ROB_W] != op.rob)
+        continue;
+      if (outcome >= 0 && vif.wb_outcome[p*LK_OUTCOME_W+:LK_OUTCOME_W] != outcome)
+        fail($sformatf(
+             "line %0d: outcome %0d, expected %0d: %s",
+             e.number,
+             vif.wb_outcome[p*LK_OUTCOME_W+:LK_OUTCOME_W],
+             outcome,
+             e.line
+             ));
+      else if (reason >= 0 && vif.wb_reason[p*LK_REASON_W+:LK_REASON_W] != reason)
+        fail($sformatf(
+             "line %0d: replay reason %0d, expected %0d: %s",
+             e.number,
+             vif.wb_reason[p*LK_REASON_W+:LK_REASON_W],
+             reason,
+             e.line
+             ));
+      else if (want_data && outcome != LK_OUT_REPLAY && vif.wb_data[p*LK_XLEN+:LK_XLEN] != data)
+        fail($sformatf("line %0d: data 0x%0h: %s", e.number, vif.wb_data[p*LK_XLEN+:LK_XLEN], e.line
+             ));
+      else if (outcome == LK_OUT_FWD_SQ && source.len() > 2 && source.substr(0, 1) == "sq") begin
+        lk_op store = stores_by_case[number(source.substr(2, source.len()-1))];
+        if (vif.wb_fwd_sq[p*8+:8] != store.sq)
+          fail($sformatf(
+               "line %0d: forwarded from SQ %0d, expected %0d: %s",
+               e.number,
+               vif.wb_fwd_sq[p*8+:8],
+               store.sq,
+               e.line
+               ));
+      end
+      return;
+    end
+    fail($sformatf("line %0d: no writeback of %s: %s", e.number, op.describe(), e.line));
+  endfunction
+
+  function void check_violation(lk_case_event e);
+    virtual lk_core_if vif = core.vif;
+    string value;
+    bit [7:0] rob;
+    checked++;
+    if (field(e.words, "rob", value)) rob = number(value);
+    if (vif.viol_valid !== 1'b1 || vif.viol_thread != thread_of(e.words) || vif.viol_rob != rob)
+      fail($sformatf("line %0d: no such violation: %s", e.number, e.line));
+  endfunction
+
+  function void check_l2(lk_case_event e);
+    string opcodes[4] = '{"gets", "getm", "upgrade", "putm"};
+    string value;
+    int opcode = -1;
+    foreach (opcodes[i]) if (e.words[1] == opcodes[i]) opcode = i;
+    if (opcode < 0) begin
+      skipped++;
+      return;
+    end
+    checked++;
+    if (core.l2_vif.l2_req_valid !== 1'b1 || core.l2_vif.l2_req_opcode != opcode || (field(
+            e.words, "pa", value
+        ) && core.l2_vif.l2_req_line != number(
+            value
+        ) >> 6) || (field(
+            e.words, "id", value
+        ) && core.l2_vif.l2_req_id != number(
+            value
+        )))
+      fail($sformatf("line %0d: no such L2 request: %s", e.number, e.line));
+  endfunction
+
+  function void report();
+    $display("case %s: %0d expect lines checked, %0d left to the reference model, %0d errors",
+             name, checked, skipped, errors);
+  endfunction
+endclass

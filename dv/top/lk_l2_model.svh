@@ -1,0 +1,550 @@
+class lk_l2_op;
+  int kind;  // lk_l2_model::OP_*
+  bit [1:0] opcode;
+  int id;
+  bit [33:0] line;
+  longint accepted;
+  bit [511:0] data;
+  bit inv;
+  bit [39:0] pa;
+  bit [7:0] mask;
+  bit [63:0] wdata;
+endclass
+
+// Directory view of one line: what this L1 may hold and what the other cores hold.
+class lk_l2_line;
+  bit [33:0] line;
+  int l1;  // lk_l2_model::L1_*
+  int others;  // 0 none, 1 sharers, 2 an owner
+  int stage;  // lk_l2_model::STAGE_*
+  lk_l2_op cur;
+  lk_l2_op queue[$];
+  bit overtaken;  // a snoop took dirty data, so a PUTM may still follow
+  bit putm_open;
+  longint putack_cycle;  // PUTACK delivered, so the writeback buffer is free after it
+endclass
+
+class lk_l2_beat;
+  longint due;
+  bit [1:0] opcode;
+  int id;
+  bit [1:0] grant;
+  bit beat;
+  bit [255:0] data;
+endclass
+
+class lk_l2_snoop;
+  lk_l2_op op;
+  longint  taken;
+endclass
+
+class lk_l2_model;
+  localparam int OP_REQ = 0;
+  localparam int OP_SNOOP = 1;
+  localparam int OP_WRITE = 2;
+  localparam int L1_I = 0;
+  localparam int L1_S = 1;
+  localparam int L1_OWN = 2;  // E or M, the L1 may write without telling
+  localparam int STAGE_IDLE = 0;
+  localparam int STAGE_SNOOP = 1;
+  localparam int STAGE_GRANT = 2;  // DATA or UPGRADEACK on its way, then GRANTACK
+  localparam int ID_FREE = 0;
+  localparam int ID_OPEN = 1;
+  localparam int ID_GRANTED = 2;
+  localparam int IDS = 14;
+
+  virtual lk_l2_if vif;
+  lk_mem mem;
+
+  // SETTINGS
+  int latency = 20;
+  int req_stall_pct = 0;
+  int snp_rsp_stall_pct = 0;
+  int snoop_per_mille = 0;
+  int write_per_mille = 0;
+  int extra_delay_max = 0;  // random cycles added to each answer
+  int beat_gap_pct = 0;  // chance of an idle cycle between the DATA beats
+  bit [39:0] shared_lines[$];
+  lk_outside_write writes[$];
+
+  // STATE
+  longint now;
+  int high_edges;
+  lk_l2_line lines[bit [33:0]];
+  bit waiting[bit [33:0]];  // lines with queued ops
+  int id_state[IDS];
+  lk_l2_op id_op[IDS];
+  lk_l2_beat rsp_q[$];
+  lk_l2_op snp_out[$];
+  lk_l2_snoop snp_wait[$];
+  bit putm_half;
+  lk_l2_op putm_pending;
+  bit ackdata_half;
+  bit [255:0] ackdata_beat0;
+
+  // DRIVEN IN THE CURRENT CYCLE
+  bit req_ready_q;
+  bit snp_rsp_ready_q;
+  lk_l2_beat rsp_cur;
+  bit snp_valid_q;
+
+  // COUNTS
+  int count[string];
+  int errors;
+
+  function new(virtual lk_l2_if vif, lk_mem mem);
+    this.vif = vif;
+    this.mem = mem;
+    reset_state();
+  endfunction
+
+  function void fail(string msg);
+    errors++;
+    $error("cycle %0d: L2 model: %s", lk_cycle, msg);
+  endfunction
+
+  function void bump(string name);
+    if (count.exists(name)) count[name]++;
+    else count[name] = 1;
+  endfunction
+
+  function lk_l2_line line_of(bit [33:0] line);
+    if (!lines.exists(line)) begin
+      lines[line] = new();
+      lines[line].line = line;
+      lines[line].putack_cycle = -1;
+    end
+    return lines[line];
+  endfunction
+
+  // RESET
+  // Every transaction with the L1 is dropped and the L1 holds nothing. Memory and
+  // the other cores' copies stay.
+  function void reset_state();
+    foreach (lines[key]) begin
+      lines[key].queue.delete();
+      lines[key].cur = null;
+      lines[key].stage = STAGE_IDLE;
+      lines[key].l1 = L1_I;
+      lines[key].overtaken = 0;
+      lines[key].putm_open = 0;
+      lines[key].putack_cycle = -1;
+    end
+    for (int id = 0; id < IDS; id++) begin
+      id_state[id] = ID_FREE;
+      id_op[id] = null;
+    end
+    waiting.delete();
+    rsp_q.delete();
+    snp_out.delete();
+    snp_wait.delete();
+    putm_half = 0;
+    putm_pending = null;
+    ackdata_half = 0;
+    req_ready_q = 0;
+    snp_rsp_ready_q = 0;
+    rsp_cur = null;
+    snp_valid_q = 0;
+    high_edges = 0;
+  endfunction
+
+  function void drive_idle();
+    vif.l2_req_ready <= 1'b0;
+    vif.l2_rsp_valid <= 1'b0;
+    vif.l2_rsp_opcode <= '0;
+    vif.l2_rsp_id <= '0;
+    vif.l2_rsp_grant <= '0;
+    vif.l2_rsp_beat <= '0;
+    vif.l2_rsp_data <= '0;
+    vif.snp_valid <= 1'b0;
+    vif.snp_opcode <= '0;
+    vif.snp_line <= '0;
+    vif.snp_rsp_ready <= 1'b0;
+  endfunction
+
+  // OTHER CORES
+  function void directed_snoop(bit [39:0] line_pa, bit inv);
+    lk_l2_op op = new();
+    op.kind = OP_SNOOP;
+    op.line = line_pa[39:6];
+    op.inv = inv;
+    op.accepted = now;
+    enqueue(op);
+  endfunction
+
+  // The write waits for the L1's copy to be invalidated, then changes memory.
+  function void directed_write(bit [39:0] pa, bit [7:0] mask, bit [63:0] data);
+    lk_l2_op op = new();
+    op.kind = OP_WRITE;
+    op.line = pa[39:6];
+    op.inv = 1;
+    op.pa = {pa[39:3], 3'b000};
+    op.mask = mask;
+    op.wdata = data;
+    op.accepted = now;
+    enqueue(op);
+  endfunction
+
+  function void random_events();
+    bit [39:0] pa;
+    if (shared_lines.size() == 0 || high_edges < 3) return;
+    if ($urandom_range(0, 999) < snoop_per_mille) begin
+      pa = shared_lines[$urandom_range(0, shared_lines.size()-1)];
+      if (line_of(pa[39:6]).queue.size() < 2) directed_snoop(pa, $urandom_range(0, 1));
+    end
+    if ($urandom_range(0, 999) < write_per_mille) begin
+      pa = shared_lines[$urandom_range(0, shared_lines.size()-1)];
+      pa[5:3] = $urandom_range(0, 7);
+      if (line_of(pa[39:6]).queue.size() < 2)
+        directed_write(pa, $urandom_range(1, 255), {$urandom, $urandom});
+    end
+  endfunction
+
+  // REQUEST CHANNEL
+  function bit line_has_open(bit [33:0] line, bit putm);
+    for (int id = 0; id < IDS; id++) begin
+      if (id_state[id] != ID_FREE && id_op[id].line == line && (id >= LK_MSHRS) == putm) return 1;
+    end
+    return 0;
+  endfunction
+
+  function void take_request(bit [1:0] opcode, int id, bit [33:0] line, bit beat, bit [255:0] data);
+    lk_l2_op   op;
+    lk_l2_line entry;
+    if (putm_half) begin
+      putm_half = 0;
+      if (opcode == LK_L2_PUTM && beat == 1'b1 && id == putm_pending.id && line == putm_pending.line) begin
+        entry = line_of(line);
+        putm_pending.data[511:256] = data;
+        enqueue(putm_pending);
+        entry.putm_open = 1;
+        return;
+      end
+      fail($sformatf(
+           "PUTM id %0d line %h beat 0 is not followed by its beat 1",
+           putm_pending.id,
+           putm_pending.line
+           ));
+    end
+    bump(
+        opcode == LK_L2_GETS ? "GETS" : opcode == LK_L2_GETM ? "GETM" :
+         opcode == LK_L2_UPGRADE ? "UPGRADE" : "PUTM");
+    if (beat != 1'b0) begin
+      fail($sformatf("request opcode %0d id %0d line %h starts with beat 1", opcode, id, line));
+      return;
+    end
+    if (opcode == LK_L2_PUTM ? (id < LK_MSHRS || id >= IDS) : id >= LK_MSHRS) begin
+      fail($sformatf("request opcode %0d uses id %0d", opcode, id));
+      return;
+    end
+    if (id_state[id] != ID_FREE) begin
+      fail($sformatf("request opcode %0d line %h uses id %0d, which is still open", opcode, line, id
+           ));
+      return;
+    end
+    if (line_has_open(line, opcode == LK_L2_PUTM)) begin
+      fail($sformatf("request opcode %0d id %0d: line %h already has one open", opcode, id, line));
+    end
+    op = new();
+    op.kind = OP_REQ;
+    op.opcode = opcode;
+    op.id = id;
+    op.line = line;
+    op.accepted = now;
+    id_state[id] = ID_OPEN;
+    id_op[id] = op;
+    if (opcode == LK_L2_PUTM) begin
+      op.data[255:0] = data;
+      putm_half = 1;
+      putm_pending = op;
+    end else begin
+      enqueue(op);
+    end
+  endfunction
+
+  // RESPONSE CHANNEL
+  function longint due_of(lk_l2_op op);
+    longint due = op.accepted + latency + $urandom_range(0, extra_delay_max);
+    return due > now + 1 ? due : now + 1;
+  endfunction
+
+  function void push_rsp(longint due, bit [1:0] opcode, int id, bit [1:0] grant, bit beat,
+                         bit [255:0] data);
+    lk_l2_beat item = new();
+    item.due = due;
+    item.opcode = opcode;
+    item.id = id;
+    item.grant = grant;
+    item.beat = beat;
+    item.data = data;
+    rsp_q.push_back(item);
+  endfunction
+
+  function void send_data(lk_l2_op op, bit [1:0] grant);
+    bit [511:0] value = mem.read_line(op.line);
+    longint due = due_of(op);
+    push_rsp(due, LK_L2_DATA, op.id, grant, 1'b0, value[255:0]);
+    push_rsp(due + 1 + (($urandom_range(0, 99) < beat_gap_pct) ? 1 : 0), LK_L2_DATA, op.id, grant,
+             1'b1, value[511:256]);
+    bump(grant == LK_MESI_S ? "DATA_S" : grant == LK_MESI_E ? "DATA_E" : "DATA_M");
+  endfunction
+
+  // Start the op at the head of a line that is idle.
+  function void start_op(lk_l2_line entry, lk_l2_op op);
+    entry.cur = op;
+    if (op.kind != OP_REQ) begin
+      entry.stage = STAGE_SNOOP;
+      snp_out.push_back(op);
+      return;
+    end
+    case (op.opcode)
+      LK_L2_GETS: begin
+        entry.stage = STAGE_GRANT;
+        entry.overtaken = 0;
+        if (entry.others != 0) begin
+          entry.others = 1;
+          entry.l1 = L1_S;
+          send_data(op, LK_MESI_S);
+        end else begin
+          entry.l1 = L1_OWN;
+          send_data(op, LK_MESI_E);
+        end
+      end
+      LK_L2_GETM: begin
+        entry.stage = STAGE_GRANT;
+        entry.overtaken = 0;
+        entry.others = 0;
+        entry.l1 = L1_OWN;
+        send_data(op, LK_MESI_M);
+      end
+      LK_L2_UPGRADE: begin
+        entry.stage = STAGE_GRANT;
+        entry.overtaken = 0;
+        entry.others = 0;
+        if (entry.l1 == L1_S) begin
+          push_rsp(due_of(op), LK_L2_UPGRADEACK, op.id, LK_MESI_M, 1'b0, '0);
+          bump("UPGRADEACK");
+        end else begin
+          if (entry.l1 == L1_OWN)
+            fail($sformatf("UPGRADE id %0d for line %h, which the L1 owns", op.id, op.line));
+          send_data(op, LK_MESI_M);
+        end
+        entry.l1 = L1_OWN;
+      end
+      default: begin
+        // PUTM: memory takes the data only from the owner. A PUTM that a snoop
+        // overtook is answered and its data dropped.
+        if (entry.l1 == L1_OWN) begin
+          mem.write_line(op.line, '1, op.data);
+          entry.l1 = L1_I;
+        end else if (entry.overtaken) begin
+          bump("PUTM_DROPPED");
+        end else begin
+          fail($sformatf("PUTM id %0d for line %h, which the L1 does not own", op.id, op.line));
+        end
+        entry.overtaken = 0;
+        push_rsp(due_of(op), LK_L2_PUTACK, op.id, LK_MESI_I, 1'b0, '0);
+        bump("PUTACK");
+        entry.cur = null;
+      end
+    endcase
+  endfunction
+
+  function void enqueue(lk_l2_op op);
+    line_of(op.line).queue.push_back(op);
+    waiting[op.line] = 1;
+  endfunction
+
+  function void serve();
+    bit [33:0] keys[$];
+    foreach (waiting[key]) keys.push_back(key);
+    foreach (keys[i]) begin
+      lk_l2_line entry = lines[keys[i]];
+      if (entry.stage == STAGE_IDLE && entry.cur == null) start_op(entry, entry.queue.pop_front());
+      if (entry.queue.size() == 0) waiting.delete(keys[i]);
+    end
+  endfunction
+
+  // The beat driven in the cycle that just ended has been delivered.
+  function void delivered(lk_l2_beat item);
+    lk_l2_op   op = id_op[item.id];
+    lk_l2_line entry;
+    if (op == null) return;
+    if (item.opcode == LK_L2_PUTACK) begin
+      entry = line_of(op.line);
+      entry.putm_open = 0;
+      entry.putack_cycle = now;
+      id_state[item.id] = ID_FREE;
+      id_op[item.id] = null;
+    end else if (item.opcode == LK_L2_UPGRADEACK || item.beat == 1'b1) begin
+      id_state[item.id] = ID_GRANTED;
+    end
+  endfunction
+
+  // SNOOP RESPONSES AND GRANTACK
+  function void grantack(int id);
+    lk_l2_line entry;
+    bump("GRANTACK");
+    if (id >= LK_MSHRS || id_state[id] != ID_GRANTED) begin
+      fail($sformatf("GRANTACK id %0d without a grant", id));
+      return;
+    end
+    entry = line_of(id_op[id].line);
+    entry.stage = STAGE_IDLE;
+    entry.cur = null;
+    id_state[id] = ID_FREE;
+    id_op[id] = null;
+  endfunction
+
+  function void snoop_done(bit with_data, bit [511:0] data);
+    lk_l2_snoop head = snp_wait.pop_front();
+    lk_l2_op op = head.op;
+    lk_l2_line entry = line_of(op.line);
+    lk_outside_write write;
+    if (with_data) begin
+      if (entry.l1 == L1_OWN) begin
+        mem.write_line(op.line, '1, data);
+        entry.overtaken = 1;
+      end else if (!entry.overtaken && !entry.putm_open && entry.putack_cycle < head.taken) begin
+        fail($sformatf("ACKDATA for line %h, which the L1 neither owns nor is writing back", op.line
+             ));
+      end
+    end
+    if (op.inv) begin
+      entry.l1 = L1_I;
+      entry.others = 2;
+    end else begin
+      if (entry.l1 == L1_OWN) entry.l1 = L1_S;
+      if (entry.others == 0) entry.others = 1;
+    end
+    if (op.kind == OP_WRITE) begin
+      mem.write_dword(op.pa, op.mask, op.wdata);
+      write = new();
+      write.cycle = lk_cycle;
+      write.pa = op.pa;
+      write.mask = op.mask;
+      write.data = op.wdata;
+      writes.push_back(write);
+      bump("OUTSIDE_WRITE");
+    end
+    entry.stage = STAGE_IDLE;
+    entry.cur   = null;
+  endfunction
+
+  function void take_snoop_rsp(bit [1:0] opcode, int id, bit beat, bit [255:0] data);
+    if (ackdata_half) begin
+      ackdata_half = 0;
+      if (opcode == LK_SNPRSP_ACKDATA && beat == 1'b1) begin
+        snoop_done(1, {data, ackdata_beat0});
+        return;
+      end
+      fail("ACKDATA beat 0 is not followed by its beat 1");
+      void'(snp_wait.pop_front());
+    end
+    if (opcode == LK_SNPRSP_GRANTACK) begin
+      grantack(id);
+      return;
+    end
+    bump(opcode == LK_SNPRSP_ACK ? "ACK" : "ACKDATA");
+    if (snp_wait.size() == 0) begin
+      fail($sformatf("snoop response opcode %0d with no snoop waiting for it", opcode));
+      return;
+    end
+    if (opcode == LK_SNPRSP_ACK && beat == 1'b0) begin
+      snoop_done(0, '0);
+    end else if (opcode == LK_SNPRSP_ACKDATA && beat == 1'b0) begin
+      ackdata_half  = 1;
+      ackdata_beat0 = data;
+    end else begin
+      fail($sformatf("snoop response opcode %0d beat %0d out of order", opcode, beat));
+    end
+  endfunction
+
+  // ONE CYCLE
+  function void sample ();
+    if (rsp_cur != null) delivered(rsp_cur);
+    if (snp_valid_q && vif.snp_ready) begin
+      lk_l2_snoop taken = new();
+      taken.op = snp_out.pop_front();
+      taken.taken = now;
+      snp_wait.push_back(taken);
+      bump(taken.op.inv ? "SNPINV" : "SNPSHARED");
+    end
+    if (vif.snp_rsp_valid && snp_rsp_ready_q) begin
+      take_snoop_rsp(vif.snp_rsp_opcode, vif.snp_rsp_id, vif.snp_rsp_beat, vif.snp_rsp_data);
+    end
+    if (vif.l2_req_valid && req_ready_q) begin
+      take_request(vif.l2_req_opcode, vif.l2_req_id, vif.l2_req_line, vif.l2_req_beat,
+                   vif.l2_req_data);
+    end
+  endfunction
+
+  function void drive();
+    rsp_cur = null;
+    foreach (rsp_q[i]) begin
+      if (rsp_q[i].due <= now + 1) begin
+        rsp_cur = rsp_q[i];
+        rsp_q.delete(i);
+        break;
+      end
+    end
+    vif.l2_rsp_valid <= rsp_cur != null;
+    if (rsp_cur != null) begin
+      vif.l2_rsp_opcode <= rsp_cur.opcode;
+      vif.l2_rsp_id <= rsp_cur.id;
+      vif.l2_rsp_grant <= rsp_cur.grant;
+      vif.l2_rsp_beat <= rsp_cur.beat;
+      vif.l2_rsp_data <= rsp_cur.data;
+    end
+
+    // A snoop stays on the channel unchanged until it is taken.
+    snp_valid_q = snp_out.size() != 0;
+    vif.snp_valid <= snp_valid_q;
+    if (snp_valid_q) begin
+      vif.snp_opcode <= snp_out[0].inv ? LK_SNP_INV : LK_SNP_SHARED;
+      vif.snp_line   <= snp_out[0].line;
+    end
+
+    req_ready_q = $urandom_range(0, 99) >= req_stall_pct;
+    snp_rsp_ready_q = $urandom_range(0, 99) >= snp_rsp_stall_pct;
+    vif.l2_req_ready  <= req_ready_q;
+    vif.snp_rsp_ready <= snp_rsp_ready_q;
+  endfunction
+
+  task run();
+    drive_idle();
+    fork
+      forever begin
+        @(negedge vif.rst_n);
+        drive_idle();
+      end
+    join_none
+    forever begin
+      @(posedge vif.clk);
+      now++;
+      if (!vif.rst_n) begin
+        reset_state();
+        drive_idle();
+      end else begin
+        if (high_edges < 3) high_edges++;
+        sample ();
+        serve();
+        random_events();
+        drive();
+      end
+    end
+  endtask
+
+  // True when nothing is open or queued, for the end of a test.
+  function bit idle();
+    for (int id = 0; id < IDS; id++) if (id_state[id] != ID_FREE) return 0;
+    return waiting.size() == 0 && rsp_q.size() == 0 && snp_out.size() == 0 && snp_wait.size() == 0;
+  endfunction
+
+  function void report();
+    string line = "L2 model:";
+    foreach (count[name]) line = {line, $sformatf(" %s %0d", name, count[name])};
+    $display("%s", line);
+    if (errors != 0) $error("L2 model: %0d protocol errors", errors);
+  endfunction
+endclass
