@@ -226,3 +226,35 @@ perf: $(PERF_IDS:%=$(BUILD)/test/%/status) | check-tests
 	  [ "$$(cat $(BUILD)/test/$$id/status)" = PASS ] || failed=1; \
 	done; \
 	[ $$failed = 0 ]
+
+# TRACES
+# Each trace program is compiled, run in user-mode emulation, and turned into its
+# memory stream under $(BUILD)/traces/, which the top-level trace runs read. A
+# program that fails leaves no stream, so its runs fail on the missing file while
+# the other runs go on.
+TRACE_DIR := dv/tests/cases
+TRACE_STEMS := $(patsubst $(TRACE_DIR)/%.c,%,$(wildcard $(TRACE_DIR)/trace_*.c))
+TRACE_STREAMS := $(TRACE_STEMS:%=$(BUILD)/traces/%.stream)
+TRACE_CC := riscv64-unknown-elf-gcc
+TRACE_CFLAGS := -O1 -march=rv64gc -mabi=lp64d --specs=picolibc.specs -nostartfiles -Wall -Werror
+TRACE_START := $(TRACE_DIR)/trace_start.S
+TRACE_LINK := $(TRACE_DIR)/trace.ld
+TRACE_RUNS := $(foreach id,$(TEST_IDS),$(if $(findstring .+TEST-trace,$(id)),$(id)))
+
+.PHONY: traces
+
+traces: $(TRACE_STREAMS)
+	@for stream in $^; do [ -f $$stream ] || { echo "FAILED      traces ($$stream was not written)"; exit 1; }; done
+	@echo "traces: $(words $^) streams in $(BUILD)/traces"
+
+$(BUILD)/traces/%.stream: $(TRACE_DIR)/%.c $(TRACE_START) $(TRACE_LINK) scripts/qemu_stream.py
+	@mkdir -p $(@D); rm -f $@; \
+	if ! $(TRACE_CC) $(TRACE_CFLAGS) -T $(TRACE_LINK) $(TRACE_START) $< -o $(@:.stream=.elf) > $(@:.stream=.build.log) 2>&1; then \
+	  cat $(@:.stream=.build.log); echo "FAILED      trace $* (log $(@:.stream=.build.log))"; \
+	elif ! python3 scripts/qemu_stream.py $(@:.stream=.elf) $@; then \
+	  echo "FAILED      trace $*"; \
+	fi
+
+# The streams are made before any trace run, which is told where to find them.
+$(TRACE_RUNS:%=$(BUILD)/test/%/status): $(TRACE_STREAMS)
+$(TRACE_RUNS:%=$(BUILD)/test/%/status): SIM_FLAGS += +TRACE_DIR=$(BUILD)/traces
