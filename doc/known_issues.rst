@@ -69,3 +69,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        Committed stores leave the SQ at about one every two cycles, so
        ``alloc_ready`` is low about half the time. The 4-cycle load-to-use
        latency is met.
+   * - Disambiguation reference model
+     - The ``dis`` testbench model and the RTL follow one reading of the unit
+       note, so that test is not independent of the design.

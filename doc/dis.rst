@@ -1,0 +1,416 @@
+Disambiguation unit
+===================
+
+The disambiguation unit (``lk_dis``) decides which stores and line events
+must search the load queue, and turns the search results into violations.
+Each thread has a counting Bloom filter over the lines of its resident loads.
+A store of the thread probes the filter at S3 and searches the LQ store CAM at
+S4 on a hit. Snoop invalidations, evictions and the sibling's store buffer
+writes enter a four-entry probe queue, take an LQ snapshot in their event
+cycle, probe the filter when their turn comes and then run the LQ line CAM.
+The unit reports at most one violation per cycle to the flush controller.
+
+Filters
+-------
+
+A filter has ``FLT_COUNTERS`` counters of 3 bits (512 in the default build).
+A line is counted in the two counters that ``lk_h3_hash`` gives for it
+(``index_a`` and ``index_b``), and a probe hits when both are non-zero. The
+counters are flops, kept as three bit planes over all counters, so every
+update is a set of bitwise operations.
+
+A load half inserts its line at stage 3 when ``agu_flt_valid_s3`` names it,
+``lq_flt_ins`` shows the half as not yet inserted, and ``lq_epoch`` of the entry
+equals the half's epoch. The insert is passed to the LQ on ``s3_flt_*`` with
+both indices in the same cycle, so the LQ records exactly what is counted. A
+split load inserts each half in its own stage 3. The counters take the insert
+in the next cycle from a register, and in that cycle a probe also matches the
+registered insert's indices, so a load is seen by every probe from the cycle
+after its stage 3.
+
+Removals arrive on the LQ's five removal lanes, each carrying up to two halves
+with their two indices. All five lanes are taken in every cycle, so
+``flt_walk_ready`` is high from the first cycle after reset. The lanes are
+registered on entry and counted in the next cycle. A late decrement only keeps
+a counter high for one more cycle, which can add a search but never hide a
+load. With inserts and removals both registered, the counter update starts
+from flops. Per counter and cycle the unit adds up to 4 increments (two
+pipes, two hashes) and subtracts up to 20 decrements.
+
+Each filter also counts its resident halves (inserted, and not yet counted
+as removed).
+
+Full-search mode
+~~~~~~~~~~~~~~~~
+
+A counter whose new value would pass 7 puts its thread in full-search mode
+from the next cycle. In that mode every probe of the thread hits, the
+counters hold their values, and inserts and removals only change the
+resident count. In the first cycle
+in which the thread has no resident half, its counters are loaded with that
+cycle's inserts (zero elsewhere) and the mode ends, so it takes effect from
+the next cycle. The mode of each thread is output on ``dis_flt_mode``.
+
+``reg_full_search[t]`` (CONTROL.FULL_SEARCH) also makes every probe of thread
+``t`` hit. It does not change the counters.
+
+Outside full-search mode every counter equals the number of resident halves
+of its thread that hash to it, counting a half twice if both of its hashes
+name that counter. A counter is therefore never zero while a half on a line
+that maps to it is resident.
+
+Store probes
+------------
+
+A translated store half in S3 (``agu_sta_*_s3``) probes its own thread's
+filter with the line of its PA. On a hit it goes to the LQ store CAM in S4 on
+``scam_*``, with the half's word and mask in the half's own position of the
+port and a zero mask in the other. The LQ returns the oldest stale load in
+S5, and the violation goes out in that cycle. A store whose PA was written at
+the end of S2 in cycle ``t`` thus probes in ``t+1``, searches in ``t+2`` and
+reports in ``t+3``. A store half that a kill of its thread covers in its S3
+cycle does not search.
+
+Probe queue
+-----------
+
+Line events
+~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Source
+     - Entries
+   * - Snoop invalidation or eviction
+     - ``dc_sb_lev_valid`` with ``dc_sb_lev_inv``
+     - one for thread 0 and one for thread 1
+   * - Store buffer write of thread ``w``
+     - ``dc_sbw_valid``, ``dc_sbw_thread``
+     - one for the other thread
+
+A line event without ``inv`` (a snoop that leaves the line shared) makes no
+entry. The store buffer write event is the L1's report of the first written
+doubleword, which is the first cycle in which a stage 3 read could see the new
+data, because the L1 grants no write to a line that a stage 2 load reads in
+the same cycle. ``sb_lev_*`` of the store buffer comes after the whole write
+and is not used.
+
+Entries and snapshots
+~~~~~~~~~~~~~~~~~~~~~
+
+The queue has ``LK_PROBE_QUEUE`` (4) entries, and entry ``s`` owns LQ
+snapshot slot ``s``. An entry holds its thread, its line, the line's two
+filter indices and its age. Up to three entries arrive in one cycle, in the
+order invalidation thread 0, invalidation thread 1, store buffer write, and
+each takes the lowest-numbered entry that was free at the start of the cycle.
+In the same cycle ``lsnap_valid[s]`` and ``lsnap_thread[s]`` tell the LQ to
+capture the snapshot of that thread into slot ``s``. Two entries of one thread
+written in one cycle receive the same snapshot.
+
+Probe and search
+~~~~~~~~~~~~~~~~
+
+In every cycle the oldest entry not yet probed reads its thread's filter
+(the probe stage). In the next cycle (the search stage) a hit drives
+``lcam_valid`` with the entry's slot and line, and a miss ends the entry. The
+LQ result comes in the cycle after the search (the result stage). The filter
+is read after the event cycle on purpose, because a load that inserts in the
+event cycle is visible only from the next one. A load that inserts later is
+on the line only if it replays for the entry, so it has not read.
+
+An entry is pending from the cycle after its event until it ends. While it
+is pending, a stage 3 load half of the entry's thread on the entry's line
+gets ``dis_probe_replay_s3`` with the lowest such slot on
+``dis_probe_slot_s3``, and ``dis_probe_pending`` of the thread is high. An
+entry ends when the filter misses, when its search finds nothing or names a
+killed load, or when its violation has been reported or covered (see
+`Violations`_). ``dis_probe_done[s]`` is high in the cycle after slot ``s``
+ended, which is also the first cycle in which the slot can take a new event.
+
+Room
+~~~~
+
+Events cannot wait, so both readies promise room for every event that can
+still arrive. In each cycle we count
+
+- the entries in use,
+- the entries arriving in the cycle,
+- the store buffer writes that may still give an event: those seen on
+  ``sb_dc_wr_valid`` (a new request that writes a bank) minus the write events
+  received.
+
+A new request is seen in the cycle after the store buffer sent it, and its
+event comes at least two cycles later. With ``need`` the sum above,
+``dis_lev_ready`` is high when ``need + 2 <= 4``, and ``dis_sb_ready`` when
+``need + 1 <= 4`` with two more entries added while ``dis_lev_ready`` is high.
+An invalidation decided under a ready and a write sent under a ready therefore
+find their entries, and an idle queue keeps both readies high.
+
+Violations
+----------
+
+A store CAM result counts when ``scam_hit`` is high and the named load is not
+covered by the kill of its thread in the previous cycle, the cycle in which
+the CAM ran against the LQ as it was before that kill. A line result is
+judged in the same way. Each thread has one held line violation.
+
+In each cycle, per thread:
+
+#. the line result of the cycle and the held line violation merge, the older
+   load standing for both,
+#. a store violation of the thread wins over that load if its load is older.
+
+The store violation's thread is reported if there is one, because the store
+completes in S5 and the core could commit the stale load in the next cycle.
+Otherwise, when both threads have a candidate, they alternate. The other
+thread's candidate is held, and its searches stay pending, which keeps the
+loads that make it stale from reading. A held violation whose load a kill of
+its thread covers is dropped in the kill's cycle. Every search that a
+reported violation covers (the reported one and those of the same thread
+merged into it) ends in that cycle.
+
+A kill does not end probe queue entries. The loads older than the kill point
+stay in the LQ, and an entry's search must still judge them.
+
+A violation carries the load's ROB id and PC. ``dis_viol_store`` is high for
+a store CAM violation, which also carries the store's SQ index and ROB id on
+``dis_viol_sq`` and ``dis_viol_store_rob`` for the dependence predictor.
+These are zero for a line violation.
+
+Counter events
+--------------
+
+``dis_event_inc`` has the layout of ``reg_event_inc``, with zero in every
+field except these four per thread.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Events per cycle
+   * - FLT_PROBES
+     - a store half in S3, and the probe queue's filter probe
+   * - LQ_SEARCHES
+     - ``scam_valid`` and ``lcam_valid``
+   * - NEEDLESS
+     - a store CAM or line search result without a hit
+   * - VIOLATIONS
+     - ``dis_viol_valid``
+
+Ports
+-----
+
+``P`` is 2 (load pipes), ``I`` the LQ index width, ``J`` the SQ index width
+and ``F`` the filter index width. Vectors have pipe, lane, slot or thread 0 in
+the low bits.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - 1, 1
+     - in
+     - clock, active-low asynchronous reset
+   * - ``agu_flt_valid_s3``, ``agu_flt_thread_s3``, ``agu_flt_lq_s3``, ``agu_flt_epoch_s3``, ``agu_flt_half_s3``, ``agu_flt_line_s3``
+     - P, P, P x I, P, P, P x 34
+     - in
+     - stage 3 load half with a translation
+   * - ``lq_epoch``, ``lq_flt_ins``
+     - LQ entries, 2 x LQ entries
+     - in
+     - entry epochs and inserted halves (LQ)
+   * - ``s3_flt_valid``, ``s3_flt_lq``, ``s3_flt_epoch``, ``s3_flt_half``, ``s3_flt_idx``
+     - P, P x I, P, P, P x 2 x F
+     - out
+     - insert made, to the LQ, index_a in the low bits
+   * - ``dis_probe_replay_s3``, ``dis_probe_slot_s3``
+     - P, P x 2
+     - out
+     - the stage 3 half replays on a pending search, and its slot
+   * - ``rm_thread``, ``rm_flt_valid``, ``rm_flt_idx``
+     - 5, 5 x 2, 5 x 2 x 2 x F
+     - in
+     - removal lanes (LQ)
+   * - ``flt_walk_ready``
+     - 1
+     - out
+     - removal walk accepted, register
+   * - ``agu_sta_valid_s3``, ``agu_sta_thread_s3``, ``agu_sta_rob_s3``, ``agu_sta_sq_s3``
+     - 1, 1, 8, J
+     - in
+     - store half in S3
+   * - ``agu_sta_half_s3``, ``agu_sta_word_s3``, ``agu_sta_mask_s3``
+     - 1, 37, 8
+     - in
+     - its half, PA[39:3] and bytes
+   * - ``scam_valid``, ``scam_thread``, ``scam_rob``, ``scam_word``, ``scam_mask``
+     - 1, 1, 8, 2 x 37, 2 x 8
+     - out
+     - store CAM search in S4, registers
+   * - ``scam_hit``, ``scam_ld_rob``, ``scam_ld_pc``
+     - 1, 8, 48
+     - in
+     - oldest stale load in S5 (LQ)
+   * - ``dc_sb_lev_valid``, ``dc_sb_lev_line``, ``dc_sb_lev_inv``
+     - 1, 34, 1
+     - in
+     - L1 line event
+   * - ``dis_lev_ready``
+     - 1
+     - out
+     - room for an invalidation in the next cycle
+   * - ``dc_sbw_valid``, ``dc_sbw_thread``, ``dc_sbw_line``
+     - 1, 1, 34
+     - in
+     - first doubleword of a store buffer write written (L1)
+   * - ``sb_dc_wr_valid``, ``dc_sb_wr_ready``, ``sb_dc_wr_banks``
+     - 1, 1, 8
+     - in
+     - store buffer write request to the L1, observed
+   * - ``dis_sb_ready``
+     - 1
+     - out
+     - room for a store buffer write sent in this cycle
+   * - ``lsnap_valid``, ``lsnap_thread``
+     - 4, 4
+     - out
+     - capture the thread's snapshot into each marked slot
+   * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
+     - 1, 2, 34
+     - out
+     - line search, from registers
+   * - ``lcam_hit``, ``lcam_ld_rob``, ``lcam_ld_pc``
+     - 1, 8, 48
+     - in
+     - oldest load to flush (LQ)
+   * - ``dis_probe_pending``, ``dis_probe_done``
+     - 2, 4
+     - out
+     - a search of the thread is pending, the slot's search ended (register)
+   * - ``kill_valid``, ``kill_rob``
+     - 2, 2 x 8
+     - in
+     - kill of each thread (flush controller)
+   * - ``dis_viol_valid``, ``dis_viol_thread``, ``dis_viol_rob``, ``dis_viol_pc``
+     - 1, 1, 8, 48
+     - out
+     - violation: the load to flush from
+   * - ``dis_viol_store``, ``dis_viol_sq``, ``dis_viol_store_rob``
+     - 1, J, 8
+     - out
+     - found by a store, with the store's SQ index and ROB id
+   * - ``reg_full_search``
+     - 2
+     - in
+     - CONTROL.FULL_SEARCH
+   * - ``dis_flt_mode``
+     - 2
+     - out
+     - the thread is in full-search mode, register
+   * - ``dis_event_inc``
+     - 64
+     - out
+     - counter events
+
+The module takes ``LQ_ENTRIES``, ``SQ_ENTRIES`` and ``FLT_COUNTERS``.
+
+Rules for the neighbours
+------------------------
+
+- The LQ captures a snapshot into every slot whose ``lsnap_valid`` bit is set,
+  each for the thread on its ``lsnap_thread`` bit, up to three slots in one
+  cycle. This replaces the LQ note's single ``lsnap_slot``, because an
+  invalidation needs a snapshot of each thread in its event cycle.
+- The pipes send ``agu_flt_*_s3`` only for live loads that no earlier kill
+  removed. A kill in the same cycle is allowed, and the LQ's walk removes the
+  insert.
+- The L1 decides an invalidation only while ``dis_lev_ready`` is high and
+  shows it in the next cycle. The store buffer sends a write only while
+  ``dis_sb_ready`` is high, and every write request with a bank gives exactly
+  one ``dc_sbw_valid``, two or more cycles after the request register shows it.
+- The register block shows ``dis_flt_mode`` and adds ``dis_event_inc`` to
+  its counters.
+- The flush controller takes ``dis_viol_*`` in the cycle it is presented.
+
+Timing
+------
+
+``scam_*``, ``flt_walk_ready``, ``dis_flt_mode`` and ``dis_probe_done`` are
+registers, and ``lcam_*`` come from registers through the entry read.
+``dis_viol_*`` are combinational from the LQ's result registers. The kill
+checks and the three ROB compares (line result against held load, store load
+against each) run side by side, followed by the thread select, because the
+flush controller turns the violation into the kill of every queue in the same
+cycle. The readies are combinational from the entries, the event registers of
+the L1 and the request register of the store buffer, and
+``dis_probe_replay_s3`` from a 34-bit compare with every entry. ``s3_flt_*``
+follow the stage 3 line through the hash and the read of ``lq_flt_ins`` and
+``lq_epoch``. The counter update starts from the insert and removal
+registers, adds up to 24 one-hot vectors per plane, adds and subtracts over
+all counters, and sets the mode through an OR over all counters.
+
+We synthesized ``lk_dis`` alone at 512 counters with the slow-corner RVT
+libraries of the PDK and the block's port budget (inputs arriving at 40 % of
+the period, outputs due at 60 %). It meets 3.125 ns by 28 ps in the estimate
+of the layout, with 182,820 cells, 3,838 of them flops. The latest paths run
+from ``lcam_ld_rob`` to ``dis_viol_rob``, which the budget holds to a fifth of
+the period, and through the filter update into the mode register, which
+arrives at 3.0 ns. Built the same way at 2,048 counters (710,101 cells, 13,118
+flops), the unit misses the clock by 21 ps in that estimate, on the path from
+the removal registers through the counter update and the wider OR into the
+mode register (68 cells).
+
+Reset
+-----
+
+Reset clears every counter, the resident counts and the modes, empties the
+probe queue and the search pipeline, drops held violations and the store
+probes in S4 and S5, and clears the count of writes in flight. The readies and
+``flt_walk_ready`` are low in the first cycle after reset and rise in the
+second.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/dis``) drives the unit with an LQ, L1 and store
+buffer environment and checks every output in every cycle against a reference
+model written from this note (``dis_model.sv``). The model keeps the counts of
+every counter, the modes and resident counts, and computes the hashes from the
+H3 matrices by columns. The environment keeps loads with their lines, records
+inserts as the LQ does and returns them on removal lanes, answers each CAM
+search with a random result in the next cycle, sends invalidations only after
+a ready and store buffer writes under the two-write limit. In every cycle it
+checks that every resident half's counters are non-zero, and every 32 cycles
+that all counters equal the model's.
+
+Directed cases cover saturation by eight loads on one line with the other
+thread's counters untouched, a search in full-search mode, the drain back to
+an all-zero filter, the S5 timing of a store violation with the half in its
+place on the CAM port, the older load winning when a store and a line search
+of one thread meet, a line violation waiting for the other thread's store
+violation across a flush of that other thread, and a held violation dropped
+by a kill of its own thread. Random phases run with events and full search
+dense enough to fill the queue, with dense loads and kills, and with a reset
+in mid-traffic. The run fails unless both readies went low, the queue was
+full, three events arrived in one cycle, every slot was used, a violation was
+held, and needless searches, probe replays, and both kinds of violation were
+seen. It runs at 512, 256 and 2,048 counters, and also builds and passes in
+Verilator.
+
+The bound checkers (``dv/sva/lk_dis_chk.sv``) keep shadow counts from the
+filter's own inputs and assert that outside full-search mode no resident half
+has a zero counter and every counter is exact, that the mode holds until the
+thread drains and then ends, that invalidations and writes come only under
+their readies, that every arrival finds a free entry, that searches and
+results name valid entries, that every entry ends within 64 cycles, that a
+store violation goes out in its S5, and that no violation names a load the
+previous cycle's kill removed.
+
+The model was written from this note by the author of the RTL, so it shares
+its reading of the note.

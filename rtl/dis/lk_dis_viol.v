@@ -1,0 +1,234 @@
+// Violation choice between the store CAM, the line searches and their held results.
+module lk_dis_viol #(
+    parameter LQ_ENTRIES   = 72,
+    parameter SQ_ENTRIES   = 56,
+    parameter FLT_COUNTERS = 512
+) (
+    clk,
+    rst_n,
+
+    kill_valid,
+    kill_rob,
+
+    store_valid,
+    store_thread,
+    store_rob,
+    store_sq,
+    scam_hit,
+    scam_ld_rob,
+    scam_ld_pc,
+
+    result_valid,
+    result_slot,
+    result_thread,
+    lcam_hit,
+    lcam_ld_rob,
+    lcam_ld_pc,
+    line_done,
+
+    dis_viol_valid,
+    dis_viol_thread,
+    dis_viol_rob,
+    dis_viol_pc,
+    dis_viol_store,
+    dis_viol_sq,
+    dis_viol_store_rob
+);
+
+  // Shared include files declare more constants than one unit uses.
+  /* verilator lint_off UNUSEDPARAM */
+  `include "lk_defs.vh"
+  `include "lk_sizes.vh"
+  /* verilator lint_on UNUSEDPARAM */
+
+  localparam T = LK_THREADS;
+  localparam Q = LK_PROBE_QUEUE;
+  localparam SLOT_W = $clog2(LK_PROBE_QUEUE);
+  localparam RW = LK_ROB_W;
+  localparam JW = LK_SQ_IDX_W;
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire [T-1:0] kill_valid;
+  input wire [T*RW-1:0] kill_rob;
+
+  input wire store_valid;
+  input wire [LK_TID_W-1:0] store_thread;
+  input wire [RW-1:0] store_rob;
+  input wire [JW-1:0] store_sq;
+  input wire scam_hit;
+  input wire [RW-1:0] scam_ld_rob;
+  input wire [LK_PC_W-1:0] scam_ld_pc;
+
+  input wire result_valid;
+  input wire [SLOT_W-1:0] result_slot;
+  input wire [LK_TID_W-1:0] result_thread;
+  input wire lcam_hit;
+  input wire [RW-1:0] lcam_ld_rob;
+  input wire [LK_PC_W-1:0] lcam_ld_pc;
+  output reg [Q-1:0] line_done;
+
+  output wire dis_viol_valid;
+  output wire [LK_TID_W-1:0] dis_viol_thread;
+  output reg [RW-1:0] dis_viol_rob;
+  output reg [LK_PC_W-1:0] dis_viol_pc;
+  output reg dis_viol_store;
+  output wire [JW-1:0] dis_viol_sq;
+  output wire [RW-1:0] dis_viol_store_rob;
+
+  integer thread;
+
+  // ROB ORDER
+  // Ids of one thread lie within a 128-op window of the 256 ids.
+  function is_older;
+    input [RW-1:0] first;
+    input [RW-1:0] second;
+    reg [RW-1:0] gap;
+    begin
+      gap = first - second;
+      is_older = gap[RW-1];
+    end
+  endfunction
+
+  function covered;
+    input [RW-1:0] rob;
+    input [RW-1:0] from;
+    reg [RW-1:0] gap;
+    begin
+      gap = rob - from;
+      covered = !gap[RW-1];
+    end
+  endfunction
+
+  // KILLS OF THE LAST CYCLE
+  // The CAMs judged the LQ before the kill of their cycle took effect, so a
+  // result naming a load that kill removed is dropped.
+  reg [T-1:0] kill_valid_q;
+  reg [T*RW-1:0] kill_rob_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) kill_valid_q <= {T{1'b0}};
+    else kill_valid_q <= kill_valid;
+  end
+
+  always @(posedge clk) kill_rob_q <= kill_rob;
+
+  wire store_ok = store_valid && scam_hit && !(kill_valid_q[store_thread] && covered(
+      scam_ld_rob, kill_rob_q[store_thread*RW+:RW]
+  ));
+  wire line_ok = result_valid && lcam_hit && !(kill_valid_q[result_thread] && covered(
+      lcam_ld_rob, kill_rob_q[result_thread*RW+:RW]
+  ));
+
+  // HELD LINE VIOLATIONS
+  reg [T-1:0] hold_valid_q;
+  reg [RW-1:0] hold_rob_q[0:T-1];
+  reg [LK_PC_W-1:0] hold_pc_q[0:T-1];
+  reg [Q-1:0] hold_slots_q[0:T-1];
+  reg rr_q;  // thread that goes first when both hold a line violation
+
+  // CANDIDATES PER THREAD
+  // A line result joins its thread's held one, and the older load stands for
+  // both. The store CAM result then competes with that load. The three ROB
+  // compares run side by side, because the result feeds the kill of every
+  // queue in the same cycle.
+  reg [T-1:0] line_valid;
+  reg [T-1:0] line_new;  // the line result stands for the thread's line violations
+  reg [RW-1:0] line_rob[0:T-1];
+  reg [LK_PC_W-1:0] line_pc[0:T-1];
+  reg [Q-1:0] line_slots[0:T-1];
+  reg [T-1:0] cand_valid;
+  reg [T-1:0] cand_store;
+  reg [RW-1:0] cand_rob[0:T-1];
+  reg [LK_PC_W-1:0] cand_pc[0:T-1];
+  reg [Q-1:0] result_hot;
+  reg [T-1:0] result_mine;
+  reg [T-1:0] store_mine;
+  reg store_over_result;
+  reg [T-1:0] result_over_hold;
+  reg [T-1:0] store_over_hold;
+
+  always @(*) begin
+    result_hot = {Q{1'b0}};
+    result_hot[result_slot] = 1'b1;
+    store_over_result = is_older(scam_ld_rob, lcam_ld_rob);
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      result_mine[thread] = line_ok && result_thread == thread[LK_TID_W-1:0];
+      store_mine[thread] = store_ok && store_thread == thread[LK_TID_W-1:0];
+      result_over_hold[thread] = is_older(lcam_ld_rob, hold_rob_q[thread]);
+      store_over_hold[thread] = is_older(scam_ld_rob, hold_rob_q[thread]);
+
+      line_new[thread] = result_mine[thread] && (!hold_valid_q[thread] || result_over_hold[thread]);
+      line_valid[thread] = hold_valid_q[thread] || result_mine[thread];
+      line_rob[thread] = line_new[thread] ? lcam_ld_rob : hold_rob_q[thread];
+      line_pc[thread] = line_new[thread] ? lcam_ld_pc : hold_pc_q[thread];
+      line_slots[thread] = (hold_valid_q[thread] ? hold_slots_q[thread] : {Q{1'b0}}) |
+          (result_mine[thread] ? result_hot : {Q{1'b0}});
+
+      cand_store[thread] = store_mine[thread] && (!line_valid[thread] ||
+          (line_new[thread] ? store_over_result : store_over_hold[thread]));
+      cand_valid[thread] = line_valid[thread] || store_mine[thread];
+      cand_rob[thread] = cand_store[thread] ? scam_ld_rob : line_rob[thread];
+      cand_pc[thread] = cand_store[thread] ? scam_ld_pc : line_pc[thread];
+    end
+  end
+
+  // CHOICE
+  // The flush controller takes one violation per cycle. A store violation
+  // goes out in its S5, because the store completes in that cycle and the
+  // core could commit the stale load next. Line violations can wait, because
+  // their pending search holds the loads that make them stale.
+  reg [LK_TID_W-1:0] chosen;
+
+  always @(*) begin
+    if (store_ok) chosen = store_thread;
+    else if (&cand_valid) chosen = rr_q;
+    else chosen = cand_valid[1];
+  end
+
+  assign dis_viol_valid = |cand_valid;
+  assign dis_viol_thread = chosen;
+  assign dis_viol_sq = dis_viol_store ? store_sq : {JW{1'b0}};
+  assign dis_viol_store_rob = dis_viol_store ? store_rob : {RW{1'b0}};
+
+  always @(*) begin
+    dis_viol_rob   = cand_rob[chosen];
+    dis_viol_pc    = cand_pc[chosen];
+    dis_viol_store = cand_store[chosen];
+  end
+
+  // HOLD UPDATE AND FINISHED SEARCHES
+  // A search ends when its result is reported, when an older violation of its
+  // thread is reported, or when a kill removes the load it names.
+  reg [T-1:0] hold_keep;
+
+  always @(*) begin
+    line_done = (result_valid && !line_ok) ? result_hot : {Q{1'b0}};
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      hold_keep[thread] = line_valid[thread] &&
+          !(dis_viol_valid && chosen == thread[LK_TID_W-1:0]) &&
+          !(kill_valid[thread] && covered(line_rob[thread], kill_rob[thread*RW+:RW]));
+      if (line_valid[thread] && !hold_keep[thread]) line_done = line_done | line_slots[thread];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hold_valid_q <= {T{1'b0}};
+      rr_q <= 1'b0;
+    end else begin
+      hold_valid_q <= hold_keep;
+      if (!store_ok && (&cand_valid)) rr_q <= ~chosen;
+    end
+  end
+
+  always @(posedge clk) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      hold_rob_q[thread]   <= line_rob[thread];
+      hold_pc_q[thread]    <= line_pc[thread];
+      hold_slots_q[thread] <= line_slots[thread];
+    end
+  end
+
+endmodule
