@@ -54,4 +54,9 @@ rtl/dc/lk_dc_drain.v
 rtl/dc/lk_dc_svc.v
 rtl/dc/lk_dc_l2.v
 rtl/dc/lk_dc.v
+rtl/mdp/lk_mdp_hash.v
+rtl/mdp/lk_mdp_ssit.v
+rtl/mdp/lk_mdp_lfst.v
+rtl/mdp/lk_mdp_train.v
+rtl/mdp/lk_mdp.v
 rtl/lk_lsu.v

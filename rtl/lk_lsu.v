@@ -587,12 +587,11 @@ module lk_lsu #(
   wire [T-1:0] reg_full_search;
   wire [LK_CTRL_SSIT_CLEAR_W-1:0] reg_ssit_clear_log2;
 
-  // DISAMBIGUATION AND PREDICTOR TIES
-  // Idle values until lk_dis and lk_mdp are instantiated: no filter insert, no
-  // pending line search, no store or line CAM search, no violation, no filter
-  // events, a probe queue that always has room, and no dependence prediction.
-  // The wires carry the names of the disambiguation note, and lk_mdp drives
-  // pred_valid and pred_sq directly.
+  // DISAMBIGUATION TIES
+  // Idle values until lk_dis is instantiated: no filter insert, no pending line
+  // search, no store or line CAM search, no violation, no filter events and a
+  // probe queue that always has room. The wires carry the names of the
+  // disambiguation note.
   wire [P-1:0] dis_probe_replay_s3 = {P{1'b0}};
   wire [P*SLOT_W-1:0] dis_probe_slot_s3 = {P * SLOT_W{1'b0}};
   wire [P-1:0] s3_flt_valid = {P{1'b0}};
@@ -617,14 +616,14 @@ module lk_lsu #(
   wire [LK_TID_W-1:0] dis_viol_thread = {LK_TID_W{1'b0}};
   wire [LK_ROB_W-1:0] dis_viol_rob = {LK_ROB_W{1'b0}};
   wire [LK_PC_W-1:0] dis_viol_pc = {LK_PC_W{1'b0}};
+  wire dis_viol_store = 1'b0;
+  wire [JW-1:0] dis_viol_sq = {JW{1'b0}};
   wire dis_sb_ready = 1'b1;
   wire dis_lev_ready = 1'b1;
   wire [REG_EVENT_W-1:0] dis_event_inc = {REG_EVENT_W{1'b0}};
 
-  assign pred_valid = {L{1'b0}};
-  assign pred_sq = {L * JW{1'b0}};
 
-  // Outputs whose only consumers are lk_dis and lk_mdp
+  // Outputs whose only consumer is lk_dis
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_dis_mdp_inputs = ^{
     agu_flt_valid_s3, agu_flt_thread_s3, agu_flt_lq_s3, agu_flt_epoch_s3, agu_flt_half_s3,
@@ -634,7 +633,7 @@ module lk_lsu #(
     lq_scam_hit, lq_scam_lq, lq_scam_ld_rob, lq_scam_ld_pc,
     lq_lcam_hit, lq_lcam_thread, lq_lcam_lq, lq_lcam_ld_rob, lq_lcam_ld_pc,
     dc_sbw_valid, dc_sbw_thread, dc_sbw_line,
-    reg_mdp_enable, reg_full_search, reg_ssit_clear_log2
+    reg_full_search
   };
 
   // Outputs that no unit takes
@@ -679,6 +678,36 @@ module lk_lsu #(
       .sq_free       (sq_free),
       .alloc_lq_count(alloc_lq_count),
       .alloc_sq_count(alloc_sq_count)
+  );
+
+  // DEPENDENCE PREDICTOR
+  lk_mdp #(
+      .LQ_ENTRIES  (LQ_ENTRIES),
+      .SQ_ENTRIES  (SQ_ENTRIES),
+      .FLT_COUNTERS(FLT_COUNTERS)
+  ) u_mdp (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .alloc_valid        (alloc_valid),
+      .alloc_thread       (alloc_thread),
+      .alloc_kind         (alloc_kind),
+      .alloc_rob          (alloc_rob),
+      .alloc_pc           (alloc_pc),
+      .alloc_ready        (alloc_ready),
+      .alloc_sq           (alloc_sq),
+      .pred_valid         (pred_valid),
+      .pred_sq            (pred_sq),
+      .stc_valid          (stc_valid),
+      .stc_sq             (stc_sq),
+      .kill_valid         (rpl_kill_valid),
+      .kill_rob           (rpl_kill_rob),
+      .dis_viol_valid     (dis_viol_valid),
+      .dis_viol_thread    (dis_viol_thread),
+      .dis_viol_pc        (dis_viol_pc),
+      .dis_viol_store     (dis_viol_store),
+      .dis_viol_sq        (dis_viol_sq),
+      .reg_mdp_enable     (reg_mdp_enable),
+      .reg_ssit_clear_log2(reg_ssit_clear_log2)
   );
 
   // PIPE CONTROL

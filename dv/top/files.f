@@ -18,4 +18,5 @@ dv/sva/lk_rpl_chk.sv
 dv/sva/lk_sb_chk.sv
 dv/sva/lk_tlb_chk.sv
 dv/sva/lk_dc_chk.sv
+dv/sva/lk_mdp_chk.sv
 dv/top/tb.sv
