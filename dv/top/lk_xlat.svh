@@ -1,0 +1,349 @@
+// PAGE TABLES, LEVEL CHANGES AND FAULT PREDICTION FOR +XLAT=2
+class lk_xlat_page;
+  bit [63:0] va;
+  bit [39:0] pa;
+  int level;
+  bit [63:0] pte;
+  bit own;  // a page of the thread's own pool, which may be remapped
+endclass
+
+// Each thread has four roots: Sv39 and Sv48, each twice, all mapping the same
+// pages. Switching between the two copies of a mode changes satp without
+// changing any translation, so it can happen while walks are in flight.
+class lk_xlat;
+  localparam int PTE_V = 0;
+  localparam int PTE_R = 1;
+  localparam int PTE_W = 2;
+  localparam int PTE_X = 3;
+  localparam int PTE_U = 4;
+  localparam int PTE_G = 5;
+  localparam int PTE_A = 6;
+  localparam int PTE_D = 7;
+
+  // VA AND PA REGIONS
+  localparam bit [63:0] MEGA_VA = 64'h10_0000_0000;  // 2 MiB leaves
+  localparam bit [39:0] MEGA_PA = 40'hA_0000_0000;
+  localparam bit [63:0] GIGA_VA = 64'h20_0000_0000;  // 1 GiB leaves
+  localparam bit [39:0] GIGA_PA = 40'hC0_0000_0000;
+  localparam bit [63:0] TERA_VA = 64'h1000_0000_0000;  // 512 GiB leaf, Sv48 only
+  localparam bit [39:0] TERA_PA = 40'h80_0000_0000;
+  localparam bit [63:0] REFUSED_VA = 64'h30_0000_0000;  // leaf table reads refused
+  localparam bit [39:0] REFUSED_PA = 40'hB_0000_0000;
+
+  lk_core core;
+  lk_gen gen;
+  lk_ptw_model ptw;
+
+  // KNOBS
+  int change_per_mille = 4;  // level changes and remaps at quiet points
+  int satp_per_mille = 6;  // switches between the copies of a mode
+  int sfence_per_mille = 6;
+
+  // TABLES
+  bit [43:0] roots[2][2][2];  // thread, Sv48, copy
+  int copy[2];
+  int sv48[2];
+  lk_xlat_page pages[2][$];
+
+  // CHANGE IN PROGRESS
+  bit holding[2];
+  longint release_at[2];
+  int changes;
+  int remaps;
+  int satp_switches;
+  int sfences;
+
+  function new(lk_core core, lk_gen gen, lk_ptw_model ptw);
+    this.core = core;
+    this.gen  = gen;
+    this.ptw  = ptw;
+  endfunction
+
+  static function bit [15:0] asid_of(int t, int copy_index);
+    return 16'(1 + t + 2 * copy_index);
+  endfunction
+
+  // Flags of a 4 KiB page or superpage: mostly usable, with every way to fault.
+  function bit [63:0] pick_pte(bit [39:0] pa, int level, bit misalign);
+    bit [7:0] flags;
+    bit [63:0] pte;
+    int roll = $urandom_range(99);
+    bit [39:0] frame = misalign ? pa + 40'h1000 : pa;
+    if (roll < 45) flags = 8'hc7;  // D A W R V
+    else if (roll < 52) flags = 8'he7;  // global
+    else if (roll < 62) flags = 8'hd7;  // user
+    else if (roll < 67) flags = 8'hc3;  // read-only
+    else if (roll < 71) flags = 8'h87;  // A clear
+    else if (roll < 75) flags = 8'h47;  // D clear
+    else if (roll < 80) flags = 8'hc9;  // execute-only
+    else if (roll < 84) flags = 8'hcb;  // read and execute
+    else if (roll < 87) flags = 8'hc5;  // W without R
+    else if (roll < 90) flags = 8'h00;  // invalid
+    else flags = 8'hc7;
+    pte = {10'h0, 16'h0, frame[39:12], 2'b00, flags};
+    if (roll >= 90 && roll < 95) pte[60] = 1'b1;  // reserved bits
+    else if (roll >= 95) pte[50] = 1'b1;  // PPN above the PA
+    return pte;
+  endfunction
+
+  function void add(int t, bit [63:0] va, bit [39:0] pa, int level, bit own, bit misalign = 0);
+    lk_xlat_page page = new();
+    page.va = va;
+    page.pa = pa;
+    page.level = level;
+    page.own = own;
+    page.pte = pick_pte(pa, level, misalign);
+    pages[t].push_back(page);
+  endfunction
+
+  function void write_page(int t, lk_xlat_page page);
+    for (int s = 0; s < 2; s++) begin
+      for (int c = 0; c < 2; c++) begin
+        int mode = s ? LK_SATP_SV48 : LK_SATP_SV39;
+        if (page.level >= ptw.levels_of(mode) || !canonical(page.va, mode)) continue;
+        ptw.map_pte(roots[t][s][c], mode, page.va[47:0], page.level, page.pte);
+      end
+    end
+  endfunction
+
+  static function bit canonical(bit [63:0] va, int mode);
+    if (mode == LK_SATP_SV39) return va[63:38] == '0 || va[63:38] == '1;
+    return va[63:47] == '0 || va[63:47] == '1;
+  endfunction
+
+  // BUILD
+  function void build();
+    ptw.check_leaf = 0;
+    gen.xlat = 1;
+    gen.pages = 6;
+    core.xlat = 1;
+    for (int t = 0; t < 2; t++) begin
+      for (int s = 0; s < 2; s++) for (int c = 0; c < 2; c++) roots[t][s][c] = ptw.new_table();
+
+      // Pool pages, the last one only reached across a page end.
+      for (int page = 0; page <= gen.pages; page++) begin
+        add(t, gen.pool_page_va(t, page), gen.pool_page_pa(t, page), LK_PG_4K, 1);
+        add(t, gen.pool_page_va(2, page), gen.pool_page_pa(2, page), LK_PG_4K, 0);
+      end
+
+      // Superpages, one of them misaligned, and a page whose leaf table is refused.
+      add(t, MEGA_VA, MEGA_PA + 40'(t) * 40'h20_0000, LK_PG_2M, 0);
+      add(t, MEGA_VA + 64'h40_0000, MEGA_PA + 40'h100_0000 + 40'(t) * 40'h20_0000, LK_PG_2M, 0,
+          1);
+      add(t, GIGA_VA, GIGA_PA + 40'(t) * 40'h4000_0000, LK_PG_1G, 0);
+      add(t, TERA_VA, TERA_PA, LK_PG_512G, 0);
+      add(t, REFUSED_VA, REFUSED_PA + 40'(t) * 40'h1000, LK_PG_4K, 0);
+      pages[t][pages[t].size()-1].pte = {10'h0, 16'h0, 28'((REFUSED_PA >> 12) + t), 2'b00, 8'hc7};
+      foreach (pages[t][i]) write_page(t, pages[t][i]);
+      for (int s = 0; s < 2; s++) begin
+        for (int c = 0; c < 2; c++) begin
+          bit [39:0] entry = ptw.entry_addr(roots[t][s][c], s ? LK_SATP_SV48 : LK_SATP_SV39,
+                                            REFUSED_VA[47:0], 0);
+          ptw.refused_pages.push_back({entry[39:12], 12'h0});
+        end
+      end
+
+      // The generator reaches the superpages and the refused page through windows
+      // of two pages each. Windows start 4 KiB apart, so every access stays in its
+      // leaf.
+      gen.extra_pages[t].push_back(MEGA_VA + 64'h3000);
+      gen.extra_pages[t].push_back(MEGA_VA + 64'h40_0000);
+      gen.extra_pages[t].push_back(GIGA_VA + 64'(t) * 64'h10_0000);
+      gen.extra_pages[t].push_back(TERA_VA + 64'(t) * 64'h10_0000);
+      gen.extra_pages[t].push_back(REFUSED_VA);
+
+      sv48[t] = t;
+      copy[t] = 0;
+      apply_satp(t);
+      core.priv[t] = LK_PRIV_S;
+    end
+  endfunction
+
+  function void apply_satp(int t);
+    core.mode[t] = sv48[t] ? LK_SATP_SV48 : LK_SATP_SV39;
+    core.root[t] = roots[t][sv48[t]][copy[t]];
+    core.satp[t] = ptw.satp(core.mode[t], asid_of(t, copy[t]), core.root[t]);
+  endfunction
+
+  // CHANGES, at the falling edge before the core drives
+  function void step();
+    for (int t = 0; t < 2; t++) begin
+      if (!core.driving) begin
+        holding[t] = 0;
+        core.hold_issue[t] = 0;
+        continue;
+      end
+      if (core.hold_issue[t] && !holding[t] && lk_cycle >= release_at[t]) core.hold_issue[t] = 0;
+      if (holding[t] && !core.in_flight(t)) begin
+        change(t);
+        holding[t] = 0;
+        release_at[t] = lk_cycle + 2;
+      end
+      if (!core.hold_issue[t] && $urandom_range(999) < change_per_mille) begin
+        holding[t] = 1;
+        core.hold_issue[t] = 1;
+      end
+      if (!core.hold_issue[t] && $urandom_range(999) < satp_per_mille) begin
+        copy[t] ^= 1;
+        apply_satp(t);
+        satp_switches++;
+      end
+      if (core.sfences.size() == 0 && $urandom_range(999) < sfence_per_mille) noise_sfence(t);
+    end
+  endfunction
+
+  // A change of the levels that can change an access's outcome, made while the
+  // thread has no access in flight, so that every access sees one set of levels.
+  function void change(int t);
+    int roll = $urandom_range(99);
+    changes++;
+    if (roll < 30) begin
+      remap(t);
+      return;
+    end
+    roll = $urandom_range(99);
+    core.priv[t] = roll < 50 ? LK_PRIV_S : roll < 90 ? LK_PRIV_U : LK_PRIV_M;
+    core.sum[t] = $urandom_range(1);
+    core.mxr[t] = $urandom_range(1);
+    sv48[t] = $urandom_range(1);
+    apply_satp(t);
+  endfunction
+
+  // New flags for one of the thread's own pool pages, followed by an SFENCE.VMA
+  // that removes every entry the old flags could be cached in.
+  function void remap(int t);
+    lk_xlat_page candidates[$];
+    lk_xlat_page page;
+    bit [63:0] old;
+    bit global_page;
+    lk_sfence f;
+    int form;
+    foreach (pages[t][i]) if (pages[t][i].own) candidates.push_back(pages[t][i]);
+    page = candidates[$urandom_range(candidates.size() - 1)];
+    old = page.pte;
+    page.pte = pick_pte(page.pa, page.level, 0);
+    write_page(t, page);
+    remaps++;
+    global_page = old[PTE_G] || page.pte[PTE_G];
+    form = $urandom_range(global_page ? 1 : 3);
+    for (int c = 0; c < (form >= 2 ? 2 : 1); c++) begin
+      f = new();
+      f.thread = t;
+      f.va_valid = form == 1 || form == 3;
+      f.va = page.va[47:0] + 48'($urandom_range(12'hfff));
+      f.asid_valid = form >= 2;
+      f.asid = asid_of(t, c);
+      core.sfences.push_back(f);
+      sfences++;
+    end
+    release_at[t] = lk_cycle + 2 + core.sfences.size();
+  endfunction
+
+  // SFENCE.VMA that changes no outcome, because no mapping changed since the last
+  // remap's own SFENCE.VMA.
+  function void noise_sfence(int t);
+    lk_sfence f = new();
+    lk_xlat_page page = pages[t][$urandom_range(pages[t].size() - 1)];
+    f.thread = t;
+    f.va_valid = $urandom_range(1);
+    f.va = page.va[47:0];
+    f.asid_valid = $urandom_range(1);
+    f.asid = asid_of(t, $urandom_range(1));
+    core.sfences.push_back(f);
+    sfences++;
+  endfunction
+
+  function void report();
+    $display("xlat: %0d level changes, %0d remaps, %0d satp switches, %0d SFENCE.VMA", changes,
+             remaps, satp_switches, sfences);
+  endfunction
+endclass
+
+// Predicts every exception from the page tables and the thread's current levels,
+// by the exception table and priority rules of the interface specification. The
+// levels do not change while the thread has an access in flight.
+class lk_xlat_faults extends lk_rvwmo_fault_hook;
+  lk_core core;
+  lk_ptw_model ptw;
+  lk_rvwmo_bare_faults bare;
+  int predicted[int];  // by cause
+
+  function new(lk_core core, lk_ptw_model ptw);
+    this.core = core;
+    this.ptw  = ptw;
+    bare = new();
+  endfunction
+
+  // Cause of one translated half, or 0.
+  function int half_fault(int t, int kind, bit [63:0] va);
+    bit load = kind == LK_KIND_LOAD || kind == LK_KIND_LR;
+    int page_fault = load ? LK_CAUSE_LD_PAGE : LK_CAUSE_ST_PAGE;
+    int access_fault = load ? LK_CAUSE_LD_ACCESS : LK_CAUSE_ST_ACCESS;
+    int mode = core.mode[t];
+    int level;
+    int walked;
+    bit [63:0] leaf;
+    bit [43:0] ppn;
+    if (!lk_xlat::canonical(va, mode)) return page_fault;
+    walked = ptw.walk(core.root[t], mode, va[47:12], leaf, level);
+    if (walked == LK_PTW_ACCESS_FAULT) return access_fault;
+    if (walked != LK_PTW_OK) return page_fault;
+
+    // Leaf check
+    ppn = leaf[53:10];
+    if (!leaf[lk_xlat::PTE_V] || !(leaf[lk_xlat::PTE_R] || leaf[lk_xlat::PTE_X])) return page_fault;
+    if (leaf[lk_xlat::PTE_W] && !leaf[lk_xlat::PTE_R]) return page_fault;
+    if (leaf[63:54] != 0) return page_fault;
+    if (mode == LK_SATP_SV39 && level == 3) return page_fault;
+    if (level > 0 && (ppn & ((44'h1 << (9 * level)) - 1)) != 0) return page_fault;
+
+    // Permission check
+    if (!leaf[lk_xlat::PTE_A]) return page_fault;
+    if (core.priv[t] == LK_PRIV_U && !leaf[lk_xlat::PTE_U]) return page_fault;
+    if (core.priv[t] == LK_PRIV_S && leaf[lk_xlat::PTE_U] && !core.sum[t]) return page_fault;
+    if (load && !leaf[lk_xlat::PTE_R] && !(leaf[lk_xlat::PTE_X] && core.mxr[t])) return page_fault;
+    if (!load && (!leaf[lk_xlat::PTE_W] || !leaf[lk_xlat::PTE_D])) return page_fault;
+    if (kind == LK_KIND_AMO && !leaf[lk_xlat::PTE_R]) return page_fault;
+
+    // PPN range
+    if (leaf[53:38] != 0) return access_fault;
+    return 0;
+  endfunction
+
+  virtual function bit predict(int t, int kind, bit [63:0] va, int size, output bit fault,
+                               output int cause, output bit [63:0] tval);
+    bit load = kind == LK_KIND_LOAD || kind == LK_KIND_LR;
+    int bytes = 1 << size;
+    bit [63:0] upper = (va & ~64'd7) + 64'd8;
+    fault = 0;
+    cause = 0;
+    tval  = 0;
+    if (!core.translating(t)) begin
+      void'(bare.predict(t, kind, va, size, fault, cause, tval));
+    end else if (kind != LK_KIND_LOAD && kind != LK_KIND_STORE && (va % bytes) != 0) begin
+      fault = 1;
+      cause = load ? LK_CAUSE_LD_MISALIGN : LK_CAUSE_ST_MISALIGN;
+      tval  = va;
+    end else begin
+      cause = half_fault(t, kind, va);
+      tval  = va;
+      if (cause == 0 && int'(va[2:0]) + bytes > 8) begin
+        cause = half_fault(t, kind, upper);
+        tval  = upper;
+      end
+      fault = cause != 0;
+      if (!fault) tval = 0;
+    end
+    if (fault) begin
+      if (predicted.exists(cause)) predicted[cause]++;
+      else predicted[cause] = 1;
+    end
+    return 1;
+  endfunction
+
+  function void report();
+    string line = "xlat: faults predicted by cause:";
+    foreach (predicted[cause]) line = {line, $sformatf(" %0d:%0d", cause, predicted[cause])};
+    $display("%s", line);
+  endfunction
+endclass
