@@ -63,12 +63,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        loads. The top-level core model therefore keeps each load behind the
        older store-kind ops of its thread on the same line, and behind older
        same-line loads, fences and acquires.
-   * - ``top_perf``
-     - Both threads on L1 hits free of bank conflicts reach 1.04 loads and 0.52
-       stores per cycle against the targets of 1.85 and 0.9 (``make perf``).
-       Committed stores leave the SQ at about one every two cycles, so
-       ``alloc_ready`` is low about half the time. The 4-cycle load-to-use
-       latency is met.
    * - Disambiguation reference model
      - The ``dis`` testbench model and the RTL follow one reading of the unit
        note, so that test is not independent of the design.

@@ -82,6 +82,14 @@ highest index). The merged bytes overwrite older bytes, and the entry's ROB
 id becomes the store's. At most one entry of a thread is open for a line and
 epoch at any time.
 
+An entry stays open while its lock is requested and after it is granted,
+until its write is loaded, so that stores to a line being drained combine
+into the write. Such a locked entry has read, or will read, only the
+doublewords that were partly written when it was picked. It therefore takes
+a merge only when every doubleword that the update writes in part already
+has bytes in the entry. Any other update of its line closes the entry and
+takes a new one, which becomes the open entry and drains after it.
+
 The store buffer gives the SQ two registered readies per thread.
 ``sq_rel_ready[t]`` is high when thread ``t`` has room for one more entry,
 and ``sq_rel_pair_ready[t]`` when it has room for two. Both are computed a
@@ -123,7 +131,7 @@ Each entry moves through these states:
      - yes
      - waiting to be picked
    * - LOCKREQ
-     - no
+     - limited
      - lock requested, waiting for the answer
    * - OWNREQ
      - yes
@@ -135,7 +143,7 @@ Each entry moves through these states:
      - yes
      - line was leaving, waits ``retry`` cycles
    * - WRREADY
-     - no
+     - limited
      - line locked and data merged, waiting for the write port
    * - WRWAIT
      - no
@@ -157,13 +165,14 @@ exists, no other atomic is executing, no entry of its line is locked and,
 for an LR, its line is not being yielded to a snoop (see LR hold).
 
 An entry whose line the release register updates in the same cycle is not
-picked in that cycle, so a merge never races the pick.
+picked in that cycle, and its write is not loaded in that cycle, so a merge
+never races the pick or the write.
 
 Each cycle one entry is picked and placed in the lock request register. The
 threads alternate when both have a candidate. Within a thread, the oldest
 candidate whose banks are all free by ``dc_sb_bank_busy`` is taken, else the
-oldest candidate. The entry closes (clears open) when it is picked, so no
-store merges between the lock request and the write.
+oldest candidate. The read banks are fixed at the pick, which is why a
+locked entry takes only the merges described under Release and merge.
 
 The lock request names the words to be read (``sb_dc_lock_rd_banks``): the
 doublewords whose mask is neither all zero nor all ones, or the doubleword
@@ -178,16 +187,17 @@ of an LR, SC or AMO. The L1 answers each request once, naming the entry:
    * - GRANT
      - M, or E (the L1 moves it to M)
      - WRREADY (store) or AMOEXEC (atomic), with the read words merged under
-       the entry's mask
+       the entry's mask (a merge in the same cycle keeps its bytes)
    * - NOTOWN
      - S, I or a pending fill
-     - OWNREQ, open again
+     - OWNREQ
    * - LEAVING
      - marked leaving for an eviction or a dirty snoop
-     - BACKOFF for 7 cycles, open again
+     - BACKOFF for 7 cycles
 
-An entry opens again only when no younger entry of its thread holds its
-line, because a store that arrived meanwhile took a new entry. A granted
+A store entry that was closed by an update it could not take opens again on
+NOTOWN or LEAVING only when no younger entry of its thread holds its line.
+A granted
 line is locked in the L1 until the entry's write is done: it is not evicted,
 not marked leaving and no snoop is answered for it.
 
@@ -209,9 +219,13 @@ the merged data, because the data macros have no write mask. A write ends
 the entry's lock. An entry whose write is done (``dc_sb_wr_done``) in cycle
 ``d`` is freed at the end of ``d``, its bytes can be read by a stage 3 read
 from ``d+1``, and the store buffer reports it on ``sb_drain_*`` and, when it
-wrote any byte, on ``sb_lev_*`` in ``d+1``. At most two writes are
-outstanding, and a write is sent only while ``dis_sb_ready`` is high, so a
-full probe queue holds back the drain.
+wrote any byte, on ``sb_lev_*`` in ``d+1``.
+
+At most three writes are outstanding, counting those in WRWAIT other than
+the one whose done comes in the cycle. The L1 takes a write in the cycle
+after it is loaded and reports it done two cycles later at the earliest, so
+three keep one write per cycle going. A write is sent only while
+``dis_sb_ready`` is high, so a full probe queue holds back the drain.
 
 Fences
 ------
@@ -484,7 +498,10 @@ Every output is a register: the request registers, ``sq_rel_ready`` and
 ``sb_order_busy``, the holds, and ``sb_fwd_*``, which are the entry
 registers and the age matrix themselves. The release applies in the cycle
 after it is taken: two 34-bit compares per entry, the free-entry picks and
-the byte merge. The drain select is one AND-OR over 16 bits per entry for
+the byte merge. The doubleword check of a locked entry (the update's partly
+written doublewords against the entry's banks) is eight gates per entry
+beside the compare. The line hits of the release also hold back the pick and
+the write select, which adds one AND per entry to both. The drain select is one AND-OR over 16 bits per entry for
 each condition (age, line and epoch matrices), an oldest pick over the same
 matrix, and a thread alternation. The AMO ALU has its own cycle (AMOEXEC)
 because a 64-bit add and compare with the doubleword select do not fit
@@ -552,6 +569,14 @@ AMO operation on a doubleword and on both words, an SC that succeeds because
 the hold keeps a snoop away, a hold expiring with a waiting snoop and
 repeated LRs, stores across a page into two frames, and a reset in the
 middle of traffic followed by a release in the first cycle after it. A
+streaming phase offers a doubleword store of each thread in turn in every
+cycle, 200 per thread, each thread to eight owned lines in turn so that no
+store merges. The L1 model then answers a lock four cycles and a write two
+cycles after taking it, with its readies and ``dis_sb_ready`` held high, as
+the L1 does for an M line. Every one of the 400 stores must be taken in 400
+cycles, and a thread's ready must be high in every cycle after one in which
+at least three entries were free and the thread held at most nine. At most
+12 entries may be in use, which shows that the drain keeps pace. A
 random phase of 4,000 ops (stores of every size and alignment, fences and
 atomics on ten lines) follows, and the final memory is compared.
 
@@ -561,7 +586,13 @@ and after it, which printed the same summary lines. With the ownership
 requests of the earlier design (one register, oldest first over both
 threads) the ownership phase saw four to nine requests of thread 0 first,
 and with a ready that left room for two entries the isolation phase saw
-thread 0 stop at 11 at seed 1. Earlier, eight single-line faults (merge byte
+thread 0 stop at 11 at seed 1. With the write limit of the earlier design
+(two in WRWAIT, counting the one done in the cycle), the streaming phase took
+778 cycles for its 400 stores and filled all 16 entries at seed 1. Four
+single-line faults in the merges into locked entries (no doubleword check, a
+write loaded in the cycle of a merge, a failed merge that leaves the entry
+open, the lock answer's fill dropped in the cycle of a merge) were each
+caught at seed 1. Earlier, eight single-line faults (merge byte
 order, the read-modify-write fill, the MIN compare, the same-line drain
 order, the sibling's reservation clear, the probe wait of a fence, the hold
 start after a yield and the release cap) were each caught at seed 1. Before
@@ -575,6 +606,8 @@ The bound checker (``lk_sb_chk``) asserts the per-thread cap, that the pair
 ready implies the ready and comes with every store across two lines, one
 open entry per thread, line and epoch, the drain conditions with lines
 compared directly, writes only under a granted lock (so never after a
-LEAVING answer), write banks that match the mask, one atomic at a time, the
+LEAVING answer), write banks that match the mask, written doublewords that
+are either whole in the mask or were read under the lock, no merge into an
+entry whose write is loaded, one atomic at a time, the
 request handshakes, quiet outputs in reset, holds of at most 64 cycles and
 never two holds on one line.

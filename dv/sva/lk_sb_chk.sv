@@ -21,6 +21,8 @@ module lk_sb_chk #(
     input logic [16*3-1:0] ent_state,
     input logic [15:0] ent_atomic,
     input logic [15:0] ent_inflight,
+    input logic [15:0] merge_a,
+    input logic [15:0] merge_b,
     input logic [16*16-1:0] older,
     input logic [15:0] pick,
     input logic sb_dc_lock_valid,
@@ -156,6 +158,30 @@ module lk_sb_chk #(
                                              |sb_dc_wr_mask[31:24], |sb_dc_wr_mask[23:16],
                                              |sb_dc_wr_mask[15:8], |sb_dc_wr_mask[7:0]}));
 
+  // MERGES INTO LOCKED ENTRIES
+  // Every written doubleword is either whole in the mask or was read under the lock, and
+  // no merge reaches an entry once its write has been loaded.
+  logic [7:0] read_q[B];
+  logic [7:0] wr_whole;
+
+  always_ff @(posedge clk) begin
+    if (sb_dc_lock_valid && dc_sb_lock_ready) read_q[sb_dc_lock_entry] <= sb_dc_lock_rd_banks;
+  end
+
+  always_comb begin
+    for (int k = 0; k < 8; k++) wr_whole[k] = &sb_dc_wr_mask[8*k+:8];
+  end
+
+  write_known_bytes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sb_dc_wr_valid |-> (sb_dc_wr_banks & ~wr_whole & ~read_q[sb_dc_wr_entry]) == '0);
+
+  for (genvar e = 0; e < B; e++) begin : g_merge
+    no_merge_after_write :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_a[e] || merge_b[e] |=> !(ent_valid[e] && ent_state[e*3+:3] == WRWAIT));
+  end
+
   // No write reaches a line that the last answer called leaving, because only GRANT locks.
   for (genvar e = 0; e < B; e++) begin : g_leave
     no_write_after_leaving :
@@ -253,6 +279,8 @@ bind lk_sb lk_sb_chk #(
     .ent_state            (ent_state),
     .ent_atomic           (ent_atomic),
     .ent_inflight         (ent_inflight),
+    .merge_a              (merge_a),
+    .merge_b              (merge_b),
     .older                (older),
     .pick                 (pick),
     .sb_dc_lock_valid     (sb_dc_lock_valid),

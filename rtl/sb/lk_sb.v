@@ -220,6 +220,7 @@ module lk_sb #(
   wire [B*LK_BANKS-1:0] ent_partial;  // doublewords with some but not all bytes
   wire [B-1:0] ent_idle;
   wire [B-1:0] ent_inflight;
+  wire [B-1:0] ent_locked;  // lock requested or granted, write not sent
 
   wire [B*B-1:0] older;  // bit f of row e: entry f is older than entry e
   wire [B*B-1:0] same_line;
@@ -244,6 +245,7 @@ module lk_sb #(
   wire [B-1:0] merge_b;
   wire [B-1:0] alloc_a;
   wire [B-1:0] alloc_b;
+  wire [B-1:0] close;
   wire [B-1:0] r1_hit;
   wire [LK_THREADS*SB_EPOCH_W-1:0] epoch;
 
@@ -308,6 +310,8 @@ module lk_sb #(
       .ent_line         (ent_line),
       .ent_epoch        (ent_epoch),
       .ent_open         (ent_open),
+      .ent_locked       (ent_locked),
+      .ent_banks        (ent_banks),
       .done             (done),
       .r1_valid         (r1_valid),
       .r1_thread        (r1_thread),
@@ -328,6 +332,7 @@ module lk_sb #(
       .merge_b          (merge_b),
       .alloc_a          (alloc_a),
       .alloc_b          (alloc_b),
+      .close            (close),
       .r1_hit           (r1_hit),
       .older            (older),
       .same_line        (same_line)
@@ -358,6 +363,7 @@ module lk_sb #(
           .merge_rob     (r1_rob),
           .merge_mask    (merge_a[e] ? mask_a : mask_b),
           .merge_data    (r1_line_data),
+          .close         (close[e]),
           .pick          (pick[e]),
           .rsp_we        (rsp_we[e]),
           .rsp_status    (dc_sb_lock_rsp_status),
@@ -395,6 +401,7 @@ module lk_sb #(
       assign ent_idle[e] = ent_valid[e] && (state == SB_IDLE);
       assign ent_inflight[e] = ent_valid[e] && ((state == SB_LOCKREQ) || (state == SB_WRREADY) ||
           (state == SB_WRWAIT) || (state == SB_AMOEXEC));
+      assign ent_locked[e] = ent_valid[e] && ((state == SB_LOCKREQ) || (state == SB_WRREADY));
 
       for (f = 0; f < LK_BANKS; f = f + 1) begin : g_bank
         wire [7:0] bytes = ent_mask[e*LK_LINE_BYTES+8*f+:8];

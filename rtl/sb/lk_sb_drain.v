@@ -91,7 +91,7 @@ module lk_sb_drain #(
   localparam BW = LK_SB_IDX_W;
   localparam LW = LK_LINE_W;
   localparam DATA_W = 8 * LK_LINE_BYTES;
-  localparam [1:0] MAX_WRITES = 2;
+  localparam [1:0] MAX_WRITES = 3;
 
   input wire clk;
   input wire rst_n;
@@ -365,18 +365,21 @@ module lk_sb_drain #(
 
   generate
     for (e = 0; e < B; e = e + 1) begin : g_wr
-      assign wr_cand[e]   = ent_valid[e] && (ent_state[e*SB_STATE_W+:SB_STATE_W] == SB_WRREADY);
-      assign wr_wait[e]   = ent_valid[e] && (ent_state[e*SB_STATE_W+:SB_STATE_W] == SB_WRWAIT);
+      assign wr_cand[e]   = ent_valid[e] && (ent_state[e*SB_STATE_W+:SB_STATE_W] == SB_WRREADY) &&
+          !r1_hit[e];
+      assign wr_wait[e] = ent_valid[e] && (ent_state[e*SB_STATE_W+:SB_STATE_W] == SB_WRWAIT);
       assign wr_oldest[e] = wr_cand[e] && !(|(wr_cand & older[e*B+:B]));
     end
   endgenerate
 
+  // A write takes three cycles from its request register to its done, so three in flight
+  // keep one write per cycle. The write done in this cycle no longer counts.
   reg [1:0] writes_out;
 
   always @(*) begin
     writes_out = 2'd0;
     for (i = 0; i < B; i = i + 1) begin
-      if (wr_wait[i] && writes_out != MAX_WRITES) writes_out = writes_out + 1'b1;
+      if (wr_wait[i] && !done[i] && writes_out != MAX_WRITES) writes_out = writes_out + 1'b1;
     end
   end
 

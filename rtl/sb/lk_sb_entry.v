@@ -23,6 +23,7 @@ module lk_sb_entry #(
     merge_rob,
     merge_mask,
     merge_data,
+    close,
 
     pick,
     rsp_we,
@@ -96,6 +97,7 @@ module lk_sb_entry #(
   input wire [LK_ROB_W-1:0] merge_rob;
   input wire [LK_LINE_BYTES-1:0] merge_mask;
   input wire [8*LK_LINE_BYTES-1:0] merge_data;
+  input wire close;
 
   input wire pick;
   input wire rsp_we;
@@ -149,7 +151,7 @@ module lk_sb_entry #(
         valid <= 1'b0;
         open  <= 1'b0;
       end
-      if (pick) open <= 1'b0;
+      if (close || wr_sent) open <= 1'b0;
       if (rsp_we && rsp_status != SB_RSP_GRANT && reopen_ok && !atomic) open <= 1'b1;
       if (amo_we) no_write <= !amo_write;
 
@@ -181,8 +183,11 @@ module lk_sb_entry #(
 
   // FIELDS
   // A merge overwrites the older bytes. The lock answer fills the bytes the entry does
-  // not write, so the write can carry whole doublewords.
+  // not write, so the write can carry whole doublewords. A merge can come in the cycle of
+  // the answer, and its bytes win.
+  wire fill = rsp_we && (rsp_status == SB_RSP_GRANT) && (state == SB_LOCKREQ);
   integer b;
+
   always @(posedge clk) begin
     if (alloc_we) begin
       thread <= alloc_thread;
@@ -195,18 +200,17 @@ module lk_sb_entry #(
       epoch <= alloc_epoch;
       mask <= alloc_mask;
       data <= alloc_data;
-    end else if (merge_we) begin
-      rob  <= merge_rob;
-      mask <= mask | merge_mask;
-      for (b = 0; b < LK_LINE_BYTES; b = b + 1) begin
-        if (merge_mask[b]) data[8*b+:8] <= merge_data[8*b+:8];
-      end
-    end else if (rsp_we && rsp_status == SB_RSP_GRANT && state == SB_LOCKREQ) begin
-      for (b = 0; b < LK_LINE_BYTES; b = b + 1) begin
-        if (!mask[b]) data[8*b+:8] <= rsp_data[8*b+:8];
-      end
     end else if (amo_we) begin
       data <= amo_data;
+    end else begin
+      if (merge_we) begin
+        rob  <= merge_rob;
+        mask <= mask | merge_mask;
+      end
+      for (b = 0; b < LK_LINE_BYTES; b = b + 1) begin
+        if (merge_we && merge_mask[b]) data[8*b+:8] <= merge_data[8*b+:8];
+        else if (fill && !mask[b]) data[8*b+:8] <= rsp_data[8*b+:8];
+      end
     end
   end
 

@@ -28,6 +28,8 @@ module lk_sb_release #(
     ent_line,
     ent_epoch,
     ent_open,
+    ent_locked,
+    ent_banks,
     done,
 
     r1_valid,
@@ -49,6 +51,7 @@ module lk_sb_release #(
     merge_b,
     alloc_a,
     alloc_b,
+    close,
     r1_hit,
     older,
     same_line
@@ -93,6 +96,8 @@ module lk_sb_release #(
   input wire [B*LW-1:0] ent_line;
   input wire [B*SB_EPOCH_W-1:0] ent_epoch;
   input wire [B-1:0] ent_open;
+  input wire [B-1:0] ent_locked;  // lock requested or granted, write not sent
+  input wire [B*LK_BANKS-1:0] ent_banks;  // doublewords with any byte
   input wire [B-1:0] done;
 
   // RELEASE BEING APPLIED
@@ -115,6 +120,7 @@ module lk_sb_release #(
   output wire [B-1:0] merge_b;
   output wire [B-1:0] alloc_a;
   output wire [B-1:0] alloc_b;
+  output wire [B-1:0] close;
   output wire [B-1:0] r1_hit;
 
   // MATRICES
@@ -175,6 +181,21 @@ module lk_sb_release #(
   assign r1_line_data = {LK_WORDS_PER_LINE{r1_data}};
   assign r1_epoch = epoch[r1_thread*SB_EPOCH_W+:SB_EPOCH_W];
 
+  // DOUBLEWORDS OF EACH LINE UPDATE
+  // A locked entry has read every doubleword it had when it was picked, so it can take
+  // bytes there and whole new doublewords, but not part of a new one.
+  wire [LK_BANKS-1:0] unread_a;
+  wire [LK_BANKS-1:0] unread_b;
+
+  generate
+    for (e = 0; e < LK_BANKS; e = e + 1) begin : g_word
+      wire [7:0] bytes_a = mask_a[8*e+:8];
+      wire [7:0] bytes_b = mask_b[8*e+:8];
+      assign unread_a[e] = (|bytes_a) && !(&bytes_a);
+      assign unread_b[e] = (|bytes_b) && !(&bytes_b);
+    end
+  endgenerate
+
   // LINE COMPARES
   wire [B-1:0] hit_a;
   wire [B-1:0] hit_b;
@@ -183,10 +204,15 @@ module lk_sb_release #(
     for (e = 0; e < B; e = e + 1) begin : g_compare
       wire mergeable = ent_open[e] && (ent_thread[e] == r1_thread) &&
           (ent_epoch[e*SB_EPOCH_W+:SB_EPOCH_W] == r1_epoch) && r1_store;
-      assign hit_a[e]   = ent_valid[e] && (ent_line[e*LW+:LW] == line_a);
-      assign hit_b[e]   = ent_valid[e] && (ent_line[e*LW+:LW] == line_b);
-      assign merge_a[e] = update_a && hit_a[e] && mergeable;
-      assign merge_b[e] = update_b && hit_b[e] && mergeable;
+      wire [LK_BANKS-1:0] banks = ent_banks[e*LK_BANKS+:LK_BANKS];
+      wire fits_a = !ent_locked[e] || !(|(unread_a & ~banks));
+      wire fits_b = !ent_locked[e] || !(|(unread_b & ~banks));
+      assign hit_a[e] = ent_valid[e] && (ent_line[e*LW+:LW] == line_a);
+      assign hit_b[e] = ent_valid[e] && (ent_line[e*LW+:LW] == line_b);
+      assign merge_a[e] = update_a && hit_a[e] && mergeable && fits_a;
+      assign merge_b[e] = update_b && hit_b[e] && mergeable && fits_b;
+      assign close[e] = (update_a && hit_a[e] && mergeable && !fits_a) ||
+          (update_b && hit_b[e] && mergeable && !fits_b);
     end
   endgenerate
 

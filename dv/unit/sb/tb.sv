@@ -12,6 +12,11 @@ module tb;
   localparam int B = LK_SB_ENTRIES;
   localparam int LW = LK_LINE_W;
   localparam int WATCHDOG = 400000;
+  // lock answer and write done after the take, as the L1 gives them for an M line
+  localparam int STEADY_LOCK_CYCLES = 4;
+  localparam int STEADY_WRITE_CYCLES = 2;
+  localparam int STREAM_STORES = 200;  // per thread
+  localparam int STREAM_PEAK_MAX = 12;
 
   localparam bit [1:0] RSP_GRANT = 2'd0;
   localparam bit [1:0] RSP_NOTOWN = 2'd1;
@@ -276,6 +281,7 @@ module tb;
   int probe_rate = 1;
   bit traffic_on = 1'b0;
   bit own_slow = 1'b0;  // the L1 takes an ownership request one cycle in ten
+  bit l1_steady = 1'b0;  // fixed L1 latencies, readies and probe room always high
 
   // observations
   bit own_armed;
@@ -857,8 +863,8 @@ module tb;
     end
 
     // readies of this cycle, never a function of the valids
-    dc_sb_lock_ready = $urandom_range(9) != 0;
-    dc_sb_wr_ready = $urandom_range(7) != 0;
+    dc_sb_lock_ready = l1_steady || $urandom_range(9) != 0;
+    dc_sb_wr_ready = l1_steady || $urandom_range(7) != 0;
     dc_sb_own_ready = own_slow ? ($urandom_range(9) == 0) : ($urandom_range(5) != 0);
 
     // handshakes of this cycle
@@ -879,7 +885,7 @@ module tb;
         fail($sformatf("LR to %0h executed before the waiting snoop", line));
       lr.entry = sb_dc_lock_entry;
       lr.line  = line;
-      lr.due   = cycle + $urandom_range(1, lock_delay_max);
+      lr.due   = cycle + (l1_steady ? STEADY_LOCK_CYCLES : $urandom_range(1, lock_delay_max));
       lock_q.push_back(lr);
     end
     lock_held_prev = sb_dc_lock_valid && !lock_take;
@@ -890,7 +896,7 @@ module tb;
       wr.banks = sb_dc_wr_banks;
       wr.mask = sb_dc_wr_mask;
       wr.data = sb_dc_wr_data;
-      wr.due = cycle + $urandom_range(1, 4);
+      wr.due = cycle + (l1_steady ? STEADY_WRITE_CYCLES : $urandom_range(1, 4));
       if (locked[wr.line] != wr.entry)
         fail($sformatf("write of entry %0d without its lock", wr.entry));
       if (leaving[wr.line] != 0) fail("write to a leaving line");
@@ -973,7 +979,7 @@ module tb;
 
     // hints
     dc_sb_bank_busy = $urandom & $urandom;
-    dis_sb_ready = $urandom_range(15) != 0;
+    dis_sb_ready = l1_steady || $urandom_range(15) != 0;
     for (int t = 0; t < 2; t++) begin
       if (dis_probe_pending[t]) dis_probe_pending[t] = $urandom_range(3) != 0;
       else dis_probe_pending[t] = traffic_on && ($urandom_range(99) < probe_rate);
@@ -1245,6 +1251,80 @@ module tb;
     wait_idle(4000, "ownership turns");
   endtask
 
+  // Both threads offer a doubleword store in every cycle, alternating, each to its own
+  // eight owned lines in turn, so that no store merges and every store costs one L1
+  // write. The L1 answers with fixed latencies. A release must be taken in every cycle,
+  // a thread's ready must be high whenever three entries were free and the thread held at
+  // most nine in the cycle before, and the entries in use must stay well below the 16.
+  task automatic scenario_stream();
+    bit [LW-1:0] lines[2][$];
+    bit [B-1:0] valid_prev;
+    bit [B-1:0] thread_prev;
+    int stream_cycles;
+    int missed;
+    int drops;
+    int judged;
+    int peak;
+    for (int k = 0; k < 8; k++) begin
+      lines[0].push_back(line_of(frame_a, 32 + k));
+      lines[1].push_back(line_of(frame_a, 40 + k));
+    end
+    own_lines(lines[0]);
+    own_lines(lines[1]);
+    wait_idle(2000, "stream start");
+    snoop_rate = 0;
+    evict_rate = 0;
+    l1_steady  = 1'b1;
+    @(negedge clk);
+    #1;
+    for (int n = 0; n < STREAM_STORES; n++) begin
+      for (int t = 0; t < 2; t++) push(t, make_store(t, lines[t][n%8], 8 * $urandom_range(7), 3));
+    end
+    stream_cycles = 0;
+    missed = 0;
+    drops = 0;
+    judged = 0;
+    peak = 0;
+    valid_prev = sb_fwd_valid;
+    thread_prev = sb_fwd_thread;
+    while ((opq[0].size() != 0 || opq[1].size() != 0) && stream_cycles < 4 * STREAM_STORES) begin
+      @(negedge clk);
+      #1;
+      stream_cycles++;
+      if (released_now == 2'b00) missed++;
+      for (int t = 0; t < 2; t++) begin
+        int held = 0;
+        for (int e = 0; e < B; e++) if (valid_prev[e] && thread_prev[e] == t) held++;
+        if (B - $countones(valid_prev) >= 3 && held <= LK_SB_THREAD_MAX - 3) begin
+          judged++;
+          if (!sq_rel_ready[t]) drops++;
+        end
+      end
+      if ($countones(sb_fwd_valid) > peak) peak = $countones(sb_fwd_valid);
+      valid_prev  = sb_fwd_valid;
+      thread_prev = sb_fwd_thread;
+    end
+    if (missed != 0 || stream_cycles != 2 * STREAM_STORES)
+      fail($sformatf(
+           "%0d stores streamed in %0d cycles, %0d without a release",
+           2 * STREAM_STORES,
+           stream_cycles,
+           missed
+           ));
+    if (drops != 0) fail($sformatf("ready low in %0d of %0d cycles with room", drops, judged));
+    if (judged < 2 * STREAM_STORES)
+      fail($sformatf("room for the ready check in only %0d thread cycles", judged));
+    if (peak > STREAM_PEAK_MAX)
+      fail($sformatf(
+           "%0d entries in use while streaming, expected at most %0d", peak, STREAM_PEAK_MAX));
+    wait_idle(40, "stream drain");
+    $display("stream: %0d stores in %0d cycles, peak %0d entries, ready judged in %0d cycles",
+             2 * STREAM_STORES, stream_cycles, peak, judged);
+    l1_steady  = 1'b0;
+    snoop_rate = 2;
+    evict_rate = 1;
+  endtask
+
   task automatic scenario_fence();
     bit [LW-1:0] line = line_of(frame_a, 30);
     touch(line);
@@ -1382,6 +1462,7 @@ module tb;
     scenario_cap_and_fairness();
     scenario_isolation();
     scenario_own_turns();
+    scenario_stream();
     scenario_fence();
     scenario_lr_sc();
     scenario_amo();
