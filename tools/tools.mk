@@ -21,3 +21,11 @@ elab_lint = $(ELAB_LINT) $(ELAB_LINT_FLAGS) $(addprefix --ours ,$5) $(addprefix 
 SYNTH := gatesyn
 PNR := laypnr
 EQUIV := eqcheck
+
+# SYNTHESIS RUN
+# $(call synth_run,TOP,FILE-LIST,SDC,OUT-DIR,LIBS,LEFS,INCDIRS,DONT-USE) writes the netlist, the
+# reports and summary.txt into OUT-DIR.
+SYNTH_SCRIPT := tools/synth.tcl
+SYNTH_THREADS := 4
+SYNTH_NOTE_RE := \[FLOW-04[0-2]\]
+synth_run = $(SYNTH) $(SYNTH_SCRIPT) -top $1 -files $2 -sdc $3 -out $4 $(addprefix -lib ,$5) $(addprefix -lef ,$6) $(addprefix -include ,$7) $(foreach pattern,$8,-dont_use '$(pattern)') -threads $(SYNTH_THREADS)
