@@ -1,0 +1,36 @@
+# Times are in picoseconds and loads in femtofarads, the units of the ASAP7 libraries.
+
+# CLOCK
+set clock_period 3125
+create_clock -name clk -period $clock_period [get_ports clk]
+
+# The port budget is measured from the core's own registers, which share our clock tree, so it
+# is given on a virtual clock of the same period rather than on the clock at its source.
+create_clock -name clk_core -period $clock_period
+
+# PORT BUDGET
+# The core spends the first 40% of the cycle on its side of every input, and its receiving logic
+# needs the last 40% of every output, so our outputs are due at 60%. A route from an input to an
+# output is then left a fifth of the period. The minimum values assume at least one flop delay on
+# the core side.
+set input_max [expr {0.40 * $clock_period}]
+set input_min [expr {0.05 * $clock_period}]
+set output_max [expr {0.40 * $clock_period}]
+set output_min 0
+
+set data_inputs [all_inputs -no_clocks]
+set_input_delay -clock clk_core -max $input_max $data_inputs
+set_input_delay -clock clk_core -min $input_min $data_inputs
+set_output_delay -clock clk_core -max $output_max [all_outputs]
+set_output_delay -clock clk_core -min $output_min [all_outputs]
+
+# PORT DRIVE AND LOAD
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 [all_outputs]
+
+# RESET
+# The reset is asserted asynchronously, and its synchronized copy is only buffered when the clock
+# tree is built. Before placement only data pins are timed, so the port and every asynchronous
+# pin are excluded here and recovery is checked after the reset tree exists.
+set_false_path -from [get_ports rst_n]
+set_false_path -to [all_registers -async_pins]
