@@ -83,14 +83,16 @@ test_name = $(word 1,$(subst ., ,$1))
 test_seed = $(word 2,$(subst ., ,$1))
 # A line's -G words are parameters and its + words plusargs. +TEST=NAME picks a
 # top-level test and +CASE=FILE its case file, which the known-issues list names
-# top_NAME or top_NAME_FILE.
+# top_NAME or top_NAME_FILE. A known-issues row may also name a single seed of a
+# test, as KEY_sSEED.
 test_words = $(subst -,=,$(wordlist 3,$(words $(subst ., ,$1)),$(subst ., ,$1)))
 test_params = $(filter-out +%,$(call test_words,$1))
 test_plusargs = $(filter +%,$(call test_words,$1))
 test_key = $(call test_name,$1)$(patsubst +TEST=%,_%,$(filter +TEST=%,$(call test_plusargs,$1)))$(patsubst +CASE=%,_%,$(filter +CASE=%,$(call test_plusargs,$1)))
 test_files = $(firstword $(wildcard dv/unit/$(call test_name,$1)/files.f dv/$(call test_name,$1)/files.f) dv/unit/$(call test_name,$1)/files.f)
 test_label = $(strip $(call test_key,$1) seed $(call test_seed,$1) $(call test_params,$1) $(filter-out +TEST=% +CASE=%,$(call test_plusargs,$1)))
-known_note = $(if $(filter $(call test_key,$1),$(KNOWN_TESTS)), (known issue))
+test_known = $(filter $(call test_key,$1) $(call test_key,$1)_s$(call test_seed,$1),$(KNOWN_TESTS))
+known_note = $(if $(call test_known,$1), (known issue))
 
 ifdef ONLY
 TEST_IDS := $(firstword $(filter $(ONLY).%,$(TEST_IDS)) $(foreach id,$(TEST_IDS),$(if $(filter $(ONLY),$(call test_key,$(id))),$(id))))
@@ -102,9 +104,8 @@ check-tests: $(TEST_LIST) $(KNOWN_ISSUES)
 
 test: $(TEST_STATUS) | check-tests
 	@passed=0; failed=0; unexpected=0; \
-	for pair in $(foreach id,$(TEST_IDS),$(id):$(call test_key,$(id))); do \
-	  id=$${pair%%:*}; name=$${pair#*:}; known=no; \
-	  case " $(KNOWN_TESTS) " in *" $$name "*) known=yes;; esac; \
+	for pair in $(foreach id,$(TEST_IDS),$(id):$(call test_key,$(id)):$(if $(call test_known,$(id)),yes,no)); do \
+	  id=$${pair%%:*}; known=$${pair##*:}; name=$${pair#*:}; name=$${name%:*}; \
 	  if [ "$$(cat $(BUILD)/test/$$id/status)" = PASS ]; then \
 	    passed=$$((passed + 1)); \
 	    if [ $$known = yes ]; then echo "$$name passes and can leave $(KNOWN_ISSUES)"; fi; \
@@ -214,7 +215,7 @@ synth: | check-units
 # PERFORMANCE
 # The top-level runs with +TEST=perf go through the test flow like every other line, and
 # their measured figures are printed after it.
-PERF_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF && / \+TEST=perf( |$$)/ {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
+PERF_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF && / \+TEST=(perf|isolation|filter)( |$$)/ {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
 
 .PHONY: perf
 
