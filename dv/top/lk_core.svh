@@ -153,8 +153,8 @@ class lk_core;
   bit [43:0] root[2];
   int mode[2];
   int priv[2] = '{LK_PRIV_S, LK_PRIV_S};
-  bit sum[2];
-  bit mxr[2];
+  bit sum_enable[2];
+  bit mxr_enable[2];
   bit hold_issue[2];  // no load or sta issue, while the levels change
   int window = 120;  // uncommitted ops per thread
   int pending_depth = 8;
@@ -363,8 +363,8 @@ class lk_core;
     for (int t = 0; t < 2; t++) begin
       vif.xlat_satp[t*LK_SATP_W+:LK_SATP_W] <= satp[t];
       vif.xlat_priv[t*LK_PRIV_W+:LK_PRIV_W] <= LK_PRIV_W'(priv[t]);
-      vif.xlat_sum[t] <= sum[t];
-      vif.xlat_mxr[t] <= mxr[t];
+      vif.xlat_sum[t] <= sum_enable[t];
+      vif.xlat_mxr[t] <= mxr_enable[t];
     end
     foreach (drv_alloc[i]) drv_alloc[i] = null;
     foreach (drv_ld[i]) drv_ld[i] = null;

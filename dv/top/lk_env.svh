@@ -61,6 +61,11 @@ class lk_env;
   int filter_resident_min = -1;
   int violation_latency = -1;
   bit drained;  // the run is over and only the final register reads remain
+  // Requests offered in the first cycle after reset: SFENCE.VMA (bit 0), register
+  // accesses around the release (bit 1) and a snoop (bit 2).
+  bit [2:0] first_ports;
+  bit first_check;
+  int first_cycles_checked;
 
   function new(virtual lk_core_if core_vif, virtual lk_l2_if l2_vif, virtual lk_ptw_if ptw_vif);
     this.core_vif = core_vif;
@@ -161,7 +166,9 @@ class lk_env;
     perf_cycles = knob("PERF_CYCLES", perf_cycles);
     gen.perf_store_every = knob("PERF_STORE_EVERY", gen.perf_store_every);
     regs.access_per_mille = knob("REGS", 0);
-    regs.reset_accesses = regs.access_per_mille != 0;
+    regs.start_control = knob("CONTROL", -1);
+    first_ports = knob("FIRST_PORTS", test == "reset" ? 7 : 0);
+    regs.reset_accesses = regs.access_per_mille != 0 || first_ports[1];
 
     if (knob("XLAT", 0) == 2) begin
       xlat = new(core, gen, ptw);
@@ -237,6 +244,7 @@ class lk_env;
       ptw.run();
       forever begin
         @(posedge core_vif.clk);
+        if (first_check && core.driving) check_first_ports();
         core.sample();
         regs.sample();
         pass_outside_writes();
@@ -254,6 +262,8 @@ class lk_env;
       end
       forever begin
         @(negedge core_vif.clk);
+        if (first_ports != 0 && core_vif.rst_n === 1'b1 && !core.driving && core.edges_high == 2)
+          plan_first_ports();
         if (xlat != null) xlat.step();
         core.drive();
         regs.drive();
@@ -264,12 +274,43 @@ class lk_env;
       "isolation": isolation();
       "filter": filter();
       default: begin
-        wait (drained || finished);
+        while (!drained && !finished) @(posedge core_vif.clk);
         if (!finished && regs.access_per_mille != 0) regs.final_check();
         finished = 1;
       end
     endcase
   endtask
+
+  // Requests for the first cycle after reset, planned in the cycle before it. The
+  // core allocates in that cycle as well.
+  function void plan_first_ports();
+    lk_sfence f = new();
+    lk_reg_access read = new();
+    f.thread = $urandom_range(1);
+    f.va_valid = $urandom_range(1);
+    f.va = gen.pool_page_va(f.thread, 0);
+    if (first_ports[0]) core.sfences.push_back(f);
+    read.addr = LK_REG_CONTROL;
+    if (first_ports[1]) regs.queue.push_back(read);
+    if (first_ports[2] && l2.shared_lines.size() != 0)
+      l2.directed_snoop(l2.shared_lines[$urandom_range(l2.shared_lines.size() - 1)],
+                        $urandom_range(1));
+    first_check = 1;
+  endfunction
+
+  // Each request of the first cycle is offered in it, and the readies (checked by
+  // the core model) take it.
+  function void check_first_ports();
+    first_check = 0;
+    first_cycles_checked++;
+    if (first_ports[2] && l2_vif.snp_valid !== 1'b1)
+      fail("no snoop offered in the first cycle after reset");
+    if (first_ports[0] && core_vif.sfence_valid !== 1'b1)
+      fail("no SFENCE.VMA offered in the first cycle after reset");
+    if (first_ports[1] && core_vif.reg_valid !== 1'b1)
+      fail("no register access in the first cycle after reset");
+    if (core_vif.alloc_valid === '0) fail("no alloc offered in the first cycle after reset");
+  endfunction
 
   function bit measuring();
     return test == "perf" || test == "isolation" || test == "filter";
@@ -363,7 +404,12 @@ class lk_env;
     repeat (1000) @(posedge core_vif.clk);
     $display("isolation: thread 1 holds %0d ops, %0d loads missed so far", core.live[1].size(),
              gen.miss_lines);
-    thread0_rate(isolation_shared);
+    begin
+      longint thread1_loads = core.loads_by[1];
+      thread0_rate(isolation_shared);
+      $display("isolation: thread 1 completed %0d loads during the shared window",
+               core.loads_by[1] - thread1_loads);
+    end
     gen.miss_stream = 0;
     wait_idle();
     repeat (drain_cycles) @(posedge core_vif.clk);
@@ -396,8 +442,8 @@ class lk_env;
   endtask
 
   // Both threads hold their loads in the LQ while the older stores of both
-  // threads resolve in random order. Two rounds of 25 store-kind ops fit the SQ
-  // together.
+  // threads resolve in random order. The two threads' 25 store-kind ops each fit
+  // the SQ together.
   task filter_round(int loads, int stores_count);
     lk_op blocker[2];
     lk_op stores[$];
@@ -428,7 +474,8 @@ class lk_env;
   // A load runs ahead of an older store to its bytes, and the store's address
   // resolves after the load has written back.
   task violation_measure();
-    lk_op store = gen.fixed(0, LK_KIND_STORE, gen.filter_line(0, 1, 5) + 64'h8, {$urandom, $urandom});
+    lk_op store = gen.fixed(0, LK_KIND_STORE, gen.filter_line(0, 1, 5) + 64'h8,
+                            {$urandom, $urandom});
     lk_op load = gen.fixed(0, LK_KIND_LOAD, store.va, 0);
     store.delay = 40;
     load.run_ahead = 1;
@@ -512,12 +559,15 @@ class lk_env;
                        violation_latency));
     end
     regs.report();
+    if (first_ports)
+      $display("reset: %0d first cycles with every port offered", first_cycles_checked);
     if (xlat != null) begin
       xlat.report();
       xlat_faults.report();
     end
     model.report();
-    total = errors + core.errors + model.errors + regs.errors + (script != null ? script.errors : 0);
+    total = errors + core.errors + model.errors + regs.errors +
+        (script != null ? script.errors : 0);
     if (model.checked == 0) fail("the reference model checked no load");
     else if (total == 0) $display("TEST PASSED");
   endfunction

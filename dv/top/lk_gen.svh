@@ -158,7 +158,8 @@ class lk_gen;
     if (roll < fence_pct + atomic_pct) begin
       int   size = $urandom_range(LK_SIZE_DOUBLE, LK_SIZE_WORD);
       lk_op op = access (t, LK_KIND_AMO, size, 0);
-      if ($urandom_range(99) < misaligned_atomic_pct) op.va += 64'($urandom_range((1 << size) - 1, 1));
+      if ($urandom_range(99) < misaligned_atomic_pct)
+        op.va += 64'($urandom_range((1 << size) - 1, 1));
       op.aq = $urandom_range(1);
       op.rl = $urandom_range(1);
       if ($urandom_range(1)) begin
@@ -277,8 +278,8 @@ class lk_gen;
       foreach (picked[i]) if (picked[i] == line) fresh = 0;
       if (!fresh) continue;
       picked.push_back(line);
-      load_ops.push_back(fixed(t, LK_KIND_LOAD, filter_line(t, 0, line) + 64'($urandom_range(7) * 8),
-                               0));
+      load_ops.push_back(fixed(t, LK_KIND_LOAD,
+                               filter_line(t, 0, line) + 64'($urandom_range(7) * 8), 0));
       queued[t].push_back(load_ops[load_ops.size()-1]);
     end
   endfunction

@@ -1,7 +1,3 @@
-// REGISTER PORT AGENT
-// Drives the register port, checks every read against a model of the register
-// note, and counts the port events behind the counters that the note defines
-// exactly.
 class lk_reg_access;
   bit write;
   bit [11:0] addr;
@@ -11,6 +7,9 @@ class lk_reg_access;
   bit [31:0] rdata;
 endclass
 
+// Drives the register port, checks every read against a model of the register
+// note, and counts the port events behind the counters that the note defines
+// exactly.
 class lk_reg_agent;
   localparam int COUNTERS = 16;
   localparam int HISTORY = 16;  // cycles of cumulative event counts kept
@@ -24,6 +23,8 @@ class lk_reg_agent;
   int access_per_mille = 0;  // random accesses per thousand cycles
   int write_pct = 20;  // share of random accesses that write
   bit reset_accesses = 0;  // accesses around every reset release
+  int start_control = -1;  // CONTROL written in the first cycle after every reset
+  bit start_written;
   bit [31:0] config_value;
 
   // STATE
@@ -95,7 +96,7 @@ class lk_reg_agent;
       return 0;
     end
     if (c >= lk_cycle) return total[t][k];
-    return history[int'(c % HISTORY)][t][k];
+    return history[int'(c%HISTORY)][t][k];
   endfunction
 
   // TEST ACCESSES
@@ -125,7 +126,13 @@ class lk_reg_agent;
       if (reset_accesses) drive_release();
       return;
     end
-    if (queue.size() != 0) a = queue.pop_front();
+    if (start_control >= 0 && !start_written) begin
+      start_written = 1;
+      a = new();
+      a.write = 1;
+      a.addr = LK_REG_CONTROL;
+      a.wdata = start_control;
+    end else if (queue.size() != 0) a = queue.pop_front();
     else if (access_per_mille != 0 && $urandom_range(999) < access_per_mille) a = random_access();
     if (a == null) return;
     put(a);
@@ -150,7 +157,7 @@ class lk_reg_agent;
       release_variant = $urandom_range(1);
       release_control = CONTROL_RESET;
     end
-    a.addr = LK_REG_CONTROL;
+    a.addr  = LK_REG_CONTROL;
     a.write = 1;
     a.wdata = $urandom;
     if (release_variant == 0) begin
@@ -180,8 +187,8 @@ class lk_reg_agent;
       end
     end else if (roll < write_pct + 5) begin
       // Unmapped and misaligned addresses read zero.
-      a.addr = $urandom_range(1) ? 12'(LK_REG_CNT_BASE + 'h80 + $urandom_range(11'h6ff))
-                                   : 12'(LK_REG_CONTROL + $urandom_range(3, 1));
+      a.addr = $urandom_range(1) ? 12'(LK_REG_CNT_BASE + 'h80 + $urandom_range(11'h6ff)) :
+          12'(LK_REG_CONTROL + $urandom_range(3, 1));
       if (a.addr[1:0] == 0 && a.addr < 12'h180) a.addr = 12'h008;
     end else if (roll < write_pct + 10) begin
       a.addr = $urandom_range(1) ? LK_REG_CONFIG : LK_REG_CONTROL;
@@ -192,7 +199,7 @@ class lk_reg_agent;
   endfunction
 
   // SAMPLE, after each rising edge
-  function void sample();
+  function void sample ();
     longint now = lk_cycle;
     if (vif.rst_n !== 1'b1) begin
       on_reset();
@@ -200,15 +207,15 @@ class lk_reg_agent;
     end
     if (waiting != null) take_read(waiting, now);
     else if (core.active() && vif.reg_rdata !== last_rdata)
-      fail($sformatf("reg_rdata changed to 0x%08h without a read, held 0x%08h", vif.reg_rdata,
-                     last_rdata));
+      fail($sformatf(
+           "reg_rdata changed to 0x%08h without a read, held 0x%08h", vif.reg_rdata, last_rdata));
     waiting = null;
     if (!core.active()) edges_high = core.edges_high;
     count_events(now);
     if (driven != null) begin
       lk_reg_access a = driven;
       driven = null;
-      if (!core.active() && core.edges_high < 3) begin
+      if (!core.active()) begin
         // Sampled at E1 or E2, so ignored. A read here returns nothing.
         a.done = 1;
         ignored_checks++;
@@ -228,6 +235,7 @@ class lk_reg_agent;
     waiting = null;
     driven = null;
     control = CONTROL_RESET;
+    start_written = 0;
     last_rdata = 0;
     clear_events();
   endfunction
@@ -235,6 +243,8 @@ class lk_reg_agent;
   function void take_write(lk_reg_access a, longint now);
     writes_done++;
     if (a.addr == LK_REG_CONTROL) control = a.wdata & CONTROL_MASK;
+    if (a.addr == LK_REG_CONTROL && core.edges_high == 3 && !core.driving)
+      $display("cycle %0d: registers: CONTROL written 0x%08h at the release", now, control);
     for (int t = 0; t < 2; t++) begin
       for (int k = 0; k < COUNTERS; k++) begin
         if (a.addr != counter_addr(t, k)) continue;
@@ -281,8 +291,13 @@ class lk_reg_agent;
   function void expect_value(lk_reg_access a, bit [31:0] want);
     exact_checks++;
     if (vif.reg_rdata !== want)
-      fail($sformatf("read of 0x%03h in cycle %0d returned 0x%08h, expected 0x%08h", a.addr,
-                     a.cycle, vif.reg_rdata, want));
+      fail($sformatf(
+           "read of 0x%03h in cycle %0d returned 0x%08h, expected 0x%08h",
+           a.addr,
+           a.cycle,
+           vif.reg_rdata,
+           want
+           ));
   endfunction
 
   function void check_counter(int t, int k, longint r, bit [31:0] data);
@@ -306,16 +321,17 @@ class lk_reg_agent;
       if (low < 0) low = 0;
       exact_checks++;
       if (longint'(data - base) < low || longint'(data - base) > high)
-        fail($sformatf("%s is %0d, the ports gave %0d to %0d", name, data, base + 32'(low),
-                       base + 32'(high)));
+        fail($sformatf(
+             "%s is %0d, the ports gave %0d to %0d", name, data, base + 32'(low), base + 32'(high)
+             ));
     end else if (k == LK_CNT_STORES) begin
       bit [31:0] high = base + 32'(stores_committed[t] - (written[t][k] ? stores_at_write[t] : 0));
       if (!written[t][k] && data > high)
         fail($sformatf("%s is %0d, above the %0d stores committed", name, data, high));
     end
     if (written[t][k] && data < base)
-      fail($sformatf("%s is %0d, below the %0d written in cycle %0d", name, data, base,
-                     write_cycle[t][k]));
+      fail($sformatf(
+           "%s is %0d, below the %0d written in cycle %0d", name, data, base, write_cycle[t][k]));
   endfunction
 
   // Port events of the cycle that just ended, presented to the block in it.
@@ -346,7 +362,7 @@ class lk_reg_agent;
       end
     end
     for (int t = 0; t < 2; t++) begin
-      for (int k = 0; k < COUNTERS; k++) history[int'(now % HISTORY)][t][k] = total[t][k];
+      for (int k = 0; k < COUNTERS; k++) history[int'(now%HISTORY)][t][k] = total[t][k];
     end
   endfunction
 
@@ -357,15 +373,19 @@ class lk_reg_agent;
       for (int k = 0; k < COUNTERS; k++) begin
         read(counter_addr(t, k), data);
         if (k == LK_CNT_STORES && !written[t][k] && data != 32'(stores_committed[t]))
-          fail($sformatf("STORES of thread %0d is %0d at the end, %0d stores were committed",
-                         t, data, stores_committed[t]));
+          fail($sformatf(
+               "STORES of thread %0d is %0d at the end, %0d stores were committed",
+               t,
+               data,
+               stores_committed[t]
+               ));
       end
     end
   endtask
 
   function void report();
-    $display("registers: %0d reads checked (%0d exactly), %0d writes, %0d accesses in reset", reads_checked,
-             exact_checks, writes_done, ignored_checks);
+    $display("registers: %0d reads checked (%0d exactly), %0d writes, %0d accesses in reset",
+             reads_checked, exact_checks, writes_done, ignored_checks);
     if (errors != 0) $error("registers: %0d errors", errors);
   endfunction
 endclass

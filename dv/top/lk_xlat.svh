@@ -1,4 +1,3 @@
-// PAGE TABLES, LEVEL CHANGES AND FAULT PREDICTION FOR +XLAT=2
 class lk_xlat_page;
   bit [63:0] va;
   bit [39:0] pa;
@@ -128,8 +127,7 @@ class lk_xlat;
 
       // Superpages, one of them misaligned, and a page whose leaf table is refused.
       add(t, MEGA_VA, MEGA_PA + 40'(t) * 40'h20_0000, LK_PG_2M, 0);
-      add(t, MEGA_VA + 64'h40_0000, MEGA_PA + 40'h100_0000 + 40'(t) * 40'h20_0000, LK_PG_2M, 0,
-          1);
+      add(t, MEGA_VA + 64'h40_0000, MEGA_PA + 40'h100_0000 + 40'(t) * 40'h20_0000, LK_PG_2M, 0, 1);
       add(t, GIGA_VA, GIGA_PA + 40'(t) * 40'h4000_0000, LK_PG_1G, 0);
       add(t, TERA_VA, TERA_PA, LK_PG_512G, 0);
       add(t, REFUSED_VA, REFUSED_PA + 40'(t) * 40'h1000, LK_PG_4K, 0);
@@ -137,8 +135,9 @@ class lk_xlat;
       foreach (pages[t][i]) write_page(t, pages[t][i]);
       for (int s = 0; s < 2; s++) begin
         for (int c = 0; c < 2; c++) begin
-          bit [39:0] entry = ptw.entry_addr(roots[t][s][c], s ? LK_SATP_SV48 : LK_SATP_SV39,
-                                            REFUSED_VA[47:0], 0);
+          bit [39:0] entry = ptw.entry_addr(
+              roots[t][s][c], s ? LK_SATP_SV48 : LK_SATP_SV39, REFUSED_VA[47:0], 0
+          );
           ptw.refused_pages.push_back({entry[39:12], 12'h0});
         end
       end
@@ -203,8 +202,8 @@ class lk_xlat;
     end
     roll = $urandom_range(99);
     core.priv[t] = roll < 50 ? LK_PRIV_S : roll < 90 ? LK_PRIV_U : LK_PRIV_M;
-    core.sum[t] = $urandom_range(1);
-    core.mxr[t] = $urandom_range(1);
+    core.sum_enable[t] = $urandom_range(1);
+    core.mxr_enable[t] = $urandom_range(1);
     sv48[t] = $urandom_range(1);
     apply_satp(t);
   endfunction
@@ -219,7 +218,7 @@ class lk_xlat;
     lk_sfence f;
     int form;
     foreach (pages[t][i]) if (pages[t][i].own) candidates.push_back(pages[t][i]);
-    page = candidates[$urandom_range(candidates.size() - 1)];
+    page = candidates[$urandom_range(candidates.size()-1)];
     old = page.pte;
     page.pte = pick_pte(page.pa, page.level, 0);
     write_page(t, page);
@@ -243,7 +242,7 @@ class lk_xlat;
   // remap's own SFENCE.VMA.
   function void noise_sfence(int t);
     lk_sfence f = new();
-    lk_xlat_page page = pages[t][$urandom_range(pages[t].size() - 1)];
+    lk_xlat_page page = pages[t][$urandom_range(pages[t].size()-1)];
     f.thread = t;
     f.va_valid = $urandom_range(1);
     f.va = page.va[47:0];
@@ -267,10 +266,11 @@ class lk_xlat_faults extends lk_rvwmo_fault_hook;
   lk_ptw_model ptw;
   lk_rvwmo_bare_faults bare;
   int predicted[int];  // by cause
+  int upper_faults;  // split accesses whose upper half faults
 
   function new(lk_core core, lk_ptw_model ptw);
     this.core = core;
-    this.ptw  = ptw;
+    this.ptw = ptw;
     bare = new();
   endfunction
 
@@ -300,8 +300,9 @@ class lk_xlat_faults extends lk_rvwmo_fault_hook;
     // Permission check
     if (!leaf[lk_xlat::PTE_A]) return page_fault;
     if (core.priv[t] == LK_PRIV_U && !leaf[lk_xlat::PTE_U]) return page_fault;
-    if (core.priv[t] == LK_PRIV_S && leaf[lk_xlat::PTE_U] && !core.sum[t]) return page_fault;
-    if (load && !leaf[lk_xlat::PTE_R] && !(leaf[lk_xlat::PTE_X] && core.mxr[t])) return page_fault;
+    if (core.priv[t] == LK_PRIV_S && leaf[lk_xlat::PTE_U] && !core.sum_enable[t]) return page_fault;
+    if (load && !leaf[lk_xlat::PTE_R] && !(leaf[lk_xlat::PTE_X] && core.mxr_enable[t]))
+      return page_fault;
     if (!load && (!leaf[lk_xlat::PTE_W] || !leaf[lk_xlat::PTE_D])) return page_fault;
     if (kind == LK_KIND_AMO && !leaf[lk_xlat::PTE_R]) return page_fault;
 
@@ -330,6 +331,7 @@ class lk_xlat_faults extends lk_rvwmo_fault_hook;
       if (cause == 0 && int'(va[2:0]) + bytes > 8) begin
         cause = half_fault(t, kind, upper);
         tval  = upper;
+        if (cause != 0) upper_faults++;
       end
       fault = cause != 0;
       if (!fault) tval = 0;
@@ -344,6 +346,6 @@ class lk_xlat_faults extends lk_rvwmo_fault_hook;
   function void report();
     string line = "xlat: faults predicted by cause:";
     foreach (predicted[cause]) line = {line, $sformatf(" %0d:%0d", cause, predicted[cause])};
-    $display("%s", line);
+    $display("%s, %0d of them in the upper half of a split access", line, upper_faults);
   endfunction
 endclass
