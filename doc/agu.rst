@@ -160,15 +160,24 @@ the first clock edge after reset.
 high when the slot of pipe ``p`` in c+1 belongs to core issue and thread
 ``t`` has room for one more load under both of these limits:
 
-- Replay credits. ``N_t`` counts the loads of thread ``t`` in stages 1 to 4
-  of both pipes in c, including core issues accepted in c. A split load
-  counts once. The loads that may enter stage 1 in c+1 from core issue and
-  from the LQ re-issue register are at most ``rpl_credit_t - N_t``. Replay
-  queue re-issues need no credit.
+- Replay credits. ``N_t`` counts the loads of thread ``t`` in stages 1 to 3
+  of both pipes in c, including core issues accepted in c, and those in
+  stage 4 that present a replay insert in c. A split load counts once. The
+  loads that may enter stage 1 in c+1 from core issue and from the LQ
+  re-issue register are at most ``rpl_credit_t - N_t``. Replay queue
+  re-issues need no credit.
 - MSHR quota, only while the sibling is active (``thr_active``). ``H_t`` is
   ``dc_mshr_count_t`` plus the loads of ``t`` in stages 1 to 3 in c plus the
   re-issues of ``t`` entering stage 1 in c+1. Core issues of ``t`` in c+1
   are at most ``LK_MSHR_QUOTA_SHARED - H_t``.
+
+A load in stage 4 that finishes needs no replay entry, so a thread with 8
+credits can take two loads in every cycle on L1 hits. The MSHR quota is
+stricter: with two loads in each of stages 1 to 3, ``H_t`` is already 6, so
+a thread whose sibling is active but issues no loads gets three cycles of
+two loads and one without, 1.5 loads a cycle. Counting only the stage 3
+loads that missed the L1 tags would lift this, but the L1 does not report
+its stage 3 hit to the pipe control.
 
 When the room is one load, only the lowest-numbered pipe whose slot is free
 gets the ready. When it is two or more, both pipes do.
@@ -526,7 +535,9 @@ All stage contents are flops, reset only in their valid bits. ``ld_ready``,
 ``sta_ready``, the slot owners and the re-issue payload registers are flops.
 ``agu_rei_ready``, ``agu_lq_rei_ready`` and ``sq_rei_ready`` are
 combinational from stage 1 (split detect from the low sum bits), the
-re-issue valids and the credit counts.
+re-issue valids and the credit counts. The credit count of
+``agu_lq_rei_ready`` includes the stage 4 replay insert, which is decided
+from the stage 4 registers of the unit, the forwarding network and the L1.
 
 Outputs to the TLB, forwarding search and LQ in stage 2 come straight from
 stage 2 registers, apart from the LQ's PA word, which is the TLB's PA. The
@@ -576,8 +587,9 @@ registered readies, and a kill that acts on its range and thread only.
 The test passes in the simulator on the seeds of the test list, at the
 default sizes and at LQ 32, 96 and 8 with SQ 24, 64 and 6, and on seed 11
 from a random initial state of the unit, which the test list cannot
-express. It also builds and passes in Verilator on seeds 1 to 3, where every
-line coverage point of ``rtl/agu`` was hit. We checked that the testbench
+express. It also builds and passes in Verilator on seeds 1 to 3. Before the
+stage 4 insert count was added, every line coverage point of ``rtl/agu`` was
+hit on those seeds. We checked that the testbench
 fails on each of 22 hand-made faults in the RTL (priority, merge, credit,
 quota, kill, split detect, store half policy, re-issue kill, lookup flags).
 Two more changed nothing visible and are equivalent at the ports: the stage
@@ -593,3 +605,9 @@ the synthesis estimate of the layout with 56 ps to spare (about 8,500 cells,
 1,663 of them flops). The longest path is the stage 1 add from
 ``ld_offset`` into the stage 2 VA register. The unit has not been placed
 and routed, and the margin on the add is thin.
+
+After the stage 4 replay insert joined the credit count, we synthesized the
+unit again with the block's constraints (``syn/lk_lsu.sdc``, every input
+arriving 40 % into the cycle). It met 3.125 ns by the synthesis estimate of
+the layout with 10 ps to spare (9,061 cells, 1,664 of them flops), with the
+same add as the longest path.

@@ -19,13 +19,6 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The LQ hands the filter up to five removals a cycle (three commit pops and
        two flush-walk entries, up to 20 counter decrements). Commit removals
        cannot be throttled, so the filter must take all of them.
-   * - Replay credits after a sibling becomes active
-     - A thread that becomes active while its sibling runs alone gets no replay
-       credit for 7 cycles. The throughput cost has not been measured.
-   * - Replay entries above the sibling cap
-     - A thread that holds more than 8 replay entries when its sibling becomes
-       active keeps them until its loads finish, with no bound on how long the
-       sibling waits for them.
    * - Multi-word drain event
      - A store buffer entry written over several cycles is one line event whose
        search stays pending until after its last word. The pipeline model drains
@@ -66,3 +59,26 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Disambiguation reference model
      - The ``dis`` testbench model and the RTL follow one reading of the unit
        note, so that test is not independent of the design.
+   * - MSHR hold of a lone issuing thread
+     - While its sibling is active, a thread's load readies drop when its MSHRs
+       plus its loads in stages 1 to 3 reach 6. A thread that takes two loads a
+       cycle on L1 hits while its active sibling issues none gets 1.5 loads a
+       cycle. The L1 does not report its stage 3 tag hit to the pipe control,
+       which would let hits leave the count.
+   * - Line search snapshot of replaying halves
+     - The pipes name on ``lsnap_pipe_*`` every translated stage 3 half and
+       every stage 4 half with a TLB hit, also those that replay (bank
+       conflict, pending line search, miss, SQ waits). A line event's snapshot
+       then counts such a half as read, so an older load that replays in the
+       event cycle hides a younger load of the same line that read the old
+       value. Under a sibling store buffer write, the older load later reads
+       the new value and the younger keeps the old one, which the RVWMO
+       reference model rejects.
+   * - Ordered mark of loads behind a stream of fences
+     - The LQ marks a load ordered while its thread's ``fence_busy`` is high and
+       clears the mark only when it falls. Younger fences and acquires keep it
+       high, so a load stays marked after the fence that ordered it has
+       completed. A line event on its line then names it, and because nothing
+       holds its commit the violation can name a committed load, which the
+       port checker rejects (``top 6 +TEST=random +XLAT=1 +ATOMICS=5
+       +FENCES=3``).

@@ -4,7 +4,8 @@ Load queue
 The load queue (``lk_lq``) holds every load from allocation to commit. It
 has ``LQ_ENTRIES`` entries (72 in the default build), an age matrix over all
 entries, and one order ring per thread. Every search is done in parallel
-over all entries, and every "oldest" is picked by the age matrix.
+over all entries, and every "oldest" is picked by the age matrix through the
+common select ``lk_age_oldest``, which the replay queue also uses.
 
 Entries
 -------

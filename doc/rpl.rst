@@ -60,7 +60,8 @@ it, or parks it, in this order of rules:
 #. A load with reason STDATA, PARTIAL or ATOMIC (a wait) parks when its
    thread already holds ``LK_RPL_WAIT_MAX`` (4) wait entries. The count is
    taken over the entries held at the start of the cycle, including one that
-   leaves in it, plus a wait inserted by pipe 0 in the same cycle.
+   leaves in it, plus a wait inserted by pipe 0 in the same cycle. A wait
+   also parks while its thread is above its cap (see `Above the cap`_).
 #. Any other load takes the lowest-numbered free entry, pipe 0 before
    pipe 1.
 
@@ -103,6 +104,9 @@ line present and take no MSHR, the thread could run out of MSHRs with
 waiters left. We therefore wake every MSHR waiter of a thread in any cycle in
 which ``dc_mshr_count`` of that thread is zero.
 
+The wait entries of a thread above its cap are woken in every cycle,
+whatever their event (see `Above the cap`_).
+
 An entry inserted in cycle c also matches the events of cycles c and c-1,
 because its stage 3 decided in c-1 from state that did not yet show them.
 For the MSHR reason that means a ``dc_mshr_free`` of its thread in c or c-1,
@@ -144,13 +148,18 @@ Credits
 
 The unit gives each thread a credit (``rpl_credit``, a register), the
 number of replay entries that the thread's loads may still claim. Let
-``N_t(c)`` be the number of loads of thread ``t`` in stages 1 to 4 of both
-pipes in cycle c, of any origin. The pipe control must accept at most
+``N_t(c)`` be the number of loads of thread ``t`` in stages 1 to 3 of both
+pipes in cycle c, of any origin, plus its loads in stage 4 that insert in c
+(``ins_valid_s4``). The pipe control must accept at most
 ``rpl_credit_t(c) - N_t(c)`` new loads of thread ``t`` into stage 1 in cycle
 c+1, counting core issues and the LQ's re-issues. A re-issue from this queue
 needs no credit, because its entry leaves as the load enters stage 1. Then
 no insert ever finds the queue full, so a replaying load never has to wait
 for space.
+
+A load in stage 4 that does not insert claims no entry. A thread with 8
+credits that runs two loads a cycle on L1 hits therefore has ``N_t = 6`` and
+room for two more.
 
 A thread is active when ``thr_active`` is high. The allocation unit must
 drive it high in every cycle in which the thread holds an LQ or SQ entry, so
@@ -165,25 +174,61 @@ where ``O_t`` and ``O_s`` are the entries held at the end of the cycle and
 ``B_s`` bounds every entry the sibling can still come to hold:
 
 - ``B_s = 0`` when ``s`` is inactive,
-- otherwise ``B_s = max(8, O_s + X_s)``, plus 8 when ``t`` was inactive,
-  so that ``s`` could hold 16, in any of the cycles c-6 to c.
+- ``B_s = O_s + 10`` when ``t`` was inactive, so that ``s`` could take
+  loads against a cap of 16, in any of the cycles c-6 to c,
+- otherwise ``B_s = max(8, O_s + X_s)``.
 
 ``X_s`` is the number of re-issues of ``s`` taken in cycles c-3 to c, which
-are in stages 1 to 4 in c+1 and can insert again without a credit. The
-extra 8 covers a full pipe load issued against a cap of 16, which has
-inserted or left after 7 cycles. Since ``B_s`` is at least 8 while the
-sibling is active, the credit also enforces the cap of 8. While both threads
-stay active and within their caps it gives ``8 - O_t`` and costs nothing.
-A thread that becomes active while its sibling runs alone gets no credit in
-its first 7 cycles, and two threads that become active in the same cycle
-both get none for 7 cycles.
+are in stages 1 to 4 in c+1 and can insert again without a credit. The 10
+covers what ``s`` can add to ``O_s`` by the end of c+1: eight loads in
+stages 1 to 4 and two stage 4 inserts in c+1. A load issued against a cap of
+16 has inserted or left after 7 cycles. ``B_s`` is at least 8 while the
+sibling is active, so the credit also enforces the cap of 8. While both
+threads stay active and within their caps it gives ``8 - O_t`` and costs
+nothing.
 
-A thread that holds more entries than its cap (its sibling has just become
-active) gets no credit and keeps its entries until its loads finish, and
-its sibling can use only what is left. Waits hold at most 4 entries, so the
-thread keeps at least 4 credits for the load that will produce a store's
-data (design review, finding R6), once its other entries have woken and
-left.
+A thread that becomes active while its sibling runs alone gets
+``6 - O_s`` credits for its first 7 cycles, and 8 after them unless the
+sibling is above its cap. Two threads that become active in the same cycle
+get 6 each for 7 cycles. That costs nothing while they share the two pipes,
+because a thread that takes one load a cycle has ``N_t`` of about 3.
+
+Above the cap
+-------------
+
+A thread can hold more than 8 entries when its sibling becomes active. We
+say it is above its cap in a cycle when, at the end of the cycle before, its
+sibling was active and its entries plus its re-issues in flight (``O_t +
+X_t``) were more than 8. This flag is a register. While it is set:
+
+- every wait that the thread would insert parks in its LQ entry,
+- every wait entry of the thread is woken, so that it runs again at once and
+  parks at its stage 4 if its store is still not ready.
+
+The thread gets no credit while it is above its cap, so it takes no new
+core issue or LQ re-issue, and the re-issues of its woken entries count in
+``X_t`` until they have passed stage 4. Waits are the only reasons whose
+event depends on the core. The other reasons wait on a walk, an MSHR, a
+line search or a bank, which the LSU ends by itself.
+
+The bound follows. Let the sibling become active in cycle a. The flag is
+set in a+1 and the waits are woken at its end, so the first can be taken
+into a pipe in a+3. Even when the thread gets a re-issue register only every
+other cycle, the last of its at most 4 waits is taken by a+9, reaches stage
+4 in a+13 and parks there. The thread is back within its cap by a+10 and
+the sibling has its full 8 credits from a+14, provided the thread's other
+entries are within 8 by then and no older woken entry of the thread goes
+first. The unit test measures 5 cycles to the cap and 9 to full credits for
+a thread holding four waits and eight walk replays when its sibling becomes
+active.
+
+A thread whose non-wait entries alone are more than 8 keeps them until
+their walks, MSHR frees and line searches have come, one pass after each.
+Every walk resolves at least one page and every MSHR free wakes one waiter,
+so this part is bounded by the thread's outstanding walks and fills, not by
+the core. Waits hold at most 4 entries, so the thread keeps at least 4
+credits for the load that will produce a store's data (design review,
+finding R6), once its other entries have woken and left.
 
 Flush
 -----
@@ -332,8 +377,8 @@ Timing
 ------
 
 ``rpl_rei_*`` and ``rpl_credit`` are registers. ``rpl_park_*`` are
-combinational from the stage 4 inputs, the wait counts and the kill, and the
-LQ writes them at the end of the cycle. ``kill_*`` and ``viol_*`` are
+combinational from the stage 4 inputs, the wait counts, the flag above the
+cap and the kill, and the LQ writes them at the end of the cycle. ``kill_*`` and ``viol_*`` are
 combinational from ``flush_*`` and the disambiguation unit's S5 register
 through a thread compare and one ROB compare, because a violation must reach
 the port three cycles after the store resolves.
@@ -342,16 +387,16 @@ The long paths are the kill compare into the next state of the entries,
 followed by the occupancy count and the credit, the two-step oldest select
 (the second oldest is the oldest after the first is removed) into the
 re-issue registers, and the free-slot pick into the age matrix update. All
-run over 16 entries.
+run over 16 entries. The oldest selects are the common ``lk_age_oldest``
+without its index encoder, the same module that the load queue uses.
 
 We synthesized ``lk_rpl`` alone at 72 LQ entries with the slow-corner RVT
-libraries of the PDK, taking every input as arriving at the clock edge. It
-met 3.125 ns in the synthesis estimate (12,307 cells, 1,779 of them flops).
-Synthesis spends spare time on area, so it reports 14 ps of slack, and its
-estimate for a build for speed leaves about 1.7 ns. The longest path runs
-from the entry thread flops through the insert compare into the age matrix.
-The flush and stage 4 inputs will arrive later than the edge in the full
-design, so the unit has not yet been timed there.
+libraries of the PDK and the block's constraints (``syn/lk_lsu.sdc``, inputs
+arriving 40 % into the cycle). It met 3.125 ns by the synthesis estimate of
+the layout with 2 ps to spare (13,514 cells, 1,781 of them flops). The
+longest paths run from ``flush_rob`` through the kill compare into the
+re-issue registers and the credits. The path from ``flush_rob`` to the park
+outputs has 52 ps of slack. The unit has not been placed and routed.
 
 Reset
 -----
@@ -370,7 +415,9 @@ against a reference model written from this note. Directed phases cover
 each reason and its wake, the caps with and without an active sibling, a
 sibling that becomes active while the other thread has loads in flight
 against a cap of 16 (at every occupancy from 4 to 14), the wait cap with
-parks, the hang case of design review finding R6, oldest-first re-issue, an
+parks, the hang case of design review finding R6, the bound above the cap
+(four waits and eight walk replays, no store data and no walk, at most 10
+cycles to the cap and 14 to full sibling credits), oldest-first re-issue, an
 epoch drop, a flush of one thread, a core flush and a violation in one cycle
 (older, equal and younger ROB id, and of the other thread), and a reset in
 mid-traffic with inserts in the first cycle after it. Random phases with
@@ -378,8 +425,9 @@ both threads, flushes and violations follow. The test runs at 72, 32 and
 96 LQ entries. The R6 phase needs 13 LQ entries per thread, so it does not
 run at 8.
 
-The testbench also builds and passes in Verilator. The bound checker
-(``lk_rpl_chk``) asserts the caps, the wait cap, that an
+The testbench also builds and passes in Verilator on seeds 1 to 3. The bound checker
+(``lk_rpl_chk``) asserts the caps, the wait cap, the flag above the cap
+from its own count and that no wait is inserted while it is set, that an
 insert always finds a free entry, that no killed or stale entry is woken or
 re-issued, and that a kill changes only its thread. The reference model is
 not independent of the RTL, because both were written from one reading of

@@ -20,7 +20,7 @@ rtl/agu/lk_agu_sta.v
 rtl/agu/lk_agu_std.v
 rtl/agu/lk_agu.v
 rtl/lq/lk_lq_age.v
-rtl/lq/lk_lq_oldest.v
+rtl/common/lk_age_oldest.v
 rtl/lq/lk_lq_ring.v
 rtl/lq/lk_lq_entries.v
 rtl/lq/lk_lq_retire.v
@@ -29,7 +29,6 @@ rtl/lq/lk_lq_scam.v
 rtl/lq/lk_lq_lcam.v
 rtl/lq/lk_lq.v
 -f rtl/sq/sq.f
-rtl/rpl/lk_rpl_oldest.v
 rtl/rpl/lk_rpl_flush.v
 rtl/rpl/lk_rpl_entries.v
 rtl/rpl/lk_rpl_issue.v

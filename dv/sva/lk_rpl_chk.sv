@@ -8,6 +8,10 @@ module lk_rpl_chk #(
     input logic [1:0] thr_active,
     input logic [1:0] rpl_park_valid,
     input logic [1:0] ins_valid_s4,
+    input logic [1:0] ins_thread_s4,
+    input logic [15:0] ins_rob_s4,
+    input logic [5:0] ins_reason_s4,
+    input logic [1:0] over_cap,
     input logic flush_valid,
     input logic flush_thread,
     input logic [7:0] flush_rob,
@@ -124,6 +128,23 @@ module lk_rpl_chk #(
     a_credit_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
       thr_active[SIBLING] |=> rpl_credit[thread*5+:5] <= LK_RPL_SHARED_MAX);
+
+    // ABOVE THE CAP
+    // The flag follows the entries and re-issues in flight of the cycle before,
+    // and while it is set no wait is inserted.
+    a_over_cap :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      over_cap[thread] == (active_history[SIBLING][0] &&
+                           occupancy[thread] + reissued[thread] > LK_RPL_SHARED_MAX));
+
+    for (genvar pipe = 0; pipe < 2; pipe++) begin : g_excess
+      a_excess_parks :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        (ins_valid_s4[pipe] && ins_thread_s4[pipe] == thread && over_cap[thread] &&
+         is_wait(ins_reason_s4[pipe*3+:3]) &&
+         !(kill_valid[thread] && at_or_after(ins_rob_s4[pipe*8+:8], kill_rob[thread*8+:8]))) |->
+        rpl_park_valid[pipe]);
+    end
 
     a_credit_range :
     assert property (@(posedge clk) disable iff (!rst_n)

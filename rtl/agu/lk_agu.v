@@ -456,7 +456,6 @@ module lk_agu #(
   );
 
   // LOAD READIES
-  wire [P*T*3-1:0] count_all;
   wire [P*T*2-1:0] count_early;
 
   lk_agu_ready #(
@@ -469,8 +468,9 @@ module lk_agu #(
       .rpl_credit     (rpl_credit),
       .dc_mshr_count  (dc_mshr_count),
       .thr_active     (thr_active),
-      .count_all      (count_all),
       .count_early    (count_early),
+      .ins_valid      (ins_valid_s4),
+      .ins_thread     (ins_thread_s4),
       .lq_take        (lq_take),
       .core_free      (core_free),
       .rei_next       (rei_next),
@@ -532,7 +532,6 @@ module lk_agu #(
           .kill_valid          (kill_valid),
           .kill_rob            (kill_rob),
           .s1_split_lower      (s1_split_lower[pipe]),
-          .count_all           (count_all[pipe*T*3+:T*3]),
           .count_early         (count_early[pipe*T*2+:T*2]),
           .dc_ld_valid_s1      (dc_ld_valid_s1[pipe]),
           .dc_ld_index_s1      (dc_ld_index_s1[pipe*INDEX_W+:INDEX_W]),

@@ -34,7 +34,6 @@ module lk_agu_ld_pipe #(
     kill_rob,
 
     s1_split_lower,
-    count_all,
     count_early,
 
     dc_ld_valid_s1,
@@ -148,7 +147,6 @@ module lk_agu_ld_pipe #(
 
   // STAGE 1 STATUS AND OCCUPANCY
   output wire s1_split_lower;
-  output reg [T*3-1:0] count_all;  // loads in stages 1 to 4
   output reg [T*2-1:0] count_early;  // loads in stages 1 to 3
 
   // STAGE 1 PORTS
@@ -460,16 +458,11 @@ module lk_agu_ld_pipe #(
   end
 
   // OCCUPANCY
-  // A split load counts once. Upper halves count only in the last stage of a
-  // range, where the lower half has already left it.
+  // A split load counts once. Its upper half counts only in stage 3, where the
+  // lower half has already left.
   always @(*) begin
-    count_all   = {T * 3{1'b0}};
     count_early = {T * 2{1'b0}};
     for (thread = 0; thread < T; thread = thread + 1) begin
-      count_all[thread*3+:3] = {2'b00, valid_s1 && !half_s1 && thread_s1 == thread[LK_TID_W-1:0]} +
-          {2'b00, valid_s2 && !half_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
-          {2'b00, valid_s3 && !half_s3 && thread_s3 == thread[LK_TID_W-1:0]} +
-          {2'b00, valid_s4 && thread_s4 == thread[LK_TID_W-1:0]};
       count_early[thread*2+:2] = {1'b0, valid_s1 && !half_s1 && thread_s1 == thread[LK_TID_W-1:0]} +
           {1'b0, valid_s2 && !half_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
           {1'b0, valid_s3 && thread_s3 == thread[LK_TID_W-1:0]};

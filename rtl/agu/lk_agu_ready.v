@@ -10,8 +10,9 @@ module lk_agu_ready #(
     rpl_credit,
     dc_mshr_count,
     thr_active,
-    count_all,
     count_early,
+    ins_valid,
+    ins_thread,
 
     lq_take,
     core_free,
@@ -38,8 +39,9 @@ module lk_agu_ready #(
   input wire [T*CW-1:0] rpl_credit;
   input wire [T*LK_MSHR_IDX_W-1:0] dc_mshr_count;
   input wire [T-1:0] thr_active;
-  input wire [P*T*3-1:0] count_all;
   input wire [P*T*2-1:0] count_early;
+  input wire [P-1:0] ins_valid;
+  input wire [P*LK_TID_W-1:0] ins_thread;
 
   input wire [T-1:0] lq_take;
   input wire [P-1:0] core_free;
@@ -64,6 +66,9 @@ module lk_agu_ready #(
   end
 
   // ROOM PER THREAD
+  // A load in stage 4 claims a replay entry only when it inserts in this
+  // cycle. Counting every stage 4 load would keep a thread at its cap of 8
+  // from taking two loads in every cycle.
   reg signed [SW-1:0] in_pipes;
   reg signed [SW-1:0] early;
   reg signed [SW-1:0] entering;
@@ -80,12 +85,14 @@ module lk_agu_ready #(
       entering = {SW{1'b0}};
       quota_room = {SW{1'b0}};
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin
-        in_pipes = in_pipes + $signed({{(SW - 3) {1'b0}}, count_all[(pipe*T+thread)*3+:3]});
         early = early + $signed({{(SW - 2) {1'b0}}, count_early[(pipe*T+thread)*2+:2]});
+        if (ins_valid[pipe] && ins_thread[pipe*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0])
+          in_pipes = in_pipes + 1;
         if (rei_next[pipe] && rei_next_thread[pipe*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0])
           entering = entering + 1;
       end
 
+      in_pipes = in_pipes + early;
       if (first_q) budget = 2;
       else budget = $signed({{(SW - CW) {1'b0}}, rpl_credit[thread*CW+:CW]}) - in_pipes;
       lq_rei_room[thread] = budget > 0;

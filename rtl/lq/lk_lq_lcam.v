@@ -183,7 +183,7 @@ module lk_lq_lcam #(
   wire [IW-1:0] oldest_index;
   wire any_match;
 
-  lk_lq_oldest #(
+  lk_age_oldest #(
       .ENTRIES(N),
       .INDEX_W(IW)
   ) u_oldest (

@@ -76,7 +76,7 @@ module lk_lq_reissue #(
   wire [IW-1:0] oldest_index;
   wire any_woken;
 
-  lk_lq_oldest #(
+  lk_age_oldest #(
       .ENTRIES(N),
       .INDEX_W(IW)
   ) u_oldest (

@@ -142,7 +142,7 @@ module lk_lq_retire #(
       reg [SLOT_W-1:0] rollback_slot;
       integer index;
 
-      lk_lq_oldest #(
+      lk_age_oldest #(
           .ENTRIES(N),
           .INDEX_W(IW)
       ) u_oldest_killed (

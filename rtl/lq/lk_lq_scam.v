@@ -104,7 +104,7 @@ module lk_lq_scam #(
   wire [IW-1:0] oldest_index;
   wire any_stale;
 
-  lk_lq_oldest #(
+  lk_age_oldest #(
       .ENTRIES(N),
       .INDEX_W(IW)
   ) u_oldest (

@@ -1,5 +1,5 @@
 rtl/lq/lk_lq_age.v
-rtl/lq/lk_lq_oldest.v
+rtl/common/lk_age_oldest.v
 rtl/lq/lk_lq_ring.v
 rtl/lq/lk_lq_entries.v
 rtl/lq/lk_lq_retire.v

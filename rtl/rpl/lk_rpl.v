@@ -188,6 +188,7 @@ module lk_rpl #(
   wire [N*N-1:0] older;
   wire [N-1:0] next_valid;
   wire [N*LK_TID_W-1:0] next_thread;
+  wire [T-1:0] over_cap;
 
   lk_rpl_entries #(
       .LQ_ENTRIES  (LQ_ENTRIES),
@@ -225,6 +226,7 @@ module lk_rpl #(
       .lq_epoch            (lq_epoch),
       .kill_valid          (kill_valid),
       .kill_rob            (kill_rob),
+      .over_cap            (over_cap),
       .load_mask           (load_mask),
       .take_mask           (take_mask),
       .entry_valid         (entry_valid),
@@ -289,7 +291,8 @@ module lk_rpl #(
       .rei_thread (rpl_rei_thread),
       .next_valid (next_valid),
       .next_thread(next_thread),
-      .rpl_credit (rpl_credit)
+      .rpl_credit (rpl_credit),
+      .over_cap   (over_cap)
   );
 
 endmodule

@@ -9,7 +9,8 @@ module lk_rpl_credit (
     next_valid,
     next_thread,
 
-    rpl_credit
+    rpl_credit,
+    over_cap
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -24,6 +25,11 @@ module lk_rpl_credit (
   localparam TAKE_HISTORY = 3;  // earlier cycles whose re-issues are still in stages 1 to 4
   localparam P = LK_LD_PIPES;
   localparam XW = 4;
+  localparam OW = CW + 1;  // entries and re-issues in flight
+  // What a sibling that still issues against a cap of 16 can add to its next
+  // occupancy by the cycle after: two stage 4 inserts and eight loads in
+  // stages 1 to 4.
+  localparam PIPE_CLAIMS = 5 * P;
 
   input wire clk;
   input wire rst_n;
@@ -35,6 +41,7 @@ module lk_rpl_credit (
   input wire [N*LK_TID_W-1:0] next_thread;
 
   output reg [T*CW-1:0] rpl_credit;
+  output reg [T-1:0] over_cap;  // above the shared cap while the sibling is active
 
   integer entry;
   integer thread;
@@ -115,12 +122,14 @@ module lk_rpl_credit (
   end
 
   // CREDIT
-  // The sibling's bound covers every entry it can still come to hold: its
-  // cap or its entries plus its re-issues in flight, whichever is more, and
-  // a full pipe load more while loads issued against a cap of 16 may still
-  // be in flight. Because the bound is at least 8, it also caps the thread
-  // at 8 while the sibling is active.
+  // The sibling's bound covers every entry it can still come to hold. Within
+  // its cap that is 8, or its entries plus its re-issues in flight when it is
+  // above the cap. While loads that it issued against a cap of 16 may still be
+  // in flight, its entries plus what the pipes can still add bound it instead,
+  // which is never less. Because the bound is at least 8, it also caps the
+  // thread at 8 while the sibling is active.
   reg signed [SW-1:0] own_occ;
+  reg signed [SW-1:0] sib_occ;
   reg signed [SW-1:0] sib_claim;
   reg signed [SW-1:0] sib_bound;
   reg signed [SW-1:0] room;
@@ -128,13 +137,14 @@ module lk_rpl_credit (
 
   always @(*) begin
     for (thread = 0; thread < T; thread = thread + 1) begin
-      own_occ = $signed({2'b00, occupancy[thread*CW+:CW]});
-      sib_claim = $signed({2'b00, occupancy[(T-1-thread)*CW+:CW]}) +
-          $signed({{(SW - XW) {1'b0}}, reissued[(T-1-thread)*XW+:XW]});
+      own_occ   = $signed({2'b00, occupancy[thread*CW+:CW]});
+      sib_occ   = $signed({2'b00, occupancy[(T-1-thread)*CW+:CW]});
+      sib_claim = sib_occ + $signed({{(SW - XW) {1'b0}}, reissued[(T-1-thread)*XW+:XW]});
       sib_bound = 0;
       if (thr_active[T-1-thread]) begin
-        sib_bound = (sib_claim > LK_RPL_SHARED_MAX) ? sib_claim : LK_RPL_SHARED_MAX;
-        if (wide[T-1-thread]) sib_bound = sib_bound + LK_RPL_SHARED_MAX;
+        if (wide[T-1-thread]) sib_bound = sib_occ + PIPE_CLAIMS;
+        else if (sib_claim > LK_RPL_SHARED_MAX) sib_bound = sib_claim;
+        else sib_bound = LK_RPL_SHARED_MAX;
       end
       room = LK_RPL_ENTRIES - own_occ - sib_bound;
       credit_d[thread*CW+:CW] = (room < 0) ? {CW{1'b0}} : room[CW-1:0];
@@ -144,6 +154,28 @@ module lk_rpl_credit (
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rpl_credit <= {T * CW{1'b0}};
     else rpl_credit <= credit_d;
+  end
+
+  // OVER THE CAP
+  // Re-issues in flight count as held, so that a wait taken out of the queue
+  // still parks when it comes back.
+  reg [T*OW-1:0] own_claim;
+
+  always @(*) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      own_claim[thread*OW+:OW] = {{(OW - CW) {1'b0}}, occupancy[thread*CW+:CW]} +
+          {{(OW - XW) {1'b0}}, reissued[thread*XW+:XW]};
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) over_cap <= {T{1'b0}};
+    else begin
+      for (thread = 0; thread < T; thread = thread + 1) begin
+        over_cap[thread] <= sibling_active[thread] &&
+            (own_claim[thread*OW+:OW] > LK_RPL_SHARED_MAX[OW-1:0]);
+      end
+    end
   end
 
 endmodule

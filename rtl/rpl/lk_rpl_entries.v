@@ -39,6 +39,7 @@ module lk_rpl_entries #(
 
     kill_valid,
     kill_rob,
+    over_cap,
 
     load_mask,
     take_mask,
@@ -110,6 +111,7 @@ module lk_rpl_entries #(
 
   input wire [T-1:0] kill_valid;
   input wire [T*RW-1:0] kill_rob;
+  input wire [T-1:0] over_cap;
 
   input wire [N-1:0] load_mask;
   input wire [N-1:0] take_mask;
@@ -334,9 +336,11 @@ module lk_rpl_entries #(
           waits_before = waits_before + 1'b1;
       end
 
+      // A thread above its cap parks every wait, so that the sibling never
+      // waits on the core for the thread's excess entries.
       rpl_park_valid[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] &&
           ((reason_in == LK_RPL_MISS) ||
-           (is_wait(reason_in) && (waits_before >= LK_RPL_WAIT_MAX)));
+           (is_wait(reason_in) && (waits_before >= LK_RPL_WAIT_MAX || over_cap[thread_in])));
       ins_take[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] && !rpl_park_valid[pipe];
     end
   end
@@ -390,12 +394,19 @@ module lk_rpl_entries #(
     end
   end
 
-  lk_rpl_oldest #(
-      .ENTRIES(N)
+  wire [LK_RPL_IDX_W-1:0] mshr_index_unused;
+  wire mshr_any_unused;
+
+  lk_age_oldest #(
+      .ENTRIES(N),
+      .INDEX_W(LK_RPL_IDX_W),
+      .ENCODE (0)
   ) u_mshr_oldest (
-      .candidates(mshr_waiting),
-      .older     (older),
-      .oldest_hot(mshr_oldest)
+      .candidates  (mshr_waiting),
+      .older       (older),
+      .oldest_hot  (mshr_oldest),
+      .oldest_index(mshr_index_unused),
+      .any         (mshr_any_unused)
   );
 
   reg [N-1:0] wake;
@@ -406,6 +417,9 @@ module lk_rpl_entries #(
       thread_of = entry_thread[entry*LK_TID_W+:LK_TID_W];
       if (entry_reason[entry*LK_REASON_W+:LK_REASON_W] == LK_RPL_MSHR)
         wake[entry] = (mshr_oldest[entry] && dc_mshr_free[thread_of]) || mshr_none[thread_of];
+      // Waits of a thread above its cap wake early and park on their next pass.
+      else if (is_wait(entry_reason[entry*LK_REASON_W+:LK_REASON_W]) && over_cap[thread_of])
+        wake[entry] = 1'b1;
       else
         wake[entry] = event_hit(
           thread_of,

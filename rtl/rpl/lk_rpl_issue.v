@@ -83,20 +83,31 @@ module lk_rpl_issue #(
   wire [N-1:0] first_hot;
   wire [N-1:0] second_hot;
 
-  lk_rpl_oldest #(
-      .ENTRIES(N)
+  wire [2*EW-1:0] index_unused;
+  wire [1:0] any_unused;
+
+  lk_age_oldest #(
+      .ENTRIES(N),
+      .INDEX_W(EW),
+      .ENCODE (0)
   ) u_first (
-      .candidates(entry_ready),
-      .older     (older),
-      .oldest_hot(first_hot)
+      .candidates  (entry_ready),
+      .older       (older),
+      .oldest_hot  (first_hot),
+      .oldest_index(index_unused[0+:EW]),
+      .any         (any_unused[0])
   );
 
-  lk_rpl_oldest #(
-      .ENTRIES(N)
+  lk_age_oldest #(
+      .ENTRIES(N),
+      .INDEX_W(EW),
+      .ENCODE (0)
   ) u_second (
-      .candidates(entry_ready & ~first_hot),
-      .older     (older),
-      .oldest_hot(second_hot)
+      .candidates  (entry_ready & ~first_hot),
+      .older       (older),
+      .oldest_hot  (second_hot),
+      .oldest_index(index_unused[EW+:EW]),
+      .any         (any_unused[1])
   );
 
   reg [N-1:0] thread1_mask;

@@ -1,4 +1,4 @@
-rtl/rpl/lk_rpl_oldest.v
+rtl/common/lk_age_oldest.v
 rtl/rpl/lk_rpl_flush.v
 rtl/rpl/lk_rpl_entries.v
 rtl/rpl/lk_rpl_issue.v

@@ -428,6 +428,19 @@ function automatic int loads_in(int thread, longint when, int last_stage);
   return count;
 endfunction
 
+// Loads of a thread whose stage 4 in this cycle ends in a replay insert.
+function automatic int inserts_in(int thread, longint when);
+  int count;
+  count = 0;
+  for (int pipe = 0; pipe < 2; pipe++) begin
+    longint key;
+    key = when * 4 + pipe;
+    if (exp_wb.exists(key) && exp_wb[key].thread == thread && exp_wb[key].load.outcome == OUT_REPLAY)
+      count++;
+  end
+  return count;
+endfunction
+
 // A re-issue killed at its transfer never reaches stage 1.
 function automatic bit split_lower_in_s1(int pipe, bit store);
   foreach (accs[id])
@@ -553,7 +566,8 @@ task automatic monitor_cycle();
 
   for (int thread = 0; thread < 2; thread++) begin
     if (prev_reset) budget[thread] = 2;
-    else budget[thread] = int'(rpl_credit[thread*5+:5]) - loads_in(thread, cycle, 4);
+    else budget[thread] = int'(rpl_credit[thread*5+:5]) - loads_in(thread, cycle, 3) -
+        inserts_in(thread, cycle);
   end
   lq_pipe = (!split_lower[0] && !rpl_rei_valid[0]) ? 0 : 1;
   begin

@@ -5,6 +5,7 @@ package rpl_model_pkg;
   localparam int WAIT_MAX = 4;
   localparam int WIDE_CYCLES = 6;
   localparam int TAKE_CYCLES = 3;
+  localparam int PIPE_CLAIMS = 10;  // loads in stages 1 to 4 of both pipes, and two inserts
 
   localparam bit [2:0] R_BANK = 0;
   localparam bit [2:0] R_TLB = 1;
@@ -92,6 +93,7 @@ package rpl_model_pkg;
     rei_t rei[2];
     bit rr;
     int credit[2];
+    bit over_cap[2];
     bit cap16_history[2][$];  // per thread, most recent last
     int take_history[2][$];  // re-issues taken per thread in earlier cycles
     int takes_now[2];
@@ -109,6 +111,7 @@ package rpl_model_pkg;
     rei_t rei_next[2];
     bit rr_next;
     int credit_next[2];
+    bit over_cap_next[2];
     bit cap16_now[2];
 
     function new();
@@ -120,6 +123,7 @@ package rpl_model_pkg;
       foreach (rei[i]) rei[i] = '{default: 0};
       rr = 0;
       credit = '{0, 0};
+      over_cap = '{0, 0};
       prev = '{default: 0};
       prev.mshr_count = '{1, 1};
       for (int t = 0; t < 2; t++) begin
@@ -202,7 +206,8 @@ package rpl_model_pkg;
         if (!l.valid) continue;
         if (killed(l.thread, l.rob)) ins_result[p] = INS_DROP;
         else if (l.reason == R_MISS) ins_result[p] = INS_PARK;
-        else if (is_wait(l.reason) && waits[l.thread] >= WAIT_MAX) ins_result[p] = INS_PARK;
+        else if (is_wait(l.reason) && (waits[l.thread] >= WAIT_MAX || over_cap[l.thread]))
+          ins_result[p] = INS_PARK;
         else if (free_list.size() == 0) ins_result[p] = INS_LOST;
         else begin
           int slot = free_list.pop_front();
@@ -229,7 +234,9 @@ package rpl_model_pkg;
         if (!ent[i].valid) continue;
         if (ent[i].load.reason == R_MSHR) begin
           if (x.mshr_count[ent[i].load.thread] == 0) ent_next[i].woken = 1;
-        end else if (event_match(ent[i].load, x)) ent_next[i].woken = 1;
+        end else if (is_wait(ent[i].load.reason) && over_cap[ent[i].load.thread])
+          ent_next[i].woken = 1;
+        else if (event_match(ent[i].load, x)) ent_next[i].woken = 1;
       end
 
       // RE-ISSUE
@@ -290,11 +297,12 @@ package rpl_model_pkg;
         for (int k = 0; k < cap16_history[s].size(); k++) sib_wide |= cap16_history[s][k];
         for (int k = 0; k < take_history[s].size(); k++) claim += take_history[s][k];
         if (x.active[s]) begin
-          bound = claim > SHARED_MAX ? claim : SHARED_MAX;
-          if (sib_wide) bound += SHARED_MAX;
+          if (sib_wide) bound = occupancy(s, ent_next) + PIPE_CLAIMS;
+          else bound = claim > SHARED_MAX ? claim : SHARED_MAX;
         end
         room = ENTRIES - own - bound;
         credit_next[t] = room < 0 ? 0 : room;
+        over_cap_next[t] = x.active[s] && own + takes_now[t] + take_sum(t) > SHARED_MAX;
       end
       prev_next = x;
     endfunction
@@ -306,6 +314,7 @@ package rpl_model_pkg;
       rei = rei_next;
       rr = rr_next;
       credit = credit_next;
+      over_cap = over_cap_next;
       prev = prev_next;
       for (int t = 0; t < 2; t++) begin
         cap16_history[t].push_back(cap16_now[t]);
@@ -313,6 +322,12 @@ package rpl_model_pkg;
         take_history[t].push_back(takes_now[t]);
         void'(take_history[t].pop_front());
       end
+    endfunction
+
+    function int take_sum(bit thread);
+      int c = 0;
+      for (int k = 0; k < take_history[thread].size(); k++) c += take_history[thread][k];
+      return c;
     endfunction
 
     function int count(bit thread);

@@ -12,6 +12,7 @@ module tb;
   localparam IW = LK_LQ_IDX_W;
   localparam HALF = LQ_ENTRIES / 2;
   localparam WATCHDOG = 200000;
+  localparam EXCESS_BOUND = 14;  // cycles to full sibling credits, stated in the unit note
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -152,6 +153,9 @@ module tb;
   bit split_of[LQ_ENTRIES];
   bit held[LQ_ENTRIES];  // not to be issued yet
   int park_wait[LQ_ENTRIES];
+  bit [2:0] last_reason[LQ_ENTRIES];  // of the load's last replay, with keep_reason
+  bit [7:0] last_event[LQ_ENTRIES];
+  bit replayed[LQ_ENTRIES];
   bit [LQ_ENTRIES-1:0] epoch_q;
   bit [7:0] next_rob[2];
 
@@ -169,6 +173,7 @@ module tb;
   int p_flush, p_viol, p_rei_ready, p_unpark;
   int forced_flush;  // thread flushed in every cycle, -1 for none
   bit traffic_on;
+  bit keep_reason;  // a load replays again with the reason and event of its last replay
 
   // OBSERVATIONS
   int max_count[2];
@@ -209,10 +214,18 @@ module tb;
     return best;
   endfunction
 
+  // STAGE 4 OUTCOMES OF THE CURRENT CYCLE
+  bit s4_replay[2];
+  bit [2:0] s4_reason[2];
+  bit [7:0] s4_event[2];
+
+  // Loads in stages 1 to 3, and those in stage 4 that insert in this cycle.
   function automatic int inflight(bit t);
     int c = 0;
-    for (int p = 0; p < 2; p++)
-    for (int s = 0; s < 4; s++) if (stage_valid[p][s] && thread_of(stage_lq[p][s]) == t) c++;
+    for (int p = 0; p < 2; p++) begin
+      for (int s = 0; s < 3; s++) if (stage_valid[p][s] && thread_of(stage_lq[p][s]) == t) c++;
+      if (stage_valid[p][3] && s4_replay[p] && thread_of(stage_lq[p][3]) == t) c++;
+    end
     return c;
   endfunction
 
@@ -241,6 +254,7 @@ module tb;
         sign_of[lq] = $urandom_range(0, 1);
         split_of[lq] = $urandom_range(0, 7) == 0;
         held[lq] = 0;
+        replayed[lq] = 0;
         return lq;
       end
     end
@@ -264,11 +278,6 @@ module tb;
     bit [7:0] stores[4] = '{8'h10, 8'h50, 8'h90, 8'hd0};
     return stores[$urandom_range(0, 3)];
   endfunction
-
-  // STAGE 4 OUTCOMES OF THE CURRENT CYCLE
-  bit s4_replay[2];
-  bit [2:0] s4_reason[2];
-  bit [7:0] s4_event[2];
 
   task automatic idle_inputs();
     ins_valid_s4 = 0;
@@ -425,6 +434,13 @@ module tb;
             LK_RPL_MISS: s4_event[p] = $urandom_range(0, 11);
             default: s4_event[p] = 0;
           endcase
+          if (keep_reason && replayed[lq]) begin
+            s4_reason[p] = last_reason[lq];
+            s4_event[p]  = last_event[lq];
+          end
+          last_reason[lq] = s4_reason[p];
+          last_event[lq] = s4_event[p];
+          replayed[lq] = 1;
           ins_valid_s4[p] = 1;
           ins_thread_s4[p] = t;
           ins_rob_s4[p*8+:8] = rob_of[lq];
@@ -682,6 +698,7 @@ module tb;
     p_unpark = 20;
     forced_flush = -1;
     traffic_on = 1;
+    keep_reason = 0;
   endtask
 
   function automatic void clear_observations();
@@ -846,6 +863,57 @@ module tb;
     expect_true(waiting == 0, $sformatf("R6: %0d loads still wait", waiting));
     forced_reason = '{-1, -1};
     drain(200);
+  endtask
+
+  task automatic phase_excess();
+    // Thread 0 alone holds four store data waits and eight walk replays. Thread
+    // 1 becomes active and no store data or walk ever comes: thread 0 parks its
+    // waits and is back at its cap, and thread 1 gets its 8 credits, within a
+    // fixed number of cycles.
+    int start;
+    int back_at_cap;
+    int full_credit;
+    default_knobs();
+    keep_reason = 1;
+    max_live = '{4, 0};
+    p_complete = 0;
+    forced_reason = '{LK_RPL_STDATA, LK_RPL_TLB};
+    forced_event = '{8'h90, 0};
+    p_std = 0;
+    p_drain = 0;
+    p_walk = 0;
+    p_unpark = 0;
+    p_flush = 0;
+    p_viol = 0;
+    p_rei_ready = 100;
+    clear_observations();
+    run(40);
+    forced_reason = '{LK_RPL_TLB, LK_RPL_TLB};
+    max_live = '{12, 0};
+    run(60);
+    expect_true(model.count(0) == 12 && model.wait_count(0) == LK_RPL_WAIT_MAX,
+                $sformatf("excess setup: %0d entries, %0d waits", model.count(0), model.wait_count(0)));
+    max_live = '{12, 12};
+    for (int k = 0; k < 20 && !thr_active[1]; k++) step();
+    start = cycle;
+    back_at_cap = -1;
+    full_credit = -1;
+    for (int k = 0; k < EXCESS_BOUND + 10; k++) begin
+      step();
+      if (back_at_cap < 0 && model.count(0) <= LK_RPL_SHARED_MAX) back_at_cap = cycle - start;
+      if (full_credit < 0 && model.credit[1] + model.count(1) >= LK_RPL_SHARED_MAX)
+        full_credit = cycle - start;
+    end
+    $display("excess: thread 0 at its cap after %0d cycles, thread 1 credits full after %0d",
+             back_at_cap, full_credit);
+    expect_true(back_at_cap >= 0 && back_at_cap <= EXCESS_BOUND - 4,
+                $sformatf("excess: thread 0 back at its cap after %0d cycles", back_at_cap));
+    expect_true(full_credit >= 0 && full_credit <= EXCESS_BOUND,
+                $sformatf("excess: thread 1 credits full after %0d cycles", full_credit));
+    expect_true(model.wait_count(0) == 0, "excess: thread 0 holds no wait");
+    forced_reason = '{-1, -1};
+    keep_reason = 0;
+    drain(300);
   endtask
 
   task automatic phase_order();
@@ -1059,6 +1127,8 @@ module tb;
     phase_wait_cap();
     $display("cycle %0d: r6", cycle);
     phase_r6();
+    $display("cycle %0d: excess", cycle);
+    phase_excess();
     $display("cycle %0d: order", cycle);
     phase_order();
     $display("cycle %0d: epoch", cycle);

@@ -1,7 +1,8 @@
-// Oldest member of a set of load queue entries by the age matrix.
-module lk_lq_oldest #(
+// Oldest member of a set of queue entries by an age matrix.
+module lk_age_oldest #(
     parameter ENTRIES = 72,
-    parameter INDEX_W = 7
+    parameter INDEX_W = 7,
+    parameter ENCODE  = 1    // 0 ties oldest_index to zero
 ) (
     candidates,
     older,
@@ -16,13 +17,15 @@ module lk_lq_oldest #(
   output reg [INDEX_W-1:0] oldest_index;
   output wire any;
 
+  // Row e of the matrix marks the entries older than e. A matrix that relates
+  // only entries of one thread gives one oldest per thread with candidates.
   integer entry;
 
   always @(*) begin
     oldest_index = {INDEX_W{1'b0}};
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       oldest_hot[entry] = candidates[entry] && !(|(candidates & older[entry*ENTRIES+:ENTRIES]));
-      if (oldest_hot[entry]) oldest_index = oldest_index | entry[INDEX_W-1:0];
+      if (ENCODE != 0 && oldest_hot[entry]) oldest_index = oldest_index | entry[INDEX_W-1:0];
     end
   end
 
