@@ -82,3 +82,10 @@ the run. A listed test that passes is reported so that its row can be removed.
        holds its commit the violation can name a committed load, which the
        port checker rejects (``top 6 +TEST=random +XLAT=1 +ATOMICS=5
        +FENCES=3``).
+   * - ``top_filter``
+     - The filter measurement needs ``lk_dis`` in the top, which is not yet
+       instantiated, so no probe is counted and no violation is reported.
+   * - ``top_isolation``
+     - Thread 0 keeps 74 % of its solo throughput (2.86 against 2.13 loads and
+       stores per cycle) while thread 1 misses on every load, against the
+       target of 85 % (``make perf``, seed 1).

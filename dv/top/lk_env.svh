@@ -26,6 +26,7 @@ class lk_env;
   lk_gen gen;
   lk_core core;
   lk_case script;
+  lk_trace trace[2];
   lk_reg_agent regs;
   lk_xlat xlat;
   lk_xlat_faults xlat_faults;
@@ -140,6 +141,11 @@ class lk_env;
         if (!script.load({"dv/tests/cases/", case_name, ".txt"}))
           fail($sformatf("cannot read dv/tests/cases/%s.txt", case_name));
       end
+      "trace": begin
+        for (int t = 0; t < 2; t++) trace[t] = lk_trace::open(t);
+        if (trace[0] == null) fail("+TEST=trace needs +TRACE=<stream stem>");
+        gen.ops_per_thread = 0;
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
 
@@ -165,6 +171,11 @@ class lk_env;
     max_cycles = knob("MAX_CYCLES", int'(max_cycles));
     perf_cycles = knob("PERF_CYCLES", perf_cycles);
     gen.perf_store_every = knob("PERF_STORE_EVERY", gen.perf_store_every);
+    foreach (trace[t])
+    if (trace[t] != null) begin
+      trace[t].max_ops = knob("TRACE_OPS", 0);
+      trace[t].setup(mem, gen);
+    end
     regs.access_per_mille = knob("REGS", 0);
     regs.start_control = knob("CONTROL", -1);
     first_ports = knob("FIRST_PORTS", test == "reset" ? 7 : 0);
@@ -246,6 +257,7 @@ class lk_env;
         @(posedge core_vif.clk);
         if (first_check && core.driving) check_first_ports();
         core.sample();
+        foreach (trace[t]) if (trace[t] != null) trace[t].check(core);
         regs.sample();
         pass_outside_writes();
         if (!measuring()) check_end();
@@ -565,9 +577,13 @@ class lk_env;
       xlat.report();
       xlat_faults.report();
     end
+    foreach (trace[t]) if (trace[t] != null) trace[t].report();
+    l2.report();
+    ptw.report();
     model.report();
     total = errors + core.errors + model.errors + regs.errors +
         (script != null ? script.errors : 0);
+    foreach (trace[t]) if (trace[t] != null) total += trace[t].errors;
     if (model.checked == 0) fail("the reference model checked no load");
     else if (total == 0) $display("TEST PASSED");
   endfunction

@@ -10,6 +10,7 @@ package lk_tb_pkg;
   `include "lk_rvwmo.svh"
   `include "lk_core.svh"
   `include "lk_gen.svh"
+  `include "lk_trace.svh"
   `include "lk_reg_agent.svh"
   `include "lk_xlat.svh"
   `include "lk_env.svh"
