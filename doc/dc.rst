@@ -105,7 +105,8 @@ L1, with the same names and widths: ``sb_dc_lock_*``, ``dc_sb_lock_ready``,
 ``dc_sb_own_done_*``, ``dc_sb_bank_busy``, ``sb_dc_hold_valid``,
 ``sb_dc_hold_line``, ``dc_sb_hold_snoop`` and ``dc_sb_lev_*``. Every L1
 output among them is a register, except ``dc_sb_hold_snoop`` (section
-*Snoops*).
+*Snoops*). ``dc_sb_own_ready`` has one bit per thread, and a request is
+taken when ``sb_own_valid`` is high with the bit of ``sb_own_thread``.
 
 Line events
 ~~~~~~~~~~~
@@ -177,11 +178,14 @@ Each bank takes one access per cycle, granted in stage 2 of the loads:
   Otherwise pipe 1 replays with ``LK_RPL_BANK``.
 - Background requests (snoop copy reads, eviction copy reads, fill writes,
   drain writes, lock reads) take a bank that no load wants, in that order
-  of priority.
+  of priority. The drain write is that of one entry of the write queue in
+  each cycle (section *Store buffer drain*).
 - A background request counts the cycles in which it waited for a bank and
   got none. After ``LK_URGENT_WAIT`` (8) such cycles it is urgent and takes
   its bank ahead of the loads, and every load to that bank replays with
-  ``LK_RPL_BANK``. Among urgent requests the order above holds.
+  ``LK_RPL_BANK``. Among urgent requests the order above holds. The drain
+  counts for each queue entry, so an entry that waits while the other one
+  writes also becomes urgent.
 - A drain write to a line is not granted in a cycle in which a load in
   stage 2 reads a row of the same PA[11:6], in any bank. We compare the
   page offset bits only, which is cheap and early. An urgent drain write is
@@ -234,7 +238,8 @@ requests, so it drops in the cycle of the pulse.
 
 An MSHR holds the line, thread, request kind (GETS, GETM or UPGRADE), the
 set and way of an UPGRADE, a flag for a waiting store buffer ownership
-request, and a 64-byte fill buffer. It moves through these states:
+request, a flag that an ownership request allocated it, and a 64-byte fill
+buffer. It moves through these states:
 
 ========= =====================================================================
 State     Meaning
@@ -250,19 +255,36 @@ ACK       line installed with its state, GRANTACK waits for the snoop
 Ownership requests
 ------------------
 
-``sb_own_*`` is taken into a one-entry register and looked up on the
-service port:
+Each thread has its own request register and its own ready, so a thread
+whose requests wait never holds back the other's. ``sb_own_*`` is taken
+into the register of ``sb_own_thread`` and looked up on the service port,
+the two threads in turn when both wait:
 
 - Line in E or M, not leaving: ``dc_sb_own_done`` at once, no request.
 - Line leaving: looked up again later, because the L2 must see the PUTM of
   the line before any new request for it.
 - An MSHR holds the line: its ownership flag is set.
 - Line in S: a new MSHR sends UPGRADE. Line absent: a new MSHR sends GETM.
-  The lookup hands the request to an allocation register, and the MSHR is
-  taken from it in a later cycle ahead of the loads, when one is free within
-  the thread's quota. The S way is pinned from the lookup on. While the
-  register is full, or while a stage 3 load misses on the same line, the
-  lookup is repeated four cycles later.
+  The lookup hands the request to the thread's allocation register, and the
+  MSHR is taken from it in a later cycle ahead of the loads, when one is
+  free within the thread's quota. One allocation register is offered per
+  cycle, the threads in turn while both are full. The turn does not wait
+  for the quota, which is late, so a thread at its quota delays the other
+  by at most a cycle. The S way is pinned from the lookup on. While
+  the allocation register is full, or while a stage 3 load misses on the
+  same line, the lookup is repeated four cycles later.
+
+The ownership requests of a thread have a quota of their own, two less than
+the thread's MSHR quota (4 while the other thread is active, 10 otherwise),
+so that they always leave two MSHRs to the thread's loads. They count the
+MSHRs they allocated and the allocation register. ``dc_sb_own_ready`` of a
+thread is a register. It is high when the thread's request register is
+empty or being emptied and the quota has room for one more request beyond
+those counted and the one in the request register. It falls in the cycle
+after a request is taken. Otherwise it can fall without a take only when
+the quota shrinks, because the other thread became active. Requests taken
+under the old quota still count, so the count can stay above a quota that
+has just shrunk, and the ready stays low until it is below.
 
 When an MSHR with the ownership flag has sent its GRANTACK, it ends with
 ``dc_sb_own_done`` for its line if the line is now E or M. When it was
@@ -336,11 +358,26 @@ three or more cycles after the lock is taken. Answers can come in another order 
 other words of ``dc_sb_lock_rsp_data`` are undefined.
 
 Writes enter a two-entry queue (``dc_sb_wr_ready`` while it will have
-room). The head writes each of ``sb_dc_wr_banks`` into the locked way. In
-the cycle after the last bank is written, ``dc_sb_wr_done`` names the entry
-and the lock ends. ``dc_sbw_*`` reports the line in the cycle after the first
-bank is written. A write with no banks ends the lock in the cycle after it
-is taken.
+room), and each entry writes its ``sb_dc_wr_banks`` into the locked way.
+The two entries are always different locked lines, so either can finish
+first. In each cycle one entry is shown to the bank arbiter, in this order:
+
+1. the older entry if it is urgent, then the younger if it is urgent,
+2. the older entry if it can write now, then the younger,
+3. the older entry.
+
+An entry can write now when it has no banks left, or when a bank it needs
+is wanted by no stage 2 load and no request of higher priority and no
+stage 2 load reads its PA[11:6]. Only the early bank and page offset bits
+of the loads enter this choice. For example, with the older write for bank
+5, the younger for bank 0 and the stage 2 loads on banks 5 and 2, the
+younger entry writes bank 0 in that cycle.
+
+In the cycle after the last bank of an entry is written, ``dc_sb_wr_done``
+names the entry and the lock ends. ``dc_sbw_*`` reports the line in the
+cycle after the first bank is written. Because one entry is shown per
+cycle, each of them names at most one entry per cycle. A write with no
+banks ends its lock in the cycle after it is shown.
 
 Snoops
 ------
@@ -394,8 +431,8 @@ Service port
 The service port reads the service tag copy in one cycle and decides in the
 next, one request per cycle, in this order: the snoop engine (a snoop, or
 the finish of its copy), the installer (a victim choice, or the finish of an
-eviction copy), a lock, an ownership request. Each source keeps
-its request until the decision is taken. Every change of MESI state, pins
+eviction copy), a lock, an ownership request of either thread. Each source
+keeps its request until the decision is taken. Every change of MESI state, pins
 and tags made by the port happens at the end of its decision cycle, so the
 next decision sees it. A tag row written in one cycle and read for the next
 request at the same edge is taken from a bypass register.
@@ -480,9 +517,24 @@ of PLRU bit 2, which no other phase observed. A fault that lets
 loads merge into an MSHR after its ``dc_fill_done`` was not caught, because
 the smoke test does not park loads.
 
+The class-based bench (``dv/unit/dc``) has a phase for the ownership quota.
+Its L2 model holds back the GETMs of eight absent lines stored by thread 0.
+Exactly four ownership requests of thread 0 must be taken and four GETMs
+held at the L2, with the ready of thread 0 low in each of the next 540
+cycles, while four stores of thread 1 to absent lines get their ownership
+and are written. Its store buffer model keeps one request per thread and
+shows a request only while its thread's ready is high, as the store buffer
+does.
+
+In the top-level perf test at seed 1, letting either queue entry write
+raised the loads per cycle from 1.880 to 1.956 and the stores from 0.940
+to 0.978, and the cycles with ``dc_sb_wr_ready`` low fell from 30 % to
+25 %.
+
 The bound checker (``lk_dc_chk``) asserts one way per line at every service
 lookup, drain writes only into a locked way in M, one open request per line
-among the MSHRs, the quota at every allocation, GRANTACK only for a granted
+among the MSHRs, the quota at every allocation, the ownership quota of the
+cycle before at every ownership request taken, GRANTACK only for a granted
 id whose line is installed, no snoop answer that starts while an eviction
 copy of its line is under way, stable requests and snoop responses until
 taken, PUTM and ACKDATA beats in pairs, one lock answer per lock and one
@@ -494,9 +546,12 @@ elaboration check, when the macro models of ``dv/macros`` are given with
 its file list (as trusted cells for the elaboration check).
 
 Synthesis of the unit alone for the ASAP7 RVT cells and macros at the slow
-corner, with a 3.125 ns clock and 600 ps of input and output delay, gave
-81,241 cells (17,394 registers) and met the clock with 22 ps to spare by the
-synthesis estimate of wires and buffers, after trading spare time for
-area. The latest path runs from the service port's request register through
-the tag compare into the MESI flops. The unit has not been placed and
+corner, with a 3.125 ns clock and 1,250 ps of input and output delay, gave
+89,778 cells (17,502 registers) and met the clock with 17 ps to spare by the
+synthesis estimate of wires and buffers, after trading spare time for area.
+The same run on the unit before the write queue could write either entry
+and before the per-thread ownership requests gave 88,621 cells and 47 ps.
+The latest path runs from ``dc_ld_valid_s2`` into the MESI flops, and the
+latest path from an input to the MSHRs from ``thread_active`` through the
+quota into the MSHR line registers. The unit has not been placed and
 routed.

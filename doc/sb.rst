@@ -203,16 +203,23 @@ not marked leaving and no snoop is answered for it.
 
 Each thread has one pending ownership request register, which takes the
 thread's oldest OWNREQ entry when it is empty or being emptied. The entry
-then waits in OWNWAIT. The output register ``sb_own_*`` is loaded from the
-two pending registers, alternating between the threads when both hold a
-request, and is held until the L1 takes it. A thread with many lines to own
-therefore gets at most every other request slot while the other thread has a
-request waiting. The L1 chooses GetM or Upgrade. Every accepted ownership
-request gets one ``dc_sb_own_done`` for its line, which returns every
-OWNWAIT entry of that line to IDLE. The line may have been taken away again
-by then, in which case the next lock answer is NOTOWN once more. An entry
-waiting for ownership keeps merging, and entries of other lines and of the
-other thread keep draining.
+then waits in OWNWAIT. The L1 gives each thread its own ready
+(``dc_sb_own_ready``), which it holds low while the thread's register in the
+L1 is full or the thread's ownership requests are at their quota. The output
+register ``sb_own_*`` is loaded from a pending register only while that
+thread's ready is high, and not for the thread it shows in the same cycle,
+whose ready falls once the L1 takes it. When both threads can be loaded they
+alternate. The output shows a request for one cycle. The pending register is
+emptied only when the L1 takes the request, so a request shown in a cycle in
+which its ready fell is shown again later. A thread whose ready stays low
+therefore never holds the output against the other thread, and a thread with
+many lines to own gets at most every other request slot while the other
+thread has a request waiting. The L1 chooses GetM or Upgrade. Every accepted
+ownership request gets one ``dc_sb_own_done`` for its line, which returns
+every OWNWAIT entry of that line to IDLE. The line may have been taken away
+again by then, in which case the next lock answer is NOTOWN once more. An
+entry waiting for ownership keeps merging, and entries of other lines and of
+the other thread keep draining.
 
 The write request carries the whole doublewords of every touched bank with
 the merged data, because the data macros have no write mask. A write ends
@@ -410,11 +417,12 @@ thread 0 in bit 0.
    * - ``sb_own_valid``, ``sb_own_thread``, ``sb_own_line``
      - 1, 1, 34
      - out
-     - ownership request, register, held until taken
+     - ownership request, register, shown for one cycle and only after a
+       cycle in which the thread's ready was high
    * - ``dc_sb_own_ready``
-     - 1
+     - 2
      - in
-     - L1 takes it
+     - per thread, the L1 takes a request of the thread
    * - ``dc_sb_own_done_valid``, ``dc_sb_own_done_line``
      - 1, 34
      - in
@@ -476,6 +484,9 @@ Rules for the L1
 ----------------
 
 - Ready inputs must not depend on the matching valid in the same cycle.
+- ``dc_sb_own_ready`` of a thread, once high, should stay high until a
+  request of the thread is taken. A ready that falls without a take costs
+  the request a later showing but loses nothing.
 - A lock answer comes in a cycle after the request was taken, once per
   request. GRANT means the line is M, is locked, and the data of the
   requested doublewords is the line's current content.
@@ -563,22 +574,28 @@ stores of thread 1 to four owned lines must be taken in 64 consecutive
 cycles while thread 0's ready stays low. A further phase gives thread 0 ten
 ownership requests behind an L1 that takes one request in ten cycles, and
 checks that once thread 1's lock is answered NOTOWN at most two requests of
-thread 0 go before thread 1's. The phases go on with fences, LR/SC success,
-SC without a reservation, the sibling's store breaking a reservation, every
-AMO operation on a doubleword and on both words, an SC that succeeds because
-the hold keeps a snoop away, a hold expiring with a waiting snoop and
-repeated LRs, stores across a page into two frames, and a reset in the
-middle of traffic followed by a release in the first cycle after it. A
-streaming phase offers a doubleword store of each thread in turn in every
-cycle, 200 per thread, each thread to eight owned lines in turn so that no
-store merges. The L1 model then answers a lock four cycles and a write two
-cycles after taking it, with its readies and ``dis_sb_ready`` held high, as
-the L1 does for an M line. Every one of the 400 stores must be taken in 400
-cycles, and a thread's ready must be high in every cycle after one in which
-at least three entries were free and the thread held at most nine. At most
-12 entries may be in use, which shows that the drain keeps pace. A
-random phase of 4,000 ops (stores of every size and alignment, fences and
-atomics on ten lines) follows, and the final memory is compared.
+thread 0 go before thread 1's. In that phase both readies rise in the same
+cycles and stay high until a take, as the L1's do. In the ownership quota
+phase the L1 model holds thread 0's ready low, as at its quota, while six
+stores of thread 0 wait for ownership, and four stores of thread 1 to
+unowned lines must get their requests taken and be written within 400
+cycles. In every cycle the model checks that a shown request follows a cycle
+in which its thread's ready was high. The phases go on with fences, LR/SC
+success, SC without a reservation, the sibling's store breaking a
+reservation, every AMO operation on a doubleword and on both words, an SC
+that succeeds because the hold keeps a snoop away, a hold expiring with a
+waiting snoop and repeated LRs, stores across a page into two frames, and a
+reset in the middle of traffic followed by a release in the first cycle
+after it. A streaming phase offers a doubleword store of each thread in turn
+in every cycle, 200 per thread, each thread to eight owned lines in turn so
+that no store merges. The L1 model then answers a lock four cycles and a
+write two cycles after taking it, with its readies and ``dis_sb_ready`` held
+high, as the L1 does for an M line. Every one of the 400 stores must be
+taken in 400 cycles, and a thread's ready must be high in every cycle after
+one in which at least three entries were free and the thread held at most
+nine. At most 12 entries may be in use, which shows that the drain keeps
+pace. A random phase of 4,000 ops (stores of every size and alignment,
+fences and atomics on ten lines) follows, and the final memory is compared.
 
 The test list runs seeds 1 to 4, each in under a second in the simulator.
 The split into the present files was checked by running seeds 1 to 4 before
@@ -610,4 +627,11 @@ LEAVING answer), write banks that match the mask, written doublewords that
 are either whole in the mask or were read under the lock, no merge into an
 entry whose write is loaded, one atomic at a time, the
 request handshakes, quiet outputs in reset, holds of at most 64 cycles and
-never two holds on one line.
+never two holds on one line. For ownership requests it asserts that a
+request is shown only after a cycle with its thread's ready high, and that a
+pending request whose ready stays high is taken by the third cycle, whatever
+the other thread does.
+
+An output register that loads a request whatever the ready and holds it
+until taken, as before the per-thread readies, fails seed 1 at once on the
+check that a request follows a cycle with its ready high.

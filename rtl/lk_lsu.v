@@ -569,7 +569,7 @@ module lk_lsu #(
   wire dc_sb_wr_ready;
   wire dc_sb_wr_done_valid;
   wire [LK_SB_IDX_W-1:0] dc_sb_wr_done_entry;
-  wire dc_sb_own_ready;
+  wire [LK_THREADS-1:0] dc_sb_own_ready;
   wire dc_sb_own_done_valid;
   wire [LK_LINE_W-1:0] dc_sb_own_done_line;
   wire [LK_BANKS-1:0] dc_sb_bank_busy;

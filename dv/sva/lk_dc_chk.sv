@@ -9,6 +9,9 @@ module lk_dc_chk (
     input logic [12*8-1:0] mshr_set,
     input logic [12*2-1:0] mshr_way,
     input logic [12*3-1:0] mshr_state,
+    input logic [11:0] mshr_thread,
+    input logic [11:0] mshr_own_alloc,
+    input logic [1:0] own_pend_valid,
     input logic [2048-1:0] mesi,
     input logic [3:0] svc_hit_vec,
     input logic [15:0] lock_valid,
@@ -36,7 +39,9 @@ module lk_dc_chk (
     input logic [33:0] snp_engine_line,
     input logic dc_sb_lock_ready,
     input logic dc_sb_wr_ready,
-    input logic dc_sb_own_ready,
+    input logic [1:0] dc_sb_own_ready,
+    input logic sb_own_valid,
+    input logic sb_own_thread,
     input logic sb_dc_lock_valid,
     input logic [3:0] sb_dc_lock_entry,
     input logic dc_sb_lock_rsp_valid,
@@ -107,6 +112,24 @@ module lk_dc_chk (
         dc_mshr_count[thread*4+:4] > count_q |-> dc_mshr_count[thread*4+:4] <= quota_q);
   end
 
+  // OWNERSHIP QUOTA
+  // A request is taken only while the MSHRs and the allocation register of its thread's
+  // ownership requests are below the quota of the cycle before, two less than the MSHR quota.
+  for (genvar thread = 0; thread < 2; thread++) begin : g_own_quota
+    logic [4:0] own_quota_q;
+    int own_used;
+    always_ff @(posedge clk) own_quota_q <= thread_active[1-thread] ? 5'd4 : 5'd10;
+    always_comb begin
+      own_used = int'(own_pend_valid[thread]);
+      for (int entry = 0; entry < M; entry++) begin
+        if (mshr_valid[entry] && mshr_own_alloc[entry] && mshr_thread[entry] == thread) own_used++;
+      end
+    end
+    a_own_quota :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        sb_own_valid && sb_own_thread == thread && dc_sb_own_ready[thread] |-> own_used < own_quota_q);
+  end
+
   // GRANTACK ONLY AFTER INSTALL
   wire grantack_taken = snp_rsp_valid && snp_rsp_ready && snp_rsp_opcode == LK_SNPRSP_GRANTACK;
   wire [7:0] ack_set = mshr_set[snp_rsp_id*8+:8];
@@ -171,7 +194,7 @@ module lk_dc_chk (
   a_quiet_in_reset :
   assert property (@(posedge clk)
       !rst_n |-> !l2_req_valid && !snp_rsp_valid && !snp_ready && !dc_sb_lock_ready &&
-      !dc_sb_wr_ready && !dc_sb_own_ready);
+      !dc_sb_wr_ready && dc_sb_own_ready == 2'b00);
 
   // DRAIN PORT: ONE ANSWER PER LOCK, ONE DONE PER WRITE
   logic [15:0] lock_open_q;
@@ -241,7 +264,7 @@ module lk_dc_chk (
 
   a_ready_after_reset :
   assert property (@(posedge clk)
-      rst_n && !rst_n_q |=> snp_ready && dc_sb_lock_ready && dc_sb_wr_ready && dc_sb_own_ready);
+      rst_n && !rst_n_q |=> snp_ready && dc_sb_lock_ready && dc_sb_wr_ready && dc_sb_own_ready == 2'b11);
 
   // COVER
   c_putm :
@@ -263,6 +286,9 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .mshr_set(u_mshr.set_q),
     .mshr_way(u_mshr.way_q),
     .mshr_state(u_mshr.state_q),
+    .mshr_thread(u_mshr.thread_q),
+    .mshr_own_alloc(u_mshr.own_alloc_q),
+    .own_pend_valid(u_mshr.pend_valid_q),
     .mesi(u_state.mesi_q),
     .svc_hit_vec(u_svc.hit_vec & {4{u_svc.kind_q != 3'd0}}),
     .lock_valid(lock_valid),
@@ -291,6 +317,8 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .dc_sb_lock_ready(dc_sb_lock_ready),
     .dc_sb_wr_ready(dc_sb_wr_ready),
     .dc_sb_own_ready(dc_sb_own_ready),
+    .sb_own_valid(sb_own_valid),
+    .sb_own_thread(sb_own_thread),
     .sb_dc_lock_valid(sb_dc_lock_valid),
     .sb_dc_lock_entry(sb_dc_lock_entry),
     .dc_sb_lock_rsp_valid(dc_sb_lock_rsp_valid),

@@ -42,8 +42,9 @@ module lk_sb_chk #(
     input logic dc_sb_wr_done_valid,
     input logic [3:0] dc_sb_wr_done_entry,
     input logic sb_own_valid,
-    input logic dc_sb_own_ready,
-    input logic [33:0] sb_own_line,
+    input logic [1:0] dc_sb_own_ready,
+    input logic sb_own_thread,
+    input logic [1:0] own_pend_valid,
     input logic [1:0] sb_dc_hold_valid,
     input logic [2*34-1:0] sb_dc_hold_line,
     input logic ord_valid,
@@ -223,11 +224,28 @@ module lk_sb_chk #(
   ) && $stable(
       sb_dc_wr_mask
   ));
-  own_hold :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      sb_own_valid && !dc_sb_own_ready |=> sb_own_valid && $stable(
-      sb_own_line
-  ));
+  // An ownership request is shown only for a thread whose ready was high when it was loaded,
+  // and a thread's pending request with its ready high is taken by the third cycle, whatever
+  // the other thread does.
+  logic [1:0] own_ready_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) own_ready_q <= 2'b00;
+    else own_ready_q <= dc_sb_own_ready;
+  end
+  own_shown_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) sb_own_valid |-> own_ready_q[sb_own_thread]);
+  for (genvar t = 0; t < 2; t++) begin : g_own_turn
+    int waited_q;
+    wire taken = sb_own_valid && sb_own_thread == t && dc_sb_own_ready[t];
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) waited_q <= 0;
+      else if (own_pend_valid[t] && dc_sb_own_ready[t] && !taken) waited_q <= waited_q + 1;
+      else waited_q <= 0;
+    end
+    own_turn :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        own_pend_valid[t] && dc_sb_own_ready[t] && waited_q >= 2 |-> taken);
+  end
   reset_quiet :
   assert property (@(posedge clk)
       !rst_n |-> sq_rel_ready == '0 && sq_rel_pair_ready == '0 && !sb_dc_lock_valid && !sb_dc_wr_valid && !sb_own_valid && !ord_valid &&
@@ -301,7 +319,8 @@ bind lk_sb lk_sb_chk #(
     .dc_sb_wr_done_entry  (dc_sb_wr_done_entry),
     .sb_own_valid         (sb_own_valid),
     .dc_sb_own_ready      (dc_sb_own_ready),
-    .sb_own_line          (sb_own_line),
+    .sb_own_thread        (sb_own_thread),
+    .own_pend_valid       (u_drain.pend_valid_q),
     .sb_dc_hold_valid     (sb_dc_hold_valid),
     .sb_dc_hold_line      (sb_dc_hold_line),
     .ord_valid            (ord_valid),

@@ -110,7 +110,7 @@ module lk_dc #(
   localparam LINE_DATA_W = LK_LINE_BYTES * 8;
   localparam WAY_BANKS = LK_BANKS * LK_DC_WAYS;
   localparam SOURCES = 5;
-  localparam MSHR_PINS = M + 1;
+  localparam MSHR_PINS = M + T;
 
   input wire clk;
   input wire rst_n;
@@ -158,7 +158,7 @@ module lk_dc #(
   output wire dc_sb_wr_done_valid;
   output wire [BW-1:0] dc_sb_wr_done_entry;
   input wire sb_own_valid;
-  output wire dc_sb_own_ready;
+  output wire [T-1:0] dc_sb_own_ready;
   input wire [LK_TID_W-1:0] sb_own_thread;
   input wire [LW-1:0] sb_own_line;
   output wire dc_sb_own_done_valid;
@@ -331,6 +331,8 @@ module lk_dc #(
   wire [LINE_DATA_W-1:0] fill_wdata;
   wire [LINE_DATA_W-1:0] drain_wdata;
   wire [ROW_W-1:0] drain_row;
+  wire drain_urgent;
+  wire [LK_BANKS-1:0] drain_free;
   wire [WAY_BANKS-1:0] bank_en;
   wire [LK_BANKS-1:0] bank_write;
   wire [LK_BANKS*LK_DC_SET_W-1:0] bank_addr;
@@ -348,6 +350,8 @@ module lk_dc #(
       .fill_wdata(fill_wdata),
       .drain_wdata(drain_wdata),
       .drain_row(drain_row),
+      .drain_urgent(drain_urgent),
+      .drain_free(drain_free),
       .bg_grant(bg_grant),
       .ld_served(s2_served),
       .bank_en(bank_en),
@@ -373,7 +377,8 @@ module lk_dc #(
   wire own_alloc_upgrade;
   wire [LK_DC_SET_W-1:0] own_alloc_set;
   wire [LK_DC_WAY_W-1:0] own_alloc_way;
-  wire own_alloc_busy;
+  wire [T-1:0] own_alloc_busy;
+  wire [T*(IW+1)-1:0] own_space;
   wire own_flag_valid;
   wire [IW-1:0] own_flag_id;
   wire mshr_own_done_valid;
@@ -425,6 +430,7 @@ module lk_dc #(
       .own_alloc_set(own_alloc_set),
       .own_alloc_way(own_alloc_way),
       .own_alloc_busy(own_alloc_busy),
+      .own_space(own_space),
       .own_flag_valid(own_flag_valid),
       .own_flag_id(own_flag_id),
       .own_done_valid(mshr_own_done_valid),
@@ -690,7 +696,11 @@ module lk_dc #(
       .rd_set(bg_set[4*LK_DC_SET_W+:LK_DC_SET_W]),
       .rd_way(bg_way[4*LK_DC_WAY_W+:LK_DC_WAY_W]),
       .rd_grant(bg_grant[4*LK_BANKS+:LK_BANKS]),
+      .ld_valid(dc_ld_valid_s2),
+      .ld_row(s2_row),
+      .wr_free(drain_free),
       .wr_pend(bg_pend[3*LK_BANKS+:LK_BANKS]),
+      .wr_urgent(drain_urgent),
       .wr_set(bg_set[3*LK_DC_SET_W+:LK_DC_SET_W]),
       .wr_way(bg_way[3*LK_DC_WAY_W+:LK_DC_WAY_W]),
       .wr_row(drain_row),
@@ -765,6 +775,7 @@ module lk_dc #(
       .own_alloc_set(own_alloc_set),
       .own_alloc_way(own_alloc_way),
       .own_alloc_busy(own_alloc_busy),
+      .own_space(own_space),
       .own_flag_valid(own_flag_valid),
       .own_flag_id(own_flag_id),
       .s3_miss(s3_valid & ~s3_hit),

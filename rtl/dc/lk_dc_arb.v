@@ -11,6 +11,8 @@ module lk_dc_arb (
     fill_wdata,
     drain_wdata,
     drain_row,
+    drain_urgent,
+    drain_free,
     bg_grant,
     ld_served,
     bank_en,
@@ -46,6 +48,8 @@ module lk_dc_arb (
   input wire [LINE_DATA_W-1:0] fill_wdata;
   input wire [LINE_DATA_W-1:0] drain_wdata;
   input wire [ROW_W-1:0] drain_row;
+  input wire drain_urgent;
+  output reg [LK_BANKS-1:0] drain_free;
   output reg [SOURCES*LK_BANKS-1:0] bg_grant;
   output reg [P-1:0] ld_served;
   output reg [WAY_BANKS-1:0] bank_en;
@@ -67,9 +71,26 @@ module lk_dc_arb (
   integer pipe;
 
   // URGENCY
+  // The drain keeps a wait count for each of its queue entries and sends the urgency of the
+  // entry it shows.
   always @(*) begin
     for (source = 0; source < SOURCES; source = source + 1) begin
-      urgent[source] = wait_q[source*WAIT_W+:WAIT_W] >= LK_URGENT_WAIT;
+      if (source == SRC_DRAIN) urgent[source] = drain_urgent;
+      else urgent[source] = wait_q[source*WAIT_W+:WAIT_W] >= LK_URGENT_WAIT;
+    end
+  end
+
+  // BANKS LEFT TO A DRAIN WRITE
+  always @(*) begin
+    for (bank = 0; bank < LK_BANKS; bank = bank + 1) begin
+      drain_free[bank] = 1'b1;
+      for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+        if (ld_valid[pipe] && ld_bank[pipe*LK_BANK_W+:LK_BANK_W] == bank[LK_BANK_W-1:0])
+          drain_free[bank] = 1'b0;
+      end
+      for (source = 0; source < SRC_DRAIN; source = source + 1) begin
+        if (bg_pend[source*LK_BANKS+bank]) drain_free[bank] = 1'b0;
+      end
     end
   end
 
@@ -160,7 +181,8 @@ module lk_dc_arb (
       bank_busy <= {LK_BANKS{1'b0}};
     end else begin
       for (source = 0; source < SOURCES; source = source + 1) begin
-        if (~|bg_pend[source*LK_BANKS+:LK_BANKS] || |bg_grant[source*LK_BANKS+:LK_BANKS]) begin
+        if (source == SRC_DRAIN || ~|bg_pend[source*LK_BANKS+:LK_BANKS] ||
+            |bg_grant[source*LK_BANKS+:LK_BANKS]) begin
           wait_q[source*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
         end else if (!urgent[source]) begin
           wait_q[source*WAIT_W+:WAIT_W] <= wait_q[source*WAIT_W+:WAIT_W] + 1'b1;

@@ -38,7 +38,11 @@ module lk_dc_drain (
     rd_set,
     rd_way,
     rd_grant,
+    ld_valid,
+    ld_row,
+    wr_free,
     wr_pend,
+    wr_urgent,
     wr_set,
     wr_way,
     wr_row,
@@ -59,6 +63,8 @@ module lk_dc_drain (
   localparam WAY_BANKS = LK_BANKS * LK_DC_WAYS;
   localparam SLOTS = 4;
   localparam SLOT_W = 2;
+  localparam P = LK_LD_PIPES;
+  localparam WAIT_W = 4;
 
   localparam RSP_W = 2;
   localparam [RSP_W-1:0] RSP_GRANT = 2'd0;
@@ -110,7 +116,11 @@ module lk_dc_drain (
   output wire [LK_DC_SET_W-1:0] rd_set;
   output wire [LK_DC_WAY_W-1:0] rd_way;
   input wire [LK_BANKS-1:0] rd_grant;
+  input wire [P-1:0] ld_valid;
+  input wire [P*ROW_W-1:0] ld_row;
+  input wire [LK_BANKS-1:0] wr_free;
   output wire [LK_BANKS-1:0] wr_pend;
+  output wire wr_urgent;
   output wire [LK_DC_SET_W-1:0] wr_set;
   output wire [LK_DC_WAY_W-1:0] wr_way;
   output wire [ROW_W-1:0] wr_row;
@@ -134,6 +144,7 @@ module lk_dc_drain (
   integer slot;
   integer bank;
   integer entry;
+  integer pipe;
 
   // SLOT PICKS
   reg [SLOT_W-1:0] free_slot;
@@ -250,36 +261,67 @@ module lk_dc_drain (
   end
 
   // WRITE QUEUE
+  // Both entries hold locked lines, and they are always different lines, so either may write
+  // first. One entry drives the drain source in a cycle, which keeps dc_sbw and the done to
+  // one entry per cycle.
   localparam QUEUE = 2;
 
   reg [QUEUE-1:0] wq_valid_q;
-  reg head_q;
+  reg head_q;  // older entry
   reg [QUEUE*BW-1:0] wq_entry_q;
   reg [QUEUE-1:0] wq_thread_q;
   reg [QUEUE*LW-1:0] wq_line_q;
   reg [QUEUE*LK_BANKS-1:0] wq_pend_q;
   reg [QUEUE-1:0] wq_started_q;
   reg [QUEUE*LINE_DATA_W-1:0] wq_data_q;
+  reg [QUEUE*WAIT_W-1:0] wq_wait_q;
 
-  wire head_valid = wq_valid_q[head_q];
-  wire [BW-1:0] head_entry = wq_entry_q[head_q*BW+:BW];
-  wire [LK_BANKS-1:0] head_pend = wq_pend_q[head_q*LK_BANKS+:LK_BANKS];
-  wire head_done = head_valid && (head_pend & ~wr_grant) == 0;
+  // ENTRY SELECT
+  reg [QUEUE-1:0] wq_urgent;
+  reg [QUEUE-1:0] wq_row_read;
+  reg [QUEUE-1:0] wq_can_write;
+  reg sel;
+
+  always @(*) begin
+    for (slot = 0; slot < QUEUE; slot = slot + 1) begin
+      wq_urgent[slot]   = wq_valid_q[slot] && wq_wait_q[slot*WAIT_W+:WAIT_W] >= LK_URGENT_WAIT;
+      wq_row_read[slot] = 1'b0;
+      for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+        if (ld_valid[pipe] && ld_row[pipe*ROW_W+:ROW_W] == wq_line_q[slot*LW+:ROW_W])
+          wq_row_read[slot] = 1'b1;
+      end
+      wq_can_write[slot] = wq_valid_q[slot] && (wq_pend_q[slot*LK_BANKS+:LK_BANKS] == 0 ||
+          ((wq_pend_q[slot*LK_BANKS+:LK_BANKS] & wr_free) != 0 && !wq_row_read[slot]));
+    end
+    if (wq_urgent[head_q]) sel = head_q;
+    else if (wq_urgent[!head_q]) sel = !head_q;
+    else if (wq_can_write[head_q]) sel = head_q;
+    else if (wq_can_write[!head_q]) sel = !head_q;
+    else sel = head_q;
+  end
+
+  wire sel_valid = wq_valid_q[sel];
+  wire [BW-1:0] sel_entry = wq_entry_q[sel*BW+:BW];
+  wire [LK_BANKS-1:0] sel_pend = wq_pend_q[sel*LK_BANKS+:LK_BANKS];
+  wire sel_done = sel_valid && (sel_pend & ~wr_grant) == 0;
   wire wr_take = sb_dc_wr_valid && dc_sb_wr_ready;
   wire tail = head_q ^ wq_valid_q[head_q];
 
-  assign wr_pend = head_valid ? head_pend : {LK_BANKS{1'b0}};
-  assign wr_set  = lock_set[head_entry*LK_DC_SET_W+:LK_DC_SET_W];
-  assign wr_way  = lock_way[head_entry*LK_DC_WAY_W+:LK_DC_WAY_W];
-  assign wr_row  = wq_line_q[head_q*LW+:ROW_W];
-  assign wr_data = wq_data_q[head_q*LINE_DATA_W+:LINE_DATA_W];
+  assign wr_pend = sel_valid ? sel_pend : {LK_BANKS{1'b0}};
+  assign wr_urgent = wq_urgent[sel];
+  assign wr_set = lock_set[sel_entry*LK_DC_SET_W+:LK_DC_SET_W];
+  assign wr_way = lock_way[sel_entry*LK_DC_WAY_W+:LK_DC_WAY_W];
+  assign wr_row = wq_line_q[sel*LW+:ROW_W];
+  assign wr_data = wq_data_q[sel*LINE_DATA_W+:LINE_DATA_W];
 
   wire [1:0] wq_count = {1'b0, wq_valid_q[0]} + {1'b0, wq_valid_q[1]};
 
+  // QUEUE UPDATES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       wq_valid_q <= {QUEUE{1'b0}};
       head_q <= 1'b0;
+      wq_wait_q <= {QUEUE * WAIT_W{1'b0}};
       dc_sb_wr_ready <= 1'b0;
       dc_sb_wr_done_valid <= 1'b0;
       dc_sb_wr_done_entry <= {BW{1'b0}};
@@ -287,20 +329,30 @@ module lk_dc_drain (
       dc_sbw_thread <= {LK_TID_W{1'b0}};
       dc_sbw_line <= {LW{1'b0}};
     end else begin
-      dc_sb_wr_ready <= (wq_count - head_done + wr_take) < QUEUE;
-      dc_sb_wr_done_valid <= head_done;
-      dc_sb_wr_done_entry <= head_entry;
-      dc_sbw_valid <= head_valid && !wq_started_q[head_q] && (head_pend & wr_grant) != 0;
-      dc_sbw_thread <= wq_thread_q[head_q];
-      dc_sbw_line <= wq_line_q[head_q*LW+:LW];
+      dc_sb_wr_ready <= (wq_count - sel_done + wr_take) < QUEUE;
+      dc_sb_wr_done_valid <= sel_done;
+      dc_sb_wr_done_entry <= sel_entry;
+      dc_sbw_valid <= sel_valid && !wq_started_q[sel] && (sel_pend & wr_grant) != 0;
+      dc_sbw_thread <= wq_thread_q[sel];
+      dc_sbw_line <= wq_line_q[sel*LW+:LW];
 
-      if (head_valid) begin
-        wq_pend_q[head_q*LK_BANKS+:LK_BANKS] <= head_pend & ~wr_grant;
-        if ((head_pend & wr_grant) != 0) wq_started_q[head_q] <= 1'b1;
+      // An entry waits in every cycle in which it has banks to write and none is granted.
+      for (slot = 0; slot < QUEUE; slot = slot + 1) begin
+        if (!wq_valid_q[slot] || wq_pend_q[slot*LK_BANKS+:LK_BANKS] == 0 ||
+            (slot[0] == sel && (sel_pend & wr_grant) != 0)) begin
+          wq_wait_q[slot*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
+        end else if (!wq_urgent[slot]) begin
+          wq_wait_q[slot*WAIT_W+:WAIT_W] <= wq_wait_q[slot*WAIT_W+:WAIT_W] + 1'b1;
+        end
       end
-      if (head_done) begin
-        wq_valid_q[head_q] <= 1'b0;
-        head_q <= ~head_q;
+
+      if (sel_valid) begin
+        wq_pend_q[sel*LK_BANKS+:LK_BANKS] <= sel_pend & ~wr_grant;
+        if ((sel_pend & wr_grant) != 0) wq_started_q[sel] <= 1'b1;
+      end
+      if (sel_done) begin
+        wq_valid_q[sel] <= 1'b0;
+        if (sel == head_q && (wq_valid_q[!head_q] || wr_take)) head_q <= !head_q;
       end
       if (wr_take) begin
         wq_valid_q[tail] <= 1'b1;
@@ -310,6 +362,7 @@ module lk_dc_drain (
         wq_pend_q[tail*LK_BANKS+:LK_BANKS] <= sb_dc_wr_banks;
         wq_started_q[tail] <= 1'b0;
         wq_data_q[tail*LINE_DATA_W+:LINE_DATA_W] <= sb_dc_wr_data;
+        wq_wait_q[tail*WAIT_W+:WAIT_W] <= {WAIT_W{1'b0}};
       end
     end
   end
@@ -322,7 +375,7 @@ module lk_dc_drain (
       lock_way   <= {B * LK_DC_WAY_W{1'b0}};
     end else begin
       for (entry = 0; entry < B; entry = entry + 1) begin
-        if (head_done && head_entry == entry[BW-1:0]) lock_valid[entry] <= 1'b0;
+        if (sel_done && sel_entry == entry[BW-1:0]) lock_valid[entry] <= 1'b0;
         if (res_valid && res_status == RSP_GRANT && entry_q[lookup_slot_q*BW+:BW] == entry[BW-1:0]) begin
           lock_valid[entry] <= 1'b1;
           lock_set[entry*LK_DC_SET_W+:LK_DC_SET_W] <= res_set;

@@ -19,6 +19,7 @@ module lk_dc_mshr (
     own_alloc_set,
     own_alloc_way,
     own_alloc_busy,
+    own_space,
     own_flag_valid,
     own_flag_id,
     own_done_valid,
@@ -75,7 +76,7 @@ module lk_dc_mshr (
   localparam IW = LK_MSHR_IDX_W;
   localparam LW = LK_LINE_W;
   localparam LINE_DATA_W = LK_LINE_BYTES * 8;
-  localparam PINS = M + 1;
+  localparam PINS = M + T;
 
   localparam ST_W = 3;
   localparam [ST_W-1:0] ST_REQ = 3'd0;
@@ -86,6 +87,7 @@ module lk_dc_mshr (
 
   localparam [IW:0] QUOTA_FULL = LK_MSHRS;
   localparam [IW:0] QUOTA_SHARED = LK_MSHR_QUOTA_SHARED;
+  localparam [IW:0] LOAD_SPARE = 2;  // MSHRs of a quota that ownership requests leave to loads
 
   input wire clk;
   input wire rst_n;
@@ -105,7 +107,8 @@ module lk_dc_mshr (
   input wire own_alloc_upgrade;
   input wire [LK_DC_SET_W-1:0] own_alloc_set;
   input wire [LK_DC_WAY_W-1:0] own_alloc_way;
-  output wire own_alloc_busy;
+  output wire [T-1:0] own_alloc_busy;
+  output reg [T*(IW+1)-1:0] own_space;
   input wire own_flag_valid;
   input wire [IW-1:0] own_flag_id;
   output reg own_done_valid;
@@ -158,6 +161,7 @@ module lk_dc_mshr (
   reg [M*LW-1:0] line_q;
   reg [M*LK_L2_REQ_W-1:0] kind_q;
   reg [M-1:0] own_q;
+  reg [M-1:0] own_alloc_q;  // taken by an ownership request
   reg [M*LK_DC_SET_W-1:0] set_q;
   reg [M*LK_DC_WAY_W-1:0] way_q;
   reg [M*LK_MESI_W-1:0] grant_q;
@@ -166,13 +170,13 @@ module lk_dc_mshr (
   reg [M-1:0] ga_loaded_q;
   reg [M*LINE_DATA_W-1:0] data_q;
 
-  // pending ownership allocation
-  reg pend_valid_q;
-  reg [LK_TID_W-1:0] pend_thread_q;
-  reg [LW-1:0] pend_line_q;
-  reg pend_upgrade_q;
-  reg [LK_DC_SET_W-1:0] pend_set_q;
-  reg [LK_DC_WAY_W-1:0] pend_way_q;
+  // pending ownership allocation, one per thread
+  reg [T-1:0] pend_valid_q;
+  reg [T*LW-1:0] pend_line_q;
+  reg [T-1:0] pend_upgrade_q;
+  reg [T*LK_DC_SET_W-1:0] pend_set_q;
+  reg [T*LK_DC_WAY_W-1:0] pend_way_q;
+  reg pend_rr_q;  // thread offered last
 
   integer entry;
   integer pipe;
@@ -229,28 +233,43 @@ module lk_dc_mshr (
   assign inst_data  = inst_data_sel;
   assign inst_grant = inst_grant_sel;
 
-  // COUNTS AND QUOTA
+  // COUNTS AND QUOTAS
   reg [IW:0] count[0:T-1];
   reg [IW:0] quota[0:T-1];
+  reg [IW:0] own_count[0:T-1];
 
   always @(*) begin
     for (thread = 0; thread < T; thread = thread + 1) begin
       count[thread] = {(IW + 1) {1'b0}};
+      own_count[thread] = {{IW{1'b0}}, pend_valid_q[thread]};
       for (entry = 0; entry < M; entry = entry + 1) begin
-        if (valid_q[entry] && thread_q[entry] == thread[LK_TID_W-1:0])
+        if (valid_q[entry] && thread_q[entry] == thread[LK_TID_W-1:0]) begin
           count[thread] = count[thread] + 1'b1;
+          if (own_alloc_q[entry]) own_count[thread] = own_count[thread] + 1'b1;
+        end
       end
       quota[thread] = thread_active[T-1-thread] ? QUOTA_SHARED : QUOTA_FULL;
       mshr_count[thread*IW+:IW] = count[thread][IW-1:0];
+      own_space[thread*(IW+1)+:IW+1] = (own_count[thread] < quota[thread] - LOAD_SPARE) ?
+          quota[thread] - LOAD_SPARE - own_count[thread] : {(IW + 1) {1'b0}};
     end
   end
 
   // FREE PICKS
+  // One allocation register is offered per cycle, the threads in turn while both are full. The
+  // turn does not wait for the quota, which comes late from thread_active, so that the register
+  // select stays off that path. A thread at its quota therefore costs the other at most a cycle.
+  // For the same reason the load picks are found both with and without the lowest free MSHR,
+  // which an ownership allocation takes, and chosen by the allocation at the end.
   reg [M-1:0] free_vec;
+  reg [M-1:0] free_rest;  // without the lowest free MSHR
   reg pend_pick_found;
   reg [IW-1:0] pend_pick;
+  reg pend_offer;
   reg pend_alloc;
-  reg [M-1:0] free_after_pend;
+  reg [LK_TID_W-1:0] pend_thread;
+  reg second_found;
+  reg [IW-1:0] second_pick;
   reg low_found;
   reg [IW-1:0] low_pick;
   reg high_found;
@@ -266,25 +285,27 @@ module lk_dc_mshr (
         pend_pick = entry[IW-1:0];
       end
     end
-    pend_alloc = pend_valid_q && pend_pick_found && count[pend_thread_q] < quota[pend_thread_q];
-    free_after_pend = free_vec;
-    if (pend_alloc) free_after_pend[pend_pick] = 1'b0;
-    low_found  = 1'b0;
-    low_pick   = {IW{1'b0}};
-    high_found = 1'b0;
-    high_pick  = {IW{1'b0}};
+    free_rest = free_vec;
+    free_rest[pend_pick] = 1'b0;
+    second_found = 1'b0;
+    second_pick = {IW{1'b0}};
     for (entry = M - 1; entry >= 0; entry = entry - 1) begin
-      if (free_after_pend[entry]) begin
-        low_found = 1'b1;
-        low_pick  = entry[IW-1:0];
+      if (free_rest[entry]) begin
+        second_found = 1'b1;
+        second_pick  = entry[IW-1:0];
       end
     end
+    high_pick = {IW{1'b0}};
     for (entry = 0; entry < M; entry = entry + 1) begin
-      if (free_after_pend[entry]) begin
-        high_found = 1'b1;
-        high_pick  = entry[IW-1:0];
-      end
+      if (free_vec[entry]) high_pick = entry[IW-1:0];
     end
+
+    pend_thread = (pend_valid_q[0] && pend_valid_q[1]) ? !pend_rr_q : pend_valid_q[1];
+    pend_offer = pend_pick_found && pend_valid_q[pend_thread];
+    pend_alloc = pend_offer && count[pend_thread] < quota[pend_thread];
+    low_found = pend_alloc ? second_found : pend_pick_found;
+    low_pick = pend_alloc ? second_pick : pend_pick;
+    high_found = low_found;
   end
 
   // STAGE 3 MISS OUTCOME
@@ -321,13 +342,17 @@ module lk_dc_mshr (
           end
         end
       end
-      if (pend_valid_q && pend_line_q == s3_line[pipe*LW+:LW]) line_match[pipe] = 1'b1;
+      for (thread = 0; thread < T; thread = thread + 1) begin
+        if (pend_valid_q[thread] && pend_line_q[thread*LW+:LW] == s3_line[pipe*LW+:LW])
+          line_match[pipe] = 1'b1;
+      end
     end
 
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       if (s3_valid[pipe] && !s3_hit[pipe]) begin
         need = count[s3_thread[pipe*LK_TID_W+:LK_TID_W]] + 1'b1;
-        if (pend_alloc && pend_thread_q == s3_thread[pipe*LK_TID_W+:LK_TID_W]) need = need + 1'b1;
+        // An offer at its quota counts too, as the load of that thread is refused anyway.
+        if (pend_offer && pend_thread == s3_thread[pipe*LK_TID_W+:LK_TID_W]) need = need + 1'b1;
         if (merge_found[pipe]) begin
           out_miss[pipe] = 1'b1;
           out_mshr[pipe*IW+:IW] = merge_id[pipe*IW+:IW];
@@ -398,9 +423,11 @@ module lk_dc_mshr (
       pin_way[entry*LK_DC_WAY_W+:LK_DC_WAY_W] = way_q[entry*LK_DC_WAY_W+:LK_DC_WAY_W];
       filled[entry] = valid_q[entry] && state_q[entry*ST_W+:ST_W] == ST_FILLED;
     end
-    pin_valid[M] = pend_valid_q && pend_upgrade_q;
-    pin_set[M*LK_DC_SET_W+:LK_DC_SET_W] = pend_set_q;
-    pin_way[M*LK_DC_WAY_W+:LK_DC_WAY_W] = pend_way_q;
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      pin_valid[M+thread] = pend_valid_q[thread] && pend_upgrade_q[thread];
+      pin_set[(M+thread)*LK_DC_SET_W+:LK_DC_SET_W] = pend_set_q[thread*LK_DC_SET_W+:LK_DC_SET_W];
+      pin_way[(M+thread)*LK_DC_WAY_W+:LK_DC_WAY_W] = pend_way_q[thread*LK_DC_WAY_W+:LK_DC_WAY_W];
+    end
   end
 
   // OWNERSHIP DONE ON FREE
@@ -420,10 +447,12 @@ module lk_dc_mshr (
       valid_q <= {M{1'b0}};
       state_q <= {M * ST_W{1'b0}};
       own_q <= {M{1'b0}};
+      own_alloc_q <= {M{1'b0}};
       beats_q <= {M * LK_REFILL_BEATS{1'b0}};
       first_ack_q <= {M{1'b0}};
       ga_loaded_q <= {M{1'b0}};
-      pend_valid_q <= 1'b0;
+      pend_valid_q <= {T{1'b0}};
+      pend_rr_q <= 1'b0;
       mshr_free <= {T{1'b0}};
       fill_done_valid <= 1'b0;
       fill_done_mshr <= {IW{1'b0}};
@@ -437,23 +466,27 @@ module lk_dc_mshr (
       if (pend_alloc) begin
         valid_q[pend_pick] <= 1'b1;
         state_q[pend_pick*ST_W+:ST_W] <= ST_REQ;
-        thread_q[pend_pick] <= pend_thread_q;
-        line_q[pend_pick*LW+:LW] <= pend_line_q;
-        kind_q[pend_pick*LK_L2_REQ_W+:LK_L2_REQ_W] <= pend_upgrade_q ? LK_L2_UPGRADE : LK_L2_GETM;
+        thread_q[pend_pick] <= pend_thread;
+        line_q[pend_pick*LW+:LW] <= pend_line_q[pend_thread*LW+:LW];
+        kind_q[pend_pick*LK_L2_REQ_W+:LK_L2_REQ_W] <=
+            pend_upgrade_q[pend_thread] ? LK_L2_UPGRADE : LK_L2_GETM;
         own_q[pend_pick] <= 1'b1;
-        set_q[pend_pick*LK_DC_SET_W+:LK_DC_SET_W] <= pend_set_q;
-        way_q[pend_pick*LK_DC_WAY_W+:LK_DC_WAY_W] <= pend_way_q;
+        own_alloc_q[pend_pick] <= 1'b1;
+        set_q[pend_pick*LK_DC_SET_W+:LK_DC_SET_W] <=
+            pend_set_q[pend_thread*LK_DC_SET_W+:LK_DC_SET_W];
+        way_q[pend_pick*LK_DC_WAY_W+:LK_DC_WAY_W] <=
+            pend_way_q[pend_thread*LK_DC_WAY_W+:LK_DC_WAY_W];
         beats_q[pend_pick*LK_REFILL_BEATS+:LK_REFILL_BEATS] <= {LK_REFILL_BEATS{1'b0}};
         ga_loaded_q[pend_pick] <= 1'b0;
-        pend_valid_q <= 1'b0;
+        pend_valid_q[pend_thread] <= 1'b0;
       end
+      if (|pend_valid_q) pend_rr_q <= pend_thread;
       if (own_alloc_valid) begin
-        pend_valid_q   <= 1'b1;
-        pend_thread_q  <= own_alloc_thread;
-        pend_line_q    <= own_alloc_line;
-        pend_upgrade_q <= own_alloc_upgrade;
-        pend_set_q     <= own_alloc_set;
-        pend_way_q     <= own_alloc_way;
+        pend_valid_q[own_alloc_thread] <= 1'b1;
+        pend_line_q[own_alloc_thread*LW+:LW] <= own_alloc_line;
+        pend_upgrade_q[own_alloc_thread] <= own_alloc_upgrade;
+        pend_set_q[own_alloc_thread*LK_DC_SET_W+:LK_DC_SET_W] <= own_alloc_set;
+        pend_way_q[own_alloc_thread*LK_DC_WAY_W+:LK_DC_WAY_W] <= own_alloc_way;
       end
 
       // load allocations
@@ -465,6 +498,7 @@ module lk_dc_mshr (
           line_q[out_mshr[pipe*IW+:IW]*LW+:LW] <= s3_line[pipe*LW+:LW];
           kind_q[out_mshr[pipe*IW+:IW]*LK_L2_REQ_W+:LK_L2_REQ_W] <= LK_L2_GETS;
           own_q[out_mshr[pipe*IW+:IW]] <= 1'b0;
+          own_alloc_q[out_mshr[pipe*IW+:IW]] <= 1'b0;
           beats_q[out_mshr[pipe*IW+:IW]*LK_REFILL_BEATS+:LK_REFILL_BEATS] <= {LK_REFILL_BEATS{1'b0}};
           ga_loaded_q[out_mshr[pipe*IW+:IW]] <= 1'b0;
         end

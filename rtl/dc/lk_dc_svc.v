@@ -64,6 +64,7 @@ module lk_dc_svc (
     own_alloc_set,
     own_alloc_way,
     own_alloc_busy,
+    own_space,
     own_flag_valid,
     own_flag_id,
     s3_miss,
@@ -112,7 +113,7 @@ module lk_dc_svc (
   localparam TAG_FIELD_W = LK_PA_W - LK_PAGE_OFF_W;
   localparam TAG_ROW_W = 4 * WAYS * TAG_FIELD_W;
   localparam SET_STATE_W = WAYS * LK_MESI_W;
-  localparam MSHR_PINS = M + 1;
+  localparam MSHR_PINS = M + T;
   localparam RETRY_W = 2;
 
   localparam RSP_W = 2;
@@ -171,7 +172,7 @@ module lk_dc_svc (
   input wire [B*LK_DC_SET_W-1:0] lock_set;
   input wire [B*LK_DC_WAY_W-1:0] lock_way;
   input wire sb_own_valid;
-  output reg dc_sb_own_ready;
+  output reg [T-1:0] dc_sb_own_ready;
   input wire [LK_TID_W-1:0] sb_own_thread;
   input wire [LW-1:0] sb_own_line;
   output reg dc_sb_own_done_valid;
@@ -191,7 +192,8 @@ module lk_dc_svc (
   output reg own_alloc_upgrade;
   output reg [LK_DC_SET_W-1:0] own_alloc_set;
   output reg [LK_DC_WAY_W-1:0] own_alloc_way;
-  input wire own_alloc_busy;
+  input wire [T-1:0] own_alloc_busy;
+  input wire [T*(IW+1)-1:0] own_space;
   output reg own_flag_valid;
   output reg [IW-1:0] own_flag_id;
   input wire [P-1:0] s3_miss;
@@ -227,18 +229,29 @@ module lk_dc_svc (
   integer entry;
   integer pipe;
   integer step;
+  integer thread;
 
-  // OWNERSHIP REQUEST REGISTER
+  // OWNERSHIP REQUEST REGISTERS
   localparam OWN_W = 2;
   localparam [OWN_W-1:0] OWN_EMPTY = 2'd0;
   localparam [OWN_W-1:0] OWN_LOOK = 2'd1;
   localparam [OWN_W-1:0] OWN_INFLIGHT = 2'd2;
   localparam [OWN_W-1:0] OWN_RETRY = 2'd3;
 
-  reg [OWN_W-1:0] own_state_q;
-  reg [LK_TID_W-1:0] own_thread_q;
-  reg [LW-1:0] own_line_q;
-  reg [RETRY_W-1:0] own_retry_q;
+  reg [T*OWN_W-1:0] own_state_q;
+  reg [T*LW-1:0] own_line_q;
+  reg [T*RETRY_W-1:0] own_retry_q;
+  reg own_rr_q;  // thread of the last ownership lookup
+
+  reg [T-1:0] own_look;
+  reg [LK_TID_W-1:0] own_pick;
+
+  always @(*) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      own_look[thread] = own_state_q[thread*OWN_W+:OWN_W] == OWN_LOOK;
+    end
+    own_pick = (own_look[0] && own_look[1]) ? !own_rr_q : own_look[1];
+  end
 
   // STAGE 0 PICK
   reg [KIND_W-1:0] pick_kind;
@@ -246,7 +259,7 @@ module lk_dc_svc (
 
   always @(*) begin
     pick_kind = KIND_NONE;
-    pick_line = own_line_q;
+    pick_line = own_line_q[own_pick*LW+:LW];
     snp_svc_take = 1'b0;
     fil_svc_take = 1'b0;
     lck_svc_take = 1'b0;
@@ -262,7 +275,7 @@ module lk_dc_svc (
       pick_kind = KIND_LOCK;
       pick_line = lck_svc_line;
       lck_svc_take = 1'b1;
-    end else if (own_state_q == OWN_LOOK) begin
+    end else if (|own_look) begin
       pick_kind = KIND_OWN;
     end
   end
@@ -276,6 +289,7 @@ module lk_dc_svc (
   reg finish_q;
   reg [LK_SNP_W-1:0] opcode_q;
   reg [LK_DC_WAY_W-1:0] fixed_way_q;  // way of a copy finish
+  reg [LK_TID_W-1:0] own_sel_q;  // thread of an ownership lookup
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -284,12 +298,14 @@ module lk_dc_svc (
       finish_q <= 1'b0;
       opcode_q <= LK_SNP_INV;
       fixed_way_q <= {LK_DC_WAY_W{1'b0}};
+      own_sel_q <= {LK_TID_W{1'b0}};
     end else begin
       kind_q <= pick_kind;
       line_q <= pick_line;
       finish_q <= (snp_svc_take && snp_svc_finish) || (fil_svc_take && fil_svc_finish);
       opcode_q <= snp_svc_opcode;
       fixed_way_q <= snp_svc_take ? snp_svc_way : fil_svc_way;
+      own_sel_q <= own_pick;
     end
   end
 
@@ -475,7 +491,7 @@ module lk_dc_svc (
     lck_res_status = RSP_NOTOWN;
     lck_res_way = hit_way;
     own_alloc_valid = 1'b0;
-    own_alloc_thread = own_thread_q;
+    own_alloc_thread = own_sel_q;
     own_alloc_line = line_q;
     own_alloc_upgrade = hit && hit_state == LK_MESI_S;
     own_alloc_set = state_set;
@@ -592,7 +608,7 @@ module lk_dc_svc (
           else own_done_now = 1'b1;
         end else if (mshr_hit) begin
           own_flag_valid = 1'b1;
-        end else if (own_alloc_busy || pipe_miss_same) begin
+        end else if (own_alloc_busy[own_sel_q] || pipe_miss_same) begin
           own_retry_now = 1'b1;
         end else begin
           own_alloc_valid = 1'b1;
@@ -611,46 +627,70 @@ module lk_dc_svc (
   end
 
   // OWNERSHIP REGISTER UPDATES
-  wire own_take = sb_own_valid && dc_sb_own_ready;
-  wire own_leaving = kind_q == KIND_OWN && !own_retry_now;
+  // A thread's ready counts its register, full or being filled, against the room left in its
+  // ownership quota, which already counts its allocation register and MSHRs.
+  reg [T-1:0] own_take;
+  reg [T-1:0] own_leaving;
+  reg [T-1:0] own_free_next;
+  reg [T-1:0] own_room_next;
+
+  always @(*) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      own_take[thread] = sb_own_valid && sb_own_thread == thread[LK_TID_W-1:0] &&
+          dc_sb_own_ready[thread];
+      own_leaving[thread] = kind_q == KIND_OWN && own_sel_q == thread[LK_TID_W-1:0] &&
+          !own_retry_now;
+      own_free_next[thread] = (own_state_q[thread*OWN_W+:OWN_W] == OWN_EMPTY &&
+          !own_take[thread]) || own_leaving[thread];
+      own_room_next[thread] = {{IW{1'b0}},
+          own_state_q[thread*OWN_W+:OWN_W] != OWN_EMPTY || own_take[thread]} <
+          own_space[thread*(IW+1)+:IW+1];
+    end
+  end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      own_state_q <= OWN_EMPTY;
-      own_thread_q <= {LK_TID_W{1'b0}};
-      own_line_q <= {LW{1'b0}};
-      own_retry_q <= {RETRY_W{1'b0}};
-      dc_sb_own_ready <= 1'b0;
+      own_state_q <= {T * OWN_W{1'b0}};
+      own_line_q <= {T * LW{1'b0}};
+      own_retry_q <= {T * RETRY_W{1'b0}};
+      own_rr_q <= 1'b0;
+      dc_sb_own_ready <= {T{1'b0}};
       dc_sb_own_done_valid <= 1'b0;
       dc_sb_own_done_line <= {LW{1'b0}};
     end else begin
-      dc_sb_own_ready <= (own_state_q == OWN_EMPTY && !own_take) || own_leaving;
+      dc_sb_own_ready <= own_free_next & own_room_next;
       dc_sb_own_done_valid <= own_done_now || mshr_own_done_valid;
       dc_sb_own_done_line <= mshr_own_done_valid ? mshr_own_done_line : line_q;
-      case (own_state_q)
-        OWN_EMPTY: begin
-          if (own_take) begin
-            own_state_q  <= OWN_LOOK;
-            own_thread_q <= sb_own_thread;
-            own_line_q   <= sb_own_line;
+      if (pick_kind == KIND_OWN) own_rr_q <= own_pick;
+      for (thread = 0; thread < T; thread = thread + 1) begin
+        case (own_state_q[thread*OWN_W+:OWN_W])
+          OWN_EMPTY: begin
+            if (own_take[thread]) begin
+              own_state_q[thread*OWN_W+:OWN_W] <= OWN_LOOK;
+              own_line_q[thread*LW+:LW] <= sb_own_line;
+            end
           end
-        end
-        OWN_LOOK: begin
-          if (pick_kind == KIND_OWN) own_state_q <= OWN_INFLIGHT;
-        end
-        OWN_INFLIGHT: begin
-          if (own_retry_now) begin
-            own_state_q <= OWN_RETRY;
-            own_retry_q <= {RETRY_W{1'b1}};
-          end else begin
-            own_state_q <= OWN_EMPTY;
+          OWN_LOOK: begin
+            if (pick_kind == KIND_OWN && own_pick == thread[LK_TID_W-1:0]) begin
+              own_state_q[thread*OWN_W+:OWN_W] <= OWN_INFLIGHT;
+            end
           end
-        end
-        default: begin
-          own_retry_q <= own_retry_q - 1'b1;
-          if (own_retry_q == {RETRY_W{1'b0}}) own_state_q <= OWN_LOOK;
-        end
-      endcase
+          OWN_INFLIGHT: begin
+            if (own_retry_now) begin
+              own_state_q[thread*OWN_W+:OWN_W] <= OWN_RETRY;
+              own_retry_q[thread*RETRY_W+:RETRY_W] <= {RETRY_W{1'b1}};
+            end else begin
+              own_state_q[thread*OWN_W+:OWN_W] <= OWN_EMPTY;
+            end
+          end
+          default: begin
+            own_retry_q[thread*RETRY_W+:RETRY_W] <= own_retry_q[thread*RETRY_W+:RETRY_W] - 1'b1;
+            if (own_retry_q[thread*RETRY_W+:RETRY_W] == {RETRY_W{1'b0}}) begin
+              own_state_q[thread*OWN_W+:OWN_W] <= OWN_LOOK;
+            end
+          end
+        endcase
+      end
     end
   end
 

@@ -152,7 +152,7 @@ module lk_sb #(
 
   // OWNERSHIP
   output wire sb_own_valid;
-  input wire dc_sb_own_ready;
+  input wire [LK_THREADS-1:0] dc_sb_own_ready;
   output wire [LK_TID_W-1:0] sb_own_thread;
   output wire [LW-1:0] sb_own_line;
   input wire dc_sb_own_done_valid;

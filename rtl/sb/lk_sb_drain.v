@@ -156,7 +156,7 @@ module lk_sb_drain #(
 
   // OWNERSHIP
   output reg sb_own_valid;
-  input wire dc_sb_own_ready;
+  input wire [LK_THREADS-1:0] dc_sb_own_ready;
   output reg [LK_TID_W-1:0] sb_own_thread;
   output reg [LW-1:0] sb_own_line;
 
@@ -283,14 +283,17 @@ module lk_sb_drain #(
   endgenerate
 
   // OWNERSHIP REQUESTS
-  // Each thread keeps one pending request, loaded from its oldest OWNREQ entry, and the
-  // output register takes the two threads in turn. A thread with many lines to own thus
-  // takes at most every other request slot while the other thread has one waiting.
+  // Each thread keeps one pending request, loaded from its oldest OWNREQ entry. The output
+  // register shows a pending request for one cycle, and only while its thread's ready is
+  // high, taking the two threads in turn. A request stays pending until the L1 takes it, so
+  // one that is not taken is shown again later, and a thread whose ready is low never holds
+  // back the other.
   wire [B-1:0] own_cand;
   wire [B-1:0] own_oldest[0:LK_THREADS-1];
   wire [LK_THREADS-1:0] own_any;
   wire [LK_THREADS-1:0] own_load;
   wire [LK_THREADS-1:0] pend_take;
+  wire [LK_THREADS-1:0] pend_ok;
   reg [LK_THREADS-1:0] pend_valid_q;
   reg [LW-1:0] pend_line_q[0:LK_THREADS-1];
   reg own_rr_q;
@@ -306,8 +309,13 @@ module lk_sb_drain #(
       for (f = 0; f < B; f = f + 1) begin : g_oldest
         assign own_oldest[e][f] = thread_cand[f] && !(|(thread_cand & older[f*B+:B]));
       end
-      assign own_any[e]  = |thread_cand;
+      assign own_any[e] = |thread_cand;
+      assign pend_take[e] = sb_own_valid && (sb_own_thread == e) && dc_sb_own_ready[e];
       assign own_load[e] = own_any[e] && (!pend_valid_q[e] || pend_take[e]);
+
+      // The ready of the thread just shown falls after the L1 takes it.
+      assign pend_ok[e] = pend_valid_q[e] && dc_sb_own_ready[e] &&
+          !(sb_own_valid && (sb_own_thread == e));
     end
   endgenerate
 
@@ -325,10 +333,8 @@ module lk_sb_drain #(
     end
   end
 
-  wire out_load = (|pend_valid_q) && (!sb_own_valid || dc_sb_own_ready);
-  wire out_thread = (pend_valid_q[0] && pend_valid_q[1]) ? !own_rr_q : pend_valid_q[1];
-
-  assign pend_take = out_load ? (out_thread ? 2'b10 : 2'b01) : 2'b00;
+  wire out_load = |pend_ok;
+  wire out_thread = (pend_ok[0] && pend_ok[1]) ? !own_rr_q : pend_ok[1];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -340,11 +346,8 @@ module lk_sb_drain #(
         if (pend_take[t]) pend_valid_q[t] <= 1'b0;
         if (own_load[t]) pend_valid_q[t] <= 1'b1;
       end
-      if (dc_sb_own_ready) sb_own_valid <= 1'b0;
-      if (out_load) begin
-        sb_own_valid <= 1'b1;
-        own_rr_q <= out_thread;
-      end
+      sb_own_valid <= out_load;
+      if (out_load) own_rr_q <= out_thread;
     end
   end
 

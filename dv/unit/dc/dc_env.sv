@@ -77,7 +77,7 @@ class dc_env;
     end
     since_reset++;
     if (since_reset == 1) check_reset_outputs();
-    if (since_reset == 2 && !(vif.dc_sb_lock_ready && vif.dc_sb_wr_ready && vif.dc_sb_own_ready && vif.snp_ready))
+    if (since_reset == 2 && !(vif.dc_sb_lock_ready && vif.dc_sb_wr_ready && vif.dc_sb_own_ready == 2'b11 && vif.snp_ready))
       dc_log::error($sformatf("ready low in the first cycle after reset (lock %b write %b own %b snoop %b)",
                               vif.dc_sb_lock_ready, vif.dc_sb_wr_ready, vif.dc_sb_own_ready, vif.snp_ready));
     if (since_reset == 1) return;

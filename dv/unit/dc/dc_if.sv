@@ -46,7 +46,7 @@ interface dc_if (
   logic sb_own_valid;
   logic sb_own_thread;
   logic [33:0] sb_own_line;
-  logic dc_sb_own_ready;
+  logic [1:0] dc_sb_own_ready;
   logic dc_sb_own_done_valid;
   logic [33:0] dc_sb_own_done_line;
   logic [7:0] dc_sb_bank_busy;

@@ -537,3 +537,53 @@ task automatic phase_random();
   env.active_setting = 2'b11;
   quiesce("random", 20000);
 endtask
+
+// OWNERSHIP QUOTA PER THREAD
+// The L2 holds back thread 0's GETMs, so its ownership requests stop at its quota of four and
+// its ready stays low. Thread 1's requests must still be taken and its stores written.
+task automatic phase_own_quota();
+  bit [33:0] held[8];
+  dc_sb_entry others[$];
+  longint release_at;
+  longint full_at;
+  int taken_before[2];
+  int queued;
+  int ready_high;
+
+  env.active_setting = 2'b11;
+  tick(6);
+  taken_before = env.sb.own_taken;
+  release_at = dc_log::cycle + 700;
+  foreach (held[i]) begin
+    held[i] = make_line(8'h05, 70 + i);
+    env.l2.line_of(held[i]).delay_until = release_at;
+    store_word(0, held[i], i, 64'h0de1_0000 + i);
+  end
+  tick(150);
+  full_at = dc_log::cycle;
+  if (env.sb.own_taken[0] - taken_before[0] != 4)
+    dc_log::error($sformatf("thread 0 sent %0d ownership requests against a quota of 4",
+                            env.sb.own_taken[0] - taken_before[0]));
+
+  for (int i = 0; i < 4; i++) others.push_back(env.sb.add_random_store(1, make_line(8'h45, 70 + i)));
+  ready_high = 0;
+  while (dc_log::cycle < release_at - 10) begin
+    tick();
+    if (bus.dc_sb_own_ready[0]) ready_high++;
+  end
+  queued = 0;
+  for (int id = 0; id < 12; id++)
+    foreach (held[i]) if (env.l2.id_state[id] == 1 && env.l2.id_line[id] == held[i]) queued++;
+  if (queued != 4) dc_log::error($sformatf("%0d GETMs of thread 0 held at the L2, expected 4", queued));
+  if (ready_high != 0)
+    dc_log::error($sformatf("ownership ready of thread 0 high in %0d cycles at its quota", ready_high));
+  if (env.sb.own_taken[1] - taken_before[1] < 4)
+    dc_log::error($sformatf("thread 1 sent %0d ownership requests while thread 0 was at its quota",
+                            env.sb.own_taken[1] - taken_before[1]));
+  foreach (others[i])
+  if (env.sb.entries[others[i].index] == others[i])
+    dc_log::error($sformatf("store of thread 1 to line %h not written while thread 0 was at its quota",
+                            others[i].line));
+  quiesce("ownership quota");
+  flush_all("ownership quota");
+endtask

@@ -55,7 +55,9 @@ class dc_sb_agent;
   dc_sb_entry entries[16];
   int serial;
   int lock_reg;
-  int own_reg;
+  int own_reg[2];  // pending ownership request of each thread
+  int own_rr;
+  int own_taken[2];
   int wr_reg;
   int own_out[bit [33:0]];
   int own_thread[bit [33:0]];
@@ -87,7 +89,7 @@ class dc_sb_agent;
   function void reset();
     foreach (entries[i]) entries[i] = null;
     lock_reg = -1;
-    own_reg = -1;
+    own_reg = '{-1, -1};
     wr_reg = -1;
     own_out.delete();
     own_thread.delete();
@@ -254,25 +256,35 @@ class dc_sb_agent;
       vif.sb_dc_lock_rd_banks = entries[lock_reg].rd_banks;
     end
 
-    if (own_reg < 0 && $urandom_range(0, 99) >= own_gap_pct) begin
+    // Each thread keeps one pending request, and one is shown only while its thread's ready is
+    // high, the threads in turn.
+    for (int t = 0; t < 2; t++)
+    if (own_reg[t] < 0 && $urandom_range(0, 99) >= own_gap_pct) begin
       foreach (entries[i]) begin
         dc_sb_entry entry = entries[i];
         bit sent = 0;
-        if (entry == null || entry.state != SB_OWNREQ) continue;
+        if (entry == null || entry.state != SB_OWNREQ || entry.thread != t || i == own_reg[1-t]) continue;
         foreach (entries[j])
         if (entries[j] != null && entries[j].line == entry.line && entries[j].state == SB_OWNWAIT) sent = 1;
         if (sent) begin
           entry.state = SB_OWNWAIT;
           continue;
         end
-        own_reg = i;
+        own_reg[t] = i;
         break;
       end
     end
-    vif.sb_own_valid = own_reg >= 0;
-    if (own_reg >= 0) begin
-      vif.sb_own_thread = entries[own_reg].thread;
-      vif.sb_own_line = entries[own_reg].line;
+    begin
+      bit [1:0] can_show;
+      int t;
+      for (int k = 0; k < 2; k++) can_show[k] = own_reg[k] >= 0 && vif.dc_sb_own_ready[k];
+      t = can_show == 2'b11 ? 1 - own_rr : can_show[1];
+      vif.sb_own_valid = can_show != 0;
+      if (can_show != 0) begin
+        own_rr = t;
+        vif.sb_own_thread = t;
+        vif.sb_own_line = entries[own_reg[t]].line;
+      end
     end
 
     if (wr_reg < 0) begin
@@ -334,12 +346,14 @@ class dc_sb_agent;
       entries[lock_reg].lock_taken = dc_log::cycle;
       lock_reg = -1;
     end
-    if (vif.sb_own_valid && vif.dc_sb_own_ready) begin
-      dc_sb_entry entry = entries[own_reg];
+    if (vif.sb_own_valid) begin
+      int t = vif.sb_own_thread;
+      dc_sb_entry entry = entries[own_reg[t]];
       entry.state = SB_OWNWAIT;
       own_out[entry.line] = own_out.exists(entry.line) ? own_out[entry.line] + 1 : 1;
       own_thread[entry.line] = entry.thread;
-      own_reg = -1;
+      own_reg[t] = -1;
+      own_taken[t]++;
       l2.note(entry.line, "ownership request taken");
     end
     if (vif.sb_dc_wr_valid && vif.dc_sb_wr_ready) begin

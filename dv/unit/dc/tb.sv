@@ -198,6 +198,8 @@ module tb;
     phase_grantack_channel();
     $display("cycle %0d: snoop no wait", dc_log::cycle);
     phase_snoop_no_wait();
+    $display("cycle %0d: ownership quota", dc_log::cycle);
+    phase_own_quota();
     $display("cycle %0d: random", dc_log::cycle);
     phase_random();
 

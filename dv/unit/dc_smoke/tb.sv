@@ -63,7 +63,7 @@ module tb;
   wire dc_sb_wr_done_valid;
   wire [3:0] dc_sb_wr_done_entry;
   logic sb_own_valid;
-  wire dc_sb_own_ready;
+  wire [1:0] dc_sb_own_ready;
   logic sb_own_thread;
   logic [LW-1:0] sb_own_line;
   wire dc_sb_own_done_valid;
@@ -431,13 +431,14 @@ module tb;
   endtask
 
   // STORE BUFFER DRIVER
-  task automatic own(input bit [LW-1:0] line);
+  task automatic own(input bit [LW-1:0] line, input bit thread = 1'b0);
     int waited = 0;
     @(negedge clk);
+    while (!dc_sb_own_ready[thread]) @(negedge clk);
     sb_own_valid  = 1'b1;
-    sb_own_thread = 1'b0;
+    sb_own_thread = thread;
     sb_own_line   = line;
-    do @(posedge clk); while (!dc_sb_own_ready);
+    @(posedge clk);
     @(negedge clk);
     sb_own_valid = 1'b0;
     do begin
@@ -927,7 +928,7 @@ module tb;
     load_on(1, {pool[3], 6'h10}, 1'b0, 1'b1, outcome, data, mshr);
     if (outcome != OUT_MISS)
       `DC_ERROR(("load in the first cycle after reset: outcome %0d", outcome))
-    if (!snp_ready || !dc_sb_lock_ready || !dc_sb_wr_ready || !dc_sb_own_ready) begin
+    if (!snp_ready || !dc_sb_lock_ready || !dc_sb_wr_ready || dc_sb_own_ready != 2'b11) begin
       `DC_ERROR(("a ready is low after reset"))
     end
     wait_fill(mshr);
@@ -996,7 +997,7 @@ module tb;
     repeat (3) @(posedge clk);
     rst_n = 1'b1;
     repeat (3) @(posedge clk);
-    if (!snp_ready || !dc_sb_lock_ready || !dc_sb_wr_ready || !dc_sb_own_ready) begin
+    if (!snp_ready || !dc_sb_lock_ready || !dc_sb_wr_ready || dc_sb_own_ready != 2'b11) begin
       `DC_ERROR(("a ready is low after reset"))
     end
 

@@ -63,7 +63,7 @@ module tb;
   logic dc_sb_wr_done_valid;
   logic [3:0] dc_sb_wr_done_entry;
   wire sb_own_valid;
-  logic dc_sb_own_ready;
+  logic [1:0] dc_sb_own_ready;
   wire sb_own_thread;
   wire [LW-1:0] sb_own_line;
   logic dc_sb_own_done_valid;
@@ -281,6 +281,7 @@ module tb;
   int probe_rate = 1;
   bit traffic_on = 1'b0;
   bit own_slow = 1'b0;  // the L1 takes an ownership request one cycle in ten
+  bit [1:0] own_blocked = 2'b00;  // the thread's ownership ready is held low, as at its quota
   bit l1_steady = 1'b0;  // fixed L1 latencies, readies and probe room always high
 
   // observations
@@ -288,6 +289,9 @@ module tb;
   bit [LW-1:0] own_armed_line;
   bit own_watch;
   int own_passed;
+  int own_taken[2];
+  bit [1:0] own_ready_prev;
+  bit [1:0] own_took_prev;
   int writes_per_line[bit [LW-1:0]];
   int max_thread_entries[2];
   int drains_seen[2];
@@ -847,6 +851,7 @@ module tb;
   // and the inputs set here are sampled at the next rising edge.
   task automatic env_cycle();
     bit lock_take, write_take, own_take;
+    bit own_draw;
     lock_req_t lr;
     write_req_t wr;
     own_req_t orq;
@@ -865,12 +870,23 @@ module tb;
     // readies of this cycle, never a function of the valids
     dc_sb_lock_ready = l1_steady || $urandom_range(9) != 0;
     dc_sb_wr_ready = l1_steady || $urandom_range(7) != 0;
-    dc_sb_own_ready = own_slow ? ($urandom_range(9) == 0) : ($urandom_range(5) != 0);
+    // A slow port raises both readies in the same cycles, so that the threads meet, and keeps
+    // a ready high until its thread's request is taken, as the L1 does.
+    own_draw = $urandom_range(9) == 0;
+    for (int t = 0; t < 2; t++) begin
+      if (own_slow)
+        dc_sb_own_ready[t] = !own_blocked[t] && ((own_ready_prev[t] && !own_took_prev[t]) || own_draw);
+      else dc_sb_own_ready[t] = !own_blocked[t] && $urandom_range(5) != 0;
+    end
 
     // handshakes of this cycle
     lock_take = sb_dc_lock_valid && dc_sb_lock_ready;
     write_take = sb_dc_wr_valid && dc_sb_wr_ready;
-    own_take = sb_own_valid && dc_sb_own_ready;
+    own_take = sb_own_valid && dc_sb_own_ready[sb_own_thread];
+    if (sb_own_valid && !own_ready_prev[sb_own_thread])
+      fail($sformatf("ownership request of thread %0d shown after a cycle with its ready low", sb_own_thread));
+    own_ready_prev = dc_sb_own_ready;
+    for (int t = 0; t < 2; t++) own_took_prev[t] = own_take && sb_own_thread == t;
 
     if (lock_take) begin
       bit [LW-1:0] line = sb_dc_lock_line;
@@ -907,6 +923,7 @@ module tb;
       else own_passed++;
     end
     if (own_take) begin
+      own_taken[sb_own_thread]++;
       orq.line = sb_own_line;
       orq.due  = cycle + $urandom_range(3, own_delay_max);
       touch(orq.line);
@@ -1034,7 +1051,9 @@ module tb;
     dc_sb_lock_rsp_valid = 1'b0;
     dc_sb_wr_ready = 1'b0;
     dc_sb_wr_done_valid = 1'b0;
-    dc_sb_own_ready = 1'b0;
+    dc_sb_own_ready = 2'b00;
+    own_ready_prev = 2'b00;
+    own_took_prev = 2'b00;
     dc_sb_own_done_valid = 1'b0;
     dc_sb_bank_busy = 8'h00;
     dc_sb_hold_snoop = 2'b00;
@@ -1251,6 +1270,45 @@ module tb;
     wait_idle(4000, "ownership turns");
   endtask
 
+  // The L1 holds thread 0's ownership ready low, as it does at the thread's ownership quota,
+  // while six of its stores wait for ownership. Thread 1's stores to four unowned lines must
+  // still get their ownership requests taken and be written.
+  task automatic scenario_own_quota();
+    bit [LW-1:0] held_lines[$];
+    bit [LW-1:0] lines[$];
+    int taken_before[2];
+    int waited = 0;
+    for (int k = 0; k < 6; k++) begin
+      bit [LW-1:0] line = line_of(frame_b, 20 + k);
+      touch(line);
+      lstate[line] = LK_MESI_I;
+      held_lines.push_back(line);
+    end
+    for (int k = 0; k < 4; k++) begin
+      bit [LW-1:0] line = line_of(frame_a, 40 + k);
+      touch(line);
+      lstate[line] = LK_MESI_I;
+      lines.push_back(line);
+    end
+    own_blocked[0] = 1'b1;
+    taken_before = own_taken;
+    foreach (held_lines[k]) push(0, make_store(0, held_lines[k], 8 * k, 3));
+    repeat (40) @(negedge clk);
+    foreach (lines[k]) push(1, make_store(1, lines[k], 16, 3));
+    while ((opq[1].size() != 0 || pending[1].size() != 0) && waited < 400) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (opq[1].size() != 0 || pending[1].size() != 0)
+      fail("thread 1 stores not written while thread 0 waited at its ownership quota");
+    if (own_taken[1] - taken_before[1] < 4)
+      fail($sformatf("thread 1 sent %0d ownership requests for four unowned lines",
+                     own_taken[1] - taken_before[1]));
+    if (pending[0].size() != 6) fail("thread 0 stores written without ownership");
+    own_blocked[0] = 1'b0;
+    wait_idle(4000, "ownership quota");
+  endtask
+
   // Both threads offer a doubleword store in every cycle, alternating, each to its own
   // eight owned lines in turn, so that no store merges and every store costs one L1
   // write. The L1 answers with fixed latencies. A release must be taken in every cycle,
@@ -1462,6 +1520,7 @@ module tb;
     scenario_cap_and_fairness();
     scenario_isolation();
     scenario_own_turns();
+    scenario_own_quota();
     scenario_stream();
     scenario_fence();
     scenario_lr_sc();
