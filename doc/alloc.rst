@@ -24,10 +24,21 @@ load lanes, counted from lane 0 whether or not the lane's thread is ready:
 
 The store-kind op takes the lowest free SQ entry. The three LQ picks are
 distinct whenever three LQ entries are free, which a high ready guarantees
-(see Readiness). The pickers are parallel prefix circuits on the registered
-free vector, so no lane waits for another. Because the ordinals do not
-depend on the readies, the index mux is selected by the valids and kinds
-alone.
+(see Readiness). The picks are made one cycle ahead: at the end of every
+cycle the pickers search the next free vector (after that cycle's
+allocations and frees) with log-depth prefix circuits, and the results are
+registered, both as one-hot vectors and as indices. In the alloc cycle a
+lane's index is therefore a mux of flops. Because the ordinals do not
+depend on the readies, that mux is selected by the valids and kinds alone,
+and ``alloc_lq`` is driven on every valid load lane within the lane limits,
+ready or not.
+
+The LQ's age matrix receives the three registered LQ picks as one-hot
+vectors (``alloc_lq_pick``, first, second and last) and a take bit per pick
+(``alloc_lq_take``), which is set when the load of that ordinal writes the
+LQ. Picks are taken in lane order, so a taken pick is younger than every
+taken pick before it. The matrix rows update from these vectors with no
+index decode, and only the three take bits depend on the alloc lanes.
 
 A lane writes its queue (``alloc_lq_we`` or ``alloc_sq_we``) only when it is
 valid, of the right kind and its thread's ready is high. The LQ and SQ take
@@ -206,6 +217,16 @@ per-thread fields have thread 0 in the low bits.
      - out
      - SQ entry of a store-kind lane
      - c, combinational
+   * - ``alloc_lq_pick``
+     - 3 x LQ entries
+     - out
+     - first, second and last LQ pick, one-hot each, register
+     - c
+   * - ``alloc_lq_take``
+     - 3
+     - out
+     - the pick of that ordinal is written this cycle
+     - c, combinational
    * - ``alloc_lq_we``
      - 4
      - out
@@ -250,12 +271,24 @@ Timing
 ------
 
 The request-to-index path is the kind decode, a three-lane ordinal and a
-one-hot index mux after the pickers, which start from the registered free
-vector. The ready path starts from registers and the free masks, which the
-LQ and SQ drive from registers, and runs through two popcounts, the count
-update and the compares. We synthesized the unit alone at the default sizes
-with the slow-corner RVT libraries of the PDK, taking inputs at the clock
-edge, and it met 3.125 ns in the synthesis estimate (about 4,000 cells).
+mux of the registered picks. The take bits for the LQ's age matrix come
+from the same ordinals gated by the readies, which are registers, and the
+picks they qualify are flops. The path into the pick registers starts from
+the alloc inputs, runs through the taken vector and the next free vector,
+and ends in the prefix search and the index encoders.
+The ready path starts from registers and the free masks, which the LQ and
+SQ drive from registers, and runs through two popcounts, the count update
+and the compares.
+
+We synthesized the unit alone at the default sizes with the slow-corner RVT
+libraries of the PDK and the block's port budget (inputs at 40% of the
+cycle, outputs due at 60%). The synthesis estimate of the layout met
+3.125 ns with 16 ps to spare (3,909 cells, 582 registers). In the path
+report the routes from ``alloc_kind`` had 56 ps of slack to ``alloc_sq`` and
+170 ps to ``alloc_lq`` within their 625 ps budget, and the worst path, 14 ps short, ran from ``lq_free`` through the
+popcount to a ready. That path is an artifact of the unit run, because the
+LQ drives ``lq_free`` from registers, so in the block it starts at the
+clock edge.
 
 Verification
 ------------
@@ -265,9 +298,13 @@ counts and compares every index, ready and count with a reference model of
 the rules above. Threads that are not ready also present lanes, and the
 model expects them to take part in the ordinals and to transfer nothing. It
 runs at the default sizes, at LQ 32 and 96, SQ 24 and 64, and at LQ 8 with
-SQ 6. The bound checker (``lk_alloc_chk``) asserts the
-lane limits over valid lanes, that a lane writes exactly when it is valid
-and its thread is ready, distinct and free indices, that the counts match
+SQ 6, and it also checks that the taken picks, in pick order, are the
+entries written in lane order. The bound checker
+(``lk_alloc_chk``) asserts the lane limits over valid lanes, that a lane
+writes exactly when it is valid and its thread is ready, distinct and free
+indices, that the registered picks equal a fresh search of the free vector,
+that the port's picks are those registers and the taken picks match the
+written lanes, that the counts match
 the owner bits, caps and reservations, and that the readies are low in
 reset and rise at the first edge after it. The testbench also resets the
 unit in mid-traffic and allocates in the first cycle after reset, and it

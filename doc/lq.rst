@@ -268,6 +268,12 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - in
      - lane writes this entry (allocation unit)
      - c
+   * - ``alloc_lq_pick``, ``alloc_lq_take``
+     - 3 x LQ entries, 3
+     - in
+     - the allocation unit's three LQ picks as one-hot vectors, and which
+       of them are written, in lane order
+     - c
    * - ``fence_busy``
      - 2
      - in
@@ -459,6 +465,13 @@ the age matrix. Each ring counts its surviving alloc lanes from its own
 thread's lane kills. The re-issue register compares its own thread and ROB id
 with the kill, so it never reads the kill mask by entry index. Commit reads three ring slots and the entries behind them in
 one cycle and registers the removal lanes.
+
+The age matrix takes the allocation unit's three registered picks as
+one-hot vectors and a take bit for each. A taken pick is younger than the
+taken picks before it, which are the earlier lanes. A new row is the
+complement of the cycle's new entries plus the entries of earlier picks, and
+every column of a new entry is cleared, so only the take bits arrive late
+and no index is decoded on the way.
 
 We synthesized ``lk_lq`` alone at 72 entries with the slow-corner RVT
 libraries of the PDK, taking every input as arriving at the clock edge. With

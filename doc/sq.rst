@@ -39,9 +39,10 @@ Entries
      - S1
      - first-byte address and size, kept for re-issue
    * - mask0, mask1
-     - 8, 8
+     - 8, 7
      - S1
-     - bytes of half 0 (doubleword VA[11:3]) and of half 1 (the next one)
+     - bytes of half 0 (doubleword VA[11:3]) and of half 1 (the next one).
+       Byte 7 of half 1 is never written and is not stored
    * - offset valid
      - 1
      - S1
@@ -161,9 +162,14 @@ valid uncommitted entry of that thread whose ROB id is at or after
 ``kill_rob[t]``, which is ``(rob - kill_rob[t]) mod 256 < 128``. Committed
 entries are never killed, whatever their ROB id, because a committed store
 can wait in the SQ while the core reuses its id. The killed entries are the
-youngest of the thread's ring, so its tail moves back by their number. An
-alloc lane of a killed thread in that cycle whose ROB id falls in the range
-is allocated and killed at once. Killed entries, and such a lane's entry,
+youngest of the thread's ring, so its tail moves back by their number. The
+kill mask is registered, and the ring counts it and moves the tail back in
+the next cycle, before the slot write of any push in that cycle, so an op
+allocated right after the flush lands on the rolled-back tail. In that cycle
+the ring's count already leaves the killed slots out. A killed entry keeps
+its thread field until it is handed out again, which is two cycles after the
+kill at the earliest. An alloc lane of a killed thread in that cycle
+whose ROB id falls in the range is allocated and killed at once. Killed entries, and such a lane's entry,
 are freed on ``sq_free`` in the next cycle. A kill of one thread never
 changes the entries, ring, re-issue state or release of the other.
 
@@ -383,20 +389,31 @@ Timing
 
 Every output is a register except the release port, ``sq_order_busy`` and
 the ``sq_fwd_*`` entry state, which are entry registers or a mux of them.
-The release path reads each ring's head slot, the head entry's flags and
-two-line bit, gates them with the readies, alternates the threads and muxes
-the entry, so the fields arrive late in the cycle and the store buffer must
-register them before any compare. Each entry's two-line bit is a compare
+Each ring keeps its head entry decoded in a register, updated from the slot
+after the head on a pop and from the push when the push lands in the head
+slot. The release path starts from that one-hot, selects the head entry's
+flags and two-line bit, gates them with the readies, alternates the threads
+and muxes the entry, so the fields arrive late in the cycle and the store
+buffer must register them before any compare. Each entry's two-line bit is a compare
 of its own two frames, which runs beside the head select. The flush path is
-the per-entry ROB compare, the kill mask and a population count per thread
-of the killed entries for the tail. The re-issue pick is one AND-OR
-over N bits per entry through the age matrix.
+the per-entry ROB compare and the kill mask, which is registered. The
+population count per thread and the tail rollback run from that register in
+the next cycle. The re-issue pick finds the oldest waiting entry of each
+thread from registers, with one AND-OR over N bits per entry through the age
+matrix, and muxes both picks' fields. A kill that takes a thread's pick also
+takes every later waiter of that thread, so the kill only chooses between
+the two picks, which keeps the per-entry kill mask off the field mux.
 
-Synthesis of ``lk_sq`` alone at the slow corner (ASAP7 RVT, SS), with 300 ps
-of delay on every port, met 3.125 ns at 56 and at 64 entries. The longest
-path ran from a ring head pointer to the release port. This was a unit run
-without layout, made before the per-thread readies were added, and it has
-not been repeated since.
+We synthesized ``lk_sq`` alone at 56 entries with the slow-corner RVT
+libraries of the PDK and the block's port budget (inputs at 40% of the
+cycle, outputs due at 60%). Every path into a register met 3.125 ns, the
+flush paths from ``kill_rob`` with more than 200 ps to spare. The only
+failing paths were the input-to-output routes from ``sq_rel_pair_ready`` to
+the release fields, by up to 313 ps (76,000 cells, 16,000 registers). In
+the block that ready is a store buffer register and the fields end in store
+buffer registers, so the route is a full cycle there. In the synthesis of
+the whole block no end point in the SQ, and no path that starts in it, was
+among the 500 worst, which reach up to 134 ps of slack.
 
 Files
 -----

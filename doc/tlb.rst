@@ -551,4 +551,17 @@ A trial synthesis of the unit alone at the slow corner, with the VA arriving
 the cycle by the synthesis estimate of the layout with a few picoseconds to
 spare. Apart from the PA, the longest paths run from the entry flops through
 the victim select to the reference bits and the per-thread limit flags. The
-unit has not been placed and routed.
+victim select finds the lowest candidate of the preferred set and of the
+fallback set side by side, each by a log-depth OR prefix over the 48
+entries, and then picks one of the two. The unit has not been placed and
+routed.
+
+Under the block's port budget (inputs at 40% of the cycle, outputs due at
+60%), a synthesis of the unit alone shows ``tlb_lookup_va_s2`` to
+``tlb_fault_s2`` and ``tlb_pa_s2`` as input-to-output routes that miss by up
+to about 150 ps. They are not routes of the block: the lookup VA is the AGU's
+stage 2 register, and the outcome is registered by the pipe at the end of
+stage 2, so at the top they are register-to-register paths of a full cycle.
+In the same unit run every register of the replacement met the cycle with
+more than 140 ps to spare, and in the synthesis of the whole block the
+slowest TLB end point, a reference bit, had 46 ps of slack.

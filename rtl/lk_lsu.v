@@ -315,6 +315,8 @@ module lk_lsu #(
 
   // ALLOCATION WIRES
   wire [L-1:0] alloc_lq_we;
+  wire [LK_ALLOC_LOADS_MAX*LQ_ENTRIES-1:0] alloc_lq_pick;
+  wire [LK_ALLOC_LOADS_MAX-1:0] alloc_lq_take;
   wire [L-1:0] alloc_sq_we;
   wire [T*LK_LQ_CNT_W-1:0] alloc_lq_count;
   wire [T*LK_SQ_CNT_W-1:0] alloc_sq_count;
@@ -671,6 +673,8 @@ module lk_lsu #(
       .alloc_ready   (alloc_ready),
       .alloc_lq      (alloc_lq),
       .alloc_sq      (alloc_sq),
+      .alloc_lq_pick (alloc_lq_pick),
+      .alloc_lq_take (alloc_lq_take),
       .alloc_lq_we   (alloc_lq_we),
       .alloc_sq_we   (alloc_sq_we),
       .dc_mshr_count (dc_mshr_count),
@@ -900,6 +904,8 @@ module lk_lsu #(
       .alloc_pc         (alloc_pc),
       .alloc_lq_we      (alloc_lq_we),
       .alloc_lq         (alloc_lq),
+      .alloc_lq_pick    (alloc_lq_pick),
+      .alloc_lq_take    (alloc_lq_take),
       .fence_busy       (lq_fence_busy),
       .s2_valid         (agu_s2_valid),
       .s2_lq            (agu_s2_lq),

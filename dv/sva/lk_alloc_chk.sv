@@ -13,6 +13,8 @@ module lk_alloc_chk #(
     input logic [3:0] alloc_sq_we,
     input logic [4*$clog2(LQ_ENTRIES)-1:0] alloc_lq,
     input logic [4*$clog2(SQ_ENTRIES)-1:0] alloc_sq,
+    input logic [3*LQ_ENTRIES-1:0] alloc_lq_pick,
+    input logic [2:0] alloc_lq_take,
     input logic [7:0] dc_mshr_count,
     input logic [LQ_ENTRIES-1:0] lq_free,
     input logic [SQ_ENTRIES-1:0] sq_free,
@@ -20,6 +22,14 @@ module lk_alloc_chk #(
     input logic [SQ_ENTRIES-1:0] sq_free_q,
     input logic [LQ_ENTRIES-1:0] lq_owner_q,
     input logic [SQ_ENTRIES-1:0] sq_owner_q,
+    input logic [LQ_ENTRIES-1:0] lq_first_hot_q,
+    input logic [LQ_ENTRIES-1:0] lq_second_hot_q,
+    input logic [LQ_ENTRIES-1:0] lq_last_hot_q,
+    input logic [$clog2(LQ_ENTRIES)-1:0] lq_first_index_q,
+    input logic [$clog2(LQ_ENTRIES)-1:0] lq_second_index_q,
+    input logic [$clog2(LQ_ENTRIES)-1:0] lq_last_index_q,
+    input logic [SQ_ENTRIES-1:0] sq_first_hot_q,
+    input logic [$clog2(SQ_ENTRIES)-1:0] sq_first_index_q,
     input logic [2*$clog2(LQ_ENTRIES+1)-1:0] alloc_lq_count,
     input logic [2*$clog2(SQ_ENTRIES+1)-1:0] alloc_sq_count
 );
@@ -86,6 +96,87 @@ module lk_alloc_chk #(
         alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] != alloc_lq[other*LK_LQ_IDX_W+:LK_LQ_IDX_W]);
     end
   end
+
+  // REGISTERED PICKS
+  // The picks carried from the previous cycle must equal a fresh search of the free vector.
+  logic [LQ_ENTRIES-1:0] lq_first_ref, lq_second_ref, lq_last_ref;
+  logic [SQ_ENTRIES-1:0] sq_first_ref;
+  int lq_first_at, lq_second_at, lq_last_at, sq_first_at;
+  always_comb begin
+    lq_first_ref = '0;
+    lq_second_ref = '0;
+    lq_last_ref = '0;
+    sq_first_ref = '0;
+    lq_first_at = 0;
+    lq_second_at = 0;
+    lq_last_at = 0;
+    sq_first_at = 0;
+    for (int i = LQ_ENTRIES - 1; i >= 0; i--)
+    if (lq_free_q[i]) begin
+      lq_second_ref = lq_first_ref;
+      lq_second_at = lq_first_at;
+      lq_first_ref = '0;
+      lq_first_ref[i] = 1'b1;
+      lq_first_at = i;
+    end
+    for (int i = 0; i < LQ_ENTRIES; i++)
+    if (lq_free_q[i]) begin
+      lq_last_ref = '0;
+      lq_last_ref[i] = 1'b1;
+      lq_last_at = i;
+    end
+    for (int i = SQ_ENTRIES - 1; i >= 0; i--)
+    if (sq_free_q[i]) begin
+      sq_first_ref = '0;
+      sq_first_ref[i] = 1'b1;
+      sq_first_at = i;
+    end
+  end
+
+  a_lq_picks :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lq_first_hot_q == lq_first_ref && lq_second_hot_q == lq_second_ref &&
+    lq_last_hot_q == lq_last_ref);
+  a_lq_pick_index :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lq_first_ref == '0 || lq_first_index_q == lq_first_at) &&
+    (lq_second_ref == '0 || lq_second_index_q == lq_second_at) &&
+    (lq_last_ref == '0 || lq_last_index_q == lq_last_at));
+  a_sq_pick :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    sq_first_hot_q == sq_first_ref && (sq_first_ref == '0 || sq_first_index_q == sq_first_at));
+
+  // The picks offered to the LQ are the registered ones, and the taken picks, in pick order,
+  // are the entries written in lane order.
+  a_lq_pick_port :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    alloc_lq_pick == {lq_last_hot_q, lq_second_hot_q, lq_first_hot_q});
+
+  logic [LQ_ENTRIES-1:0] written_hot[3], taken_hot[3];
+  always_comb begin
+    int writes, takes;
+    writes = 0;
+    takes  = 0;
+    for (int k = 0; k < 3; k++) begin
+      written_hot[k] = '0;
+      taken_hot[k]   = '0;
+    end
+    for (int lane = 0; lane < 4; lane++)
+    if (alloc_lq_we[lane] && writes < 3) begin
+      written_hot[writes][alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]] = 1'b1;
+      writes++;
+    end
+    for (int k = 0; k < 3; k++)
+    if (alloc_lq_take[k]) begin
+      taken_hot[takes] = alloc_lq_pick[k*LQ_ENTRIES+:LQ_ENTRIES];
+      takes++;
+    end
+  end
+
+  a_lq_take :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    written_hot[0] == taken_hot[0] && written_hot[1] == taken_hot[1] &&
+    written_hot[2] == taken_hot[2]);
 
   // RESET
   // Readies are registers that reset low and rise at the first edge after the release. The

@@ -41,6 +41,10 @@ module lk_sq_chk #(
     input logic [SQ_ENTRIES-1:0] committed,
     input logic [SQ_ENTRIES-1:0] exc,
     input logic [SQ_ENTRIES-1:0] kill,
+    input logic [SQ_ENTRIES-1:0] rei,
+    input logic [SQ_ENTRIES-1:0] in_pass,
+    input logic [SQ_ENTRIES-1:0] rei_grant,
+    input logic rei_load,
     input logic [SQ_ENTRIES-1:0] alloc_we_entry,
     input logic [SQ_ENTRIES-1:0] release_we_entry,
     input logic [SQ_ENTRIES-1:0] commit_we_entry,
@@ -54,7 +58,9 @@ module lk_sq_chk #(
     input logic [$clog2(SQ_ENTRIES)-1:0] slots0[0:RING_SLOTS-1],
     input logic [$clog2(SQ_ENTRIES)-1:0] slots1[0:RING_SLOTS-1],
     input int unsigned head0,
-    input int unsigned head1
+    input int unsigned head1,
+    input logic [SQ_ENTRIES-1:0] head_onehot0,
+    input logic [SQ_ENTRIES-1:0] head_onehot1
 );
 
   `include "lk_defs.vh"
@@ -127,6 +133,12 @@ module lk_sq_chk #(
   always_comb order_ok = rings_ordered();
 
   assert property (@(posedge clk) disable iff (!rst_n) ring_ok);
+
+  // The registered head entry is the entry in the head slot of a ring that holds any.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count0 != 0 |-> head_onehot0 == (SQ_ENTRIES'(1) << slots0[head0]));
+  assert property (@(posedge clk) disable iff (!rst_n)
+      count1 != 0 |-> head_onehot1 == (SQ_ENTRIES'(1) << slots1[head1]));
   assert property (@(posedge clk) disable iff (!rst_n) order_ok);
   assert property (@(posedge clk) disable iff (!rst_n) committed0 <= count0 && committed1 <= count1);
 
@@ -254,6 +266,25 @@ module lk_sq_chk #(
       expected_ready |-> int'(committed0) == expected_committed[0] &&
                          int'(committed1) == expected_committed[1]);
 
+  // RE-ISSUE PICK
+  // The pick is the oldest waiting entry that the kill of the cycle leaves, by allocation order.
+  logic [N-1:0] rei_expected;
+  always_comb begin
+    logic [N-1:0] waiting;
+    waiting = rei & valid & ~in_pass & ~kill;
+    rei_expected = '0;
+    for (int e = 0; e < N; e++) begin
+      logic older_waiting;
+      older_waiting = 1'b0;
+      for (int o = 0; o < N; o++)
+      if (o != e && waiting[o] && sq_fwd_younger[e*N+o]) older_waiting = 1'b1;
+      rei_expected[e] = waiting[e] && !older_waiting;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) rei_grant == rei_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) rei_load |-> rei_expected != '0);
+
   // RE-ISSUE REGISTER
   assert property (@(posedge clk) disable iff (!rst_n)
       sq_rei_valid && !sq_rei_ready && !rei_killed |=>
@@ -283,5 +314,7 @@ bind lk_sq lk_sq_chk #(
     .slots1    (g_ring[1].u_ring.slot_q),
     .head0     (g_ring[0].u_ring.head_q),
     .head1     (g_ring[1].u_ring.head_q),
+    .head_onehot0(g_ring[0].u_ring.head_onehot),
+    .head_onehot1(g_ring[1].u_ring.head_onehot),
     .*
 );

@@ -13,6 +13,8 @@ module lk_alloc #(
     alloc_ready,
     alloc_lq,
     alloc_sq,
+    alloc_lq_pick,
+    alloc_lq_take,
     alloc_lq_we,
     alloc_sq_we,
 
@@ -39,6 +41,8 @@ module lk_alloc #(
   output wire [LK_THREADS-1:0] alloc_ready;
   output reg [LK_ALLOC_LANES*LK_LQ_IDX_W-1:0] alloc_lq;
   output reg [LK_ALLOC_LANES*LK_SQ_IDX_W-1:0] alloc_sq;
+  output wire [LK_ALLOC_LOADS_MAX*LQ_ENTRIES-1:0] alloc_lq_pick;  // first, second, last
+  output wire [LK_ALLOC_LOADS_MAX-1:0] alloc_lq_take;
   output reg [LK_ALLOC_LANES-1:0] alloc_lq_we;
   output reg [LK_ALLOC_LANES-1:0] alloc_sq_we;
 
@@ -50,78 +54,58 @@ module lk_alloc #(
   output wire [LK_THREADS*LK_SQ_CNT_W-1:0] alloc_sq_count;
 
   // STATE
-  reg  [ LQ_ENTRIES-1:0] lq_free_q;
-  reg  [ SQ_ENTRIES-1:0] sq_free_q;
-  reg  [ LQ_ENTRIES-1:0] lq_owner_q;  // thread 1 holds the entry
-  reg  [ SQ_ENTRIES-1:0] sq_owner_q;
-  reg  [LK_LQ_CNT_W-1:0] lq_count_q                              [0:LK_THREADS-1];
-  reg  [LK_SQ_CNT_W-1:0] sq_count_q                              [0:LK_THREADS-1];
-  reg  [ LK_THREADS-1:0] ready_q;
+  reg     [        LQ_ENTRIES-1:0] lq_free_q;
+  reg     [        SQ_ENTRIES-1:0] sq_free_q;
+  reg     [        LQ_ENTRIES-1:0] lq_owner_q;  // thread 1 holds the entry
+  reg     [        SQ_ENTRIES-1:0] sq_owner_q;
+  reg     [       LK_LQ_CNT_W-1:0] lq_count_q                              [0:LK_THREADS-1];
+  reg     [       LK_SQ_CNT_W-1:0] sq_count_q                              [0:LK_THREADS-1];
+  reg     [        LK_THREADS-1:0] ready_q;
 
-  // PICKERS
-  wire [ LQ_ENTRIES-1:0] lq_first_hot;
-  wire [ LQ_ENTRIES-1:0] lq_second_hot;
-  wire [ LQ_ENTRIES-1:0] lq_last_hot;
-  wire [LK_LQ_IDX_W-1:0] lq_first_index;
-  wire [LK_LQ_IDX_W-1:0] lq_second_index;
-  wire [LK_LQ_IDX_W-1:0] lq_last_index;
-  wire [ SQ_ENTRIES-1:0] sq_first_hot;
-  wire [ SQ_ENTRIES-1:0] sq_second_hot_unused;
-  wire [ SQ_ENTRIES-1:0] sq_last_hot_unused;
-  wire [LK_SQ_IDX_W-1:0] sq_first_index;
-  wire [LK_SQ_IDX_W-1:0] sq_second_index_unused;
-  wire [LK_SQ_IDX_W-1:0] sq_last_index_unused;
-
-  lk_alloc_pick #(
-      .WIDTH  (LQ_ENTRIES),
-      .INDEX_W(LK_LQ_IDX_W)
-  ) u_lq_pick (
-      .free        (lq_free_q),
-      .first_hot   (lq_first_hot),
-      .second_hot  (lq_second_hot),
-      .last_hot    (lq_last_hot),
-      .first_index (lq_first_index),
-      .second_index(lq_second_index),
-      .last_index  (lq_last_index)
-  );
-
-  lk_alloc_pick #(
-      .WIDTH  (SQ_ENTRIES),
-      .INDEX_W(LK_SQ_IDX_W)
-  ) u_sq_pick (
-      .free        (sq_free_q),
-      .first_hot   (sq_first_hot),
-      .second_hot  (sq_second_hot_unused),
-      .last_hot    (sq_last_hot_unused),
-      .first_index (sq_first_index),
-      .second_index(sq_second_index_unused),
-      .last_index  (sq_last_index_unused)
-  );
+  // PICKS OF THE CYCLE
+  // The picks are made from the next free vector at the end of the previous cycle, so the
+  // request only steers a lane mux of flops.
+  reg     [        LQ_ENTRIES-1:0] lq_first_hot_q;
+  reg     [        LQ_ENTRIES-1:0] lq_second_hot_q;
+  reg     [        LQ_ENTRIES-1:0] lq_last_hot_q;
+  reg     [       LK_LQ_IDX_W-1:0] lq_first_index_q;
+  reg     [       LK_LQ_IDX_W-1:0] lq_second_index_q;
+  reg     [       LK_LQ_IDX_W-1:0] lq_last_index_q;
+  reg     [        SQ_ENTRIES-1:0] sq_first_hot_q;
+  reg     [       LK_SQ_IDX_W-1:0] sq_first_index_q;
 
   // LANE DECODE
-  reg [LK_ALLOC_LANES-1:0] lane_ok;
-  reg [LK_ALLOC_LANES-1:0] lane_load;
-  reg [LK_ALLOC_LANES-1:0] lane_store;
-  reg [LQ_ENTRIES-1:0] lq_taken;
-  reg [SQ_ENTRIES-1:0] sq_taken;
-  reg [LK_TID_W-1:0] lane_thread;
-  reg [LK_KIND_W-1:0] lane_kind;
-  reg [1:0] load_ordinal;
-  reg store_seen;
-  reg [2:0] lq_taken_by[0:LK_THREADS-1];
-  reg sq_taken_by[0:LK_THREADS-1];
-  integer lane;
-  integer thread;
+  reg     [    LK_ALLOC_LANES-1:0] lane_ok;
+  reg     [    LK_ALLOC_LANES-1:0] lane_load;
+  reg     [    LK_ALLOC_LANES-1:0] lane_store;
+  reg     [LK_ALLOC_LOADS_MAX-1:0] lq_picked;  // first, second, last
+  reg                              sq_picked;
+  reg     [        LQ_ENTRIES-1:0] lq_taken;
+  reg     [        SQ_ENTRIES-1:0] sq_taken;
+  reg     [LK_ALLOC_LOADS_MAX-1:0] picked_one;  // picks taken by thread 1
+  reg     [        LQ_ENTRIES-1:0] lq_taken_one;
+  reg     [        SQ_ENTRIES-1:0] sq_taken_one;
+  reg     [          LK_TID_W-1:0] lane_thread;
+  reg     [         LK_KIND_W-1:0] lane_kind;
+  reg     [                   1:0] load_ordinal;
+  reg                              store_seen;
+  reg     [                   2:0] lq_taken_by                             [0:LK_THREADS-1];
+  reg                              sq_taken_by                             [0:LK_THREADS-1];
+  integer                          lane;
+  integer                          thread;
 
   always @(*) begin
-    lq_taken     = {LQ_ENTRIES{1'b0}};
-    sq_taken     = {SQ_ENTRIES{1'b0}};
     alloc_lq     = {LK_ALLOC_LANES * LK_LQ_IDX_W{1'b0}};
     alloc_sq     = {LK_ALLOC_LANES * LK_SQ_IDX_W{1'b0}};
     alloc_lq_we  = {LK_ALLOC_LANES{1'b0}};
     alloc_sq_we  = {LK_ALLOC_LANES{1'b0}};
     load_ordinal = 2'd0;
     store_seen   = 1'b0;
+
+    lq_picked    = {LK_ALLOC_LOADS_MAX{1'b0}};
+    sq_picked    = 1'b0;
+    picked_one   = {LK_ALLOC_LOADS_MAX{1'b0}};
+    sq_taken_one = {SQ_ENTRIES{1'b0}};
     for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
       lq_taken_by[thread] = 3'd0;
       sq_taken_by[thread] = 1'b0;
@@ -134,39 +118,45 @@ module lk_alloc #(
       lane_store[lane] = lane_ok[lane] & (lane_kind != LK_KIND_LOAD);
 
       // Ordinals count valid lanes, ready or not, so the index mux does not wait for the ready
-      // and a lane past the lane limits is dropped to keep the free vectors exact.
+      // and a lane past the lane limits is dropped to keep the free vectors exact. The index
+      // is driven whatever the ready, as it only counts on a lane that transfers.
       if (alloc_valid[lane] && lane_kind == LK_KIND_LOAD && load_ordinal != 2'd3) begin
+        case (load_ordinal)
+          2'd0: alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_first_index_q;
+          2'd1: alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_second_index_q;
+          default: alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_last_index_q;
+        endcase
         if (lane_load[lane]) begin
           alloc_lq_we[lane] = 1'b1;
           lq_taken_by[lane_thread] = lq_taken_by[lane_thread] + 3'd1;
-          case (load_ordinal)
-            2'd0: begin
-              alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_first_index;
-              lq_taken = lq_taken | lq_first_hot;
-            end
-            2'd1: begin
-              alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_second_index;
-              lq_taken = lq_taken | lq_second_hot;
-            end
-            default: begin
-              alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_last_index;
-              lq_taken = lq_taken | lq_last_hot;
-            end
-          endcase
+          lq_picked[load_ordinal] = 1'b1;
+          picked_one[load_ordinal] = lane_thread == 1'b1;
         end
         load_ordinal = load_ordinal + 2'd1;
       end
       if (alloc_valid[lane] && lane_kind != LK_KIND_LOAD && !store_seen) begin
+        alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] = sq_first_index_q;
         if (lane_store[lane]) begin
           alloc_sq_we[lane] = 1'b1;
-          alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] = sq_first_index;
-          sq_taken = sq_first_hot;
+          sq_picked = 1'b1;
           sq_taken_by[lane_thread] = 1'b1;
+          if (lane_thread == 1'b1) sq_taken_one = sq_first_hot_q;
         end
         store_seen = 1'b1;
       end
     end
+    lq_taken = ({LQ_ENTRIES{lq_picked[0]}} & lq_first_hot_q) |
+        ({LQ_ENTRIES{lq_picked[1]}} & lq_second_hot_q) |
+        ({LQ_ENTRIES{lq_picked[2]}} & lq_last_hot_q);
+    lq_taken_one = ({LQ_ENTRIES{picked_one[0]}} & lq_first_hot_q) |
+        ({LQ_ENTRIES{picked_one[1]}} & lq_second_hot_q) |
+        ({LQ_ENTRIES{picked_one[2]}} & lq_last_hot_q);
+    sq_taken = {SQ_ENTRIES{sq_picked}} & sq_first_hot_q;
   end
+
+  // The LQ's age matrix takes the picks and which of them are taken. Pick order is lane order.
+  assign alloc_lq_pick = {lq_last_hot_q, lq_second_hot_q, lq_first_hot_q};
+  assign alloc_lq_take = lq_picked;
 
   // FREES PER THREAD
   function [LK_LQ_CNT_W-1:0] lq_ones;
@@ -242,43 +232,103 @@ module lk_alloc #(
       .room  (sq_room)
   );
 
-  // OWNERS
-  reg [LQ_ENTRIES-1:0] lq_owner_d;
-  reg [SQ_ENTRIES-1:0] sq_owner_d;
+  // NEXT FREE VECTORS AND PICKS
+  wire [ LQ_ENTRIES-1:0] lq_free_d = (lq_free_q & ~lq_taken) | lq_freed;
+  wire [ SQ_ENTRIES-1:0] sq_free_d = (sq_free_q & ~sq_taken) | sq_freed;
+  wire [ LQ_ENTRIES-1:0] lq_first_hot_d;
+  wire [ LQ_ENTRIES-1:0] lq_second_hot_d;
+  wire [ LQ_ENTRIES-1:0] lq_last_hot_d;
+  wire [LK_LQ_IDX_W-1:0] lq_first_index_d;
+  wire [LK_LQ_IDX_W-1:0] lq_second_index_d;
+  wire [LK_LQ_IDX_W-1:0] lq_last_index_d;
+  wire [ SQ_ENTRIES-1:0] sq_first_hot_d;
+  wire [LK_SQ_IDX_W-1:0] sq_first_index_d;
 
-  always @(*) begin
-    lq_owner_d = lq_owner_q;
-    sq_owner_d = sq_owner_q;
-    for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
-      if (alloc_lq_we[lane])
-        lq_owner_d[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]] = alloc_thread[lane*LK_TID_W];
-      if (alloc_sq_we[lane])
-        sq_owner_d[alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W]] = alloc_thread[lane*LK_TID_W];
-    end
-  end
+  // Only the lowest free SQ entry is handed out.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [ SQ_ENTRIES-1:0] sq_second_hot_unused;
+  wire [ SQ_ENTRIES-1:0] sq_last_hot_unused;
+  wire [LK_SQ_IDX_W-1:0] sq_second_index_unused;
+  wire [LK_SQ_IDX_W-1:0] sq_last_index_unused;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  lk_alloc_pick #(
+      .WIDTH  (LQ_ENTRIES),
+      .INDEX_W(LK_LQ_IDX_W)
+  ) u_lq_pick (
+      .free        (lq_free_d),
+      .first_hot   (lq_first_hot_d),
+      .second_hot  (lq_second_hot_d),
+      .last_hot    (lq_last_hot_d),
+      .first_index (lq_first_index_d),
+      .second_index(lq_second_index_d),
+      .last_index  (lq_last_index_d)
+  );
+
+  lk_alloc_pick #(
+      .WIDTH  (SQ_ENTRIES),
+      .INDEX_W(LK_SQ_IDX_W)
+  ) u_sq_pick (
+      .free        (sq_free_d),
+      .first_hot   (sq_first_hot_d),
+      .second_hot  (sq_second_hot_unused),
+      .last_hot    (sq_last_hot_unused),
+      .first_index (sq_first_index_d),
+      .second_index(sq_second_index_unused),
+      .last_index  (sq_last_index_unused)
+  );
+
+  // PICK RESET VALUES
+  // Every entry is free after reset: the lowest two and the highest.
+  localparam [LQ_ENTRIES-1:0] LQ_FIRST_RESET = {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1};
+  localparam [LQ_ENTRIES-1:0] LQ_SECOND_RESET = {{(LQ_ENTRIES - 2) {1'b0}}, 2'b10};
+  localparam [LQ_ENTRIES-1:0] LQ_LAST_RESET = {1'b1, {(LQ_ENTRIES - 1) {1'b0}}};
+  localparam integer LQ_LAST_INT = LQ_ENTRIES - 1;
+  localparam [LK_LQ_IDX_W-1:0] LQ_LAST_INDEX = LQ_LAST_INT[LK_LQ_IDX_W-1:0];
+  localparam [SQ_ENTRIES-1:0] SQ_FIRST_RESET = {{(SQ_ENTRIES - 1) {1'b0}}, 1'b1};
+
+  // OWNERS
+  wire [LQ_ENTRIES-1:0] lq_owner_d = (lq_owner_q & ~lq_taken) | lq_taken_one;
+  wire [SQ_ENTRIES-1:0] sq_owner_d = (sq_owner_q & ~sq_taken) | sq_taken_one;
 
   // REGISTERS
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      lq_free_q     <= {LQ_ENTRIES{1'b1}};
-      sq_free_q     <= {SQ_ENTRIES{1'b1}};
-      lq_owner_q    <= {LQ_ENTRIES{1'b0}};
-      sq_owner_q    <= {SQ_ENTRIES{1'b0}};
-      lq_count_q[0] <= {LK_LQ_CNT_W{1'b0}};
-      lq_count_q[1] <= {LK_LQ_CNT_W{1'b0}};
-      sq_count_q[0] <= {LK_SQ_CNT_W{1'b0}};
-      sq_count_q[1] <= {LK_SQ_CNT_W{1'b0}};
-      ready_q       <= {LK_THREADS{1'b0}};
+      lq_free_q         <= {LQ_ENTRIES{1'b1}};
+      sq_free_q         <= {SQ_ENTRIES{1'b1}};
+      lq_owner_q        <= {LQ_ENTRIES{1'b0}};
+      sq_owner_q        <= {SQ_ENTRIES{1'b0}};
+      lq_count_q[0]     <= {LK_LQ_CNT_W{1'b0}};
+      lq_count_q[1]     <= {LK_LQ_CNT_W{1'b0}};
+      sq_count_q[0]     <= {LK_SQ_CNT_W{1'b0}};
+      sq_count_q[1]     <= {LK_SQ_CNT_W{1'b0}};
+      ready_q           <= {LK_THREADS{1'b0}};
+      lq_first_hot_q    <= LQ_FIRST_RESET;
+      lq_second_hot_q   <= LQ_SECOND_RESET;
+      lq_last_hot_q     <= LQ_LAST_RESET;
+      lq_first_index_q  <= {LK_LQ_IDX_W{1'b0}};
+      lq_second_index_q <= {{(LK_LQ_IDX_W - 1) {1'b0}}, 1'b1};
+      lq_last_index_q   <= LQ_LAST_INDEX;
+      sq_first_hot_q    <= SQ_FIRST_RESET;
+      sq_first_index_q  <= {LK_SQ_IDX_W{1'b0}};
     end else begin
-      lq_free_q     <= (lq_free_q & ~lq_taken) | lq_freed;
-      sq_free_q     <= (sq_free_q & ~sq_taken) | sq_freed;
-      lq_owner_q    <= lq_owner_d;
-      sq_owner_q    <= sq_owner_d;
-      lq_count_q[0] <= lq_count0_d;
-      lq_count_q[1] <= lq_count1_d;
-      sq_count_q[0] <= sq_count0_d;
-      sq_count_q[1] <= sq_count1_d;
-      ready_q       <= lq_room & sq_room;
+      lq_free_q         <= lq_free_d;
+      sq_free_q         <= sq_free_d;
+      lq_owner_q        <= lq_owner_d;
+      sq_owner_q        <= sq_owner_d;
+      lq_count_q[0]     <= lq_count0_d;
+      lq_count_q[1]     <= lq_count1_d;
+      sq_count_q[0]     <= sq_count0_d;
+      sq_count_q[1]     <= sq_count1_d;
+      ready_q           <= lq_room & sq_room;
+      lq_first_hot_q    <= lq_first_hot_d;
+      lq_second_hot_q   <= lq_second_hot_d;
+      lq_last_hot_q     <= lq_last_hot_d;
+      lq_first_index_q  <= lq_first_index_d;
+      lq_second_index_q <= lq_second_index_d;
+      lq_last_index_q   <= lq_last_index_d;
+      sq_first_hot_q    <= sq_first_hot_d;
+      sq_first_index_q  <= sq_first_index_d;
     end
   end
 

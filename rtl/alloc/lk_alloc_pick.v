@@ -1,4 +1,4 @@
-// Picks the lowest, second lowest and highest set bits of a free vector.
+// Lowest, second lowest and highest set bits of a free vector, by log-depth prefix.
 module lk_alloc_pick #(
     parameter WIDTH   = 72,
     parameter INDEX_W = 7
@@ -20,26 +20,33 @@ module lk_alloc_pick #(
   output reg [INDEX_W-1:0] second_index;
   output reg [INDEX_W-1:0] last_index;
 
-  wire [WIDTH-1:0] rest;
-  wire [WIDTH-1:0] free_reversed;
-  wire [WIDTH-1:0] last_reversed;
+  // PREFIX COUNTS
+  // Each step doubles the span, so the search is log2(WIDTH) gate levels deep. A bit of
+  // some_below covers at least one free entry below it, and of two_below at least two.
+  reg [WIDTH-1:0] some_up;
+  reg [WIDTH-1:0] two_up;
+  reg [WIDTH-1:0] some_down;
+  integer step;
 
-  genvar bit_index;
-
-  // LOWEST TWO
-  assign first_hot  = free & (~free + {{(WIDTH - 1) {1'b0}}, 1'b1});
-  assign rest       = free & ~first_hot;
-  assign second_hot = rest & (~rest + {{(WIDTH - 1) {1'b0}}, 1'b1});
-
-  // HIGHEST
-  generate
-    for (bit_index = 0; bit_index < WIDTH; bit_index = bit_index + 1) begin : g_reverse
-      assign free_reversed[bit_index] = free[WIDTH-1-bit_index];
-      assign last_hot[bit_index] = last_reversed[WIDTH-1-bit_index];
+  always @(*) begin
+    some_up   = free;
+    two_up    = {WIDTH{1'b0}};
+    some_down = free;
+    for (step = 1; step < WIDTH; step = step * 2) begin
+      two_up    = two_up | (two_up << step) | (some_up & (some_up << step));
+      some_up   = some_up | (some_up << step);
+      some_down = some_down | (some_down >> step);
     end
-  endgenerate
+  end
 
-  assign last_reversed = free_reversed & (~free_reversed + {{(WIDTH - 1) {1'b0}}, 1'b1});
+  wire [WIDTH-1:0] some_below = some_up << 1;
+  wire [WIDTH-1:0] two_below = two_up << 1;
+  wire [WIDTH-1:0] some_above = some_down >> 1;
+
+  // ONE-HOT PICKS
+  assign first_hot  = free & ~some_below;
+  assign second_hot = free & some_below & ~two_below;
+  assign last_hot   = free & ~some_above;
 
   // ONE-HOT TO INDEX
   integer entry;

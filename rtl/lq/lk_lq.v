@@ -14,6 +14,8 @@ module lk_lq #(
     alloc_pc,
     alloc_lq_we,
     alloc_lq,
+    alloc_lq_pick,
+    alloc_lq_take,
     fence_busy,
 
     s2_valid,
@@ -141,6 +143,8 @@ module lk_lq #(
   input wire [L*LK_PC_W-1:0] alloc_pc;
   input wire [L-1:0] alloc_lq_we;
   input wire [L*IW-1:0] alloc_lq;
+  input wire [LK_ALLOC_LOADS_MAX*N-1:0] alloc_lq_pick;
+  input wire [LK_ALLOC_LOADS_MAX-1:0] alloc_lq_take;
   input wire [LK_THREADS-1:0] fence_busy;
 
   // LOAD PIPE WRITES
@@ -363,14 +367,13 @@ module lk_lq #(
   // AGE MATRIX
   lk_lq_age #(
       .ENTRIES(N),
-      .INDEX_W(IW),
-      .LANES  (L)
+      .PICKS  (LK_ALLOC_LOADS_MAX)
   ) u_age (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .alloc_we   (alloc_lq_we),
-      .alloc_index(alloc_lq),
-      .older      (older)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .alloc_pick(alloc_lq_pick),
+      .alloc_take(alloc_lq_take),
+      .older     (older)
   );
 
   // ENTRIES

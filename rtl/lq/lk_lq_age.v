@@ -1,51 +1,55 @@
 // Age matrix of the load queue in allocation order.
 module lk_lq_age #(
     parameter ENTRIES = 72,
-    parameter INDEX_W = 7,
-    parameter LANES   = 4
+    parameter PICKS   = 3
 ) (
     clk,
     rst_n,
-    alloc_we,
-    alloc_index,
+    alloc_pick,
+    alloc_take,
     older
 );
 
   input wire clk;
   input wire rst_n;
-  input wire [LANES-1:0] alloc_we;
-  input wire [LANES*INDEX_W-1:0] alloc_index;
+  input wire [PICKS*ENTRIES-1:0] alloc_pick;  // one-hot entries offered to the alloc lanes
+  input wire [PICKS-1:0] alloc_take;  // pick written this cycle, in lane order
   output wire [ENTRIES*ENTRIES-1:0] older;  // bit i*ENTRIES+j: entry j is older than entry i
 
   reg [ENTRIES-1:0] row_q[0:ENTRIES-1];
   reg [ENTRIES-1:0] row_d[0:ENTRIES-1];
 
-  // LANE DECODE
+  // NEW ENTRIES
+  // Picks are taken in lane order, so the entries of earlier picks are the earlier lanes. Only
+  // the take bits arrive late, and the picks themselves are registers.
+  reg [ENTRIES-1:0] pick_hot[0:PICKS-1];
+  reg [ENTRIES-1:0] taken_hot[0:PICKS-1];
+  reg [ENTRIES-1:0] earlier_hot[0:PICKS-1];
   reg [ENTRIES-1:0] new_hot;
-  reg [ENTRIES-1:0] lane_hot[0:LANES-1];
-  reg [ENTRIES-1:0] earlier_hot[0:LANES-1];
-  integer lane;
+  integer pick;
   integer entry;
 
   always @(*) begin
     new_hot = {ENTRIES{1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      lane_hot[lane] = {ENTRIES{1'b0}};
-      earlier_hot[lane] = new_hot;
-      for (entry = 0; entry < ENTRIES; entry = entry + 1)
-      lane_hot[lane][entry] = alloc_we[lane] && alloc_index[lane*INDEX_W+:INDEX_W] == entry[INDEX_W-1:0];
-      new_hot = new_hot | lane_hot[lane];
+    for (pick = 0; pick < PICKS; pick = pick + 1) begin
+      pick_hot[pick] = alloc_pick[pick*ENTRIES+:ENTRIES];
+      taken_hot[pick] = {ENTRIES{alloc_take[pick]}} & pick_hot[pick];
+      earlier_hot[pick] = new_hot;
+      new_hot = new_hot | taken_hot[pick];
     end
   end
 
   // ROW UPDATE
   // A new entry is younger than everything held and than earlier lanes of its cycle. Rows of
   // free entries keep stale bits, which every select masks with its own candidate set.
+  reg [ENTRIES-1:0] before_entry;
+
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-      row_d[entry] = row_q[entry] & ~new_hot;
-      for (lane = 0; lane < LANES; lane = lane + 1)
-      if (lane_hot[lane][entry]) row_d[entry] = ~new_hot | earlier_hot[lane];
+      before_entry = {ENTRIES{1'b0}};
+      for (pick = 0; pick < PICKS; pick = pick + 1)
+      before_entry = before_entry | ({ENTRIES{taken_hot[pick][entry]}} & earlier_hot[pick]);
+      row_d[entry] = new_hot[entry] ? (~new_hot | before_entry) : (row_q[entry] & ~new_hot);
       row_d[entry][entry] = 1'b0;
     end
   end

@@ -341,19 +341,34 @@ module lk_sq #(
     end
   endgenerate
 
+  // The kill mask is registered and counted in the next cycle, when the ring rolls back its
+  // tail. A killed entry keeps its thread until it is handed out again, two cycles after the
+  // kill at the earliest.
+  reg [N-1:0] kill_q;
+  reg [LK_THREADS-1:0] kill_valid_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      kill_q       <= {N{1'b0}};
+      kill_valid_q <= {LK_THREADS{1'b0}};
+    end else begin
+      kill_q       <= kill;
+      kill_valid_q <= kill_valid;
+    end
+  end
+
   // One population count per thread over a fixed mask keeps the sum a balanced tree.
   always @(*) begin
     for (thread_index = 0; thread_index < LK_THREADS; thread_index = thread_index + 1) begin
       kill_count[thread_index] = {LK_SQ_CNT_W{1'b0}};
       for (entry = 0; entry < N; entry = entry + 1) begin
         kill_count[thread_index] = kill_count[thread_index] +
-            {{(LK_SQ_CNT_W - 1) {1'b0}}, kill[entry] && (thread[entry] == thread_index[LK_TID_W-1:0])};
+            {{(LK_SQ_CNT_W - 1) {1'b0}}, kill_q[entry] && (thread[entry] == thread_index[LK_TID_W-1:0])};
       end
     end
   end
 
   // RINGS
-  wire [IW-1:0] head_index[0:LK_THREADS-1];
   wire [N-1:0] head_onehot[0:LK_THREADS-1];
   wire [IW-1:0] ring_commit_index[0:LK_THREADS-1];
   wire [LK_SQ_CNT_W-1:0] ring_committed[0:LK_THREADS-1];
@@ -366,8 +381,6 @@ module lk_sq #(
 
   generate
     for (index = 0; index < LK_THREADS; index = index + 1) begin : g_ring
-      genvar slot;
-
       lk_sq_ring #(
           .LQ_ENTRIES  (LQ_ENTRIES),
           .SQ_ENTRIES  (SQ_ENTRIES),
@@ -379,17 +392,13 @@ module lk_sq #(
           .push_index     (alloc_index),
           .commit         (commit_any && (commit_thread == index)),
           .pop            (ring_pop[index]),
-          .rollback       (kill_valid[index]),
+          .rollback       (kill_valid_q[index]),
           .rollback_count (kill_count[index]),
-          .head_index     (head_index[index]),
+          .head_onehot    (head_onehot[index]),
           .commit_index   (ring_commit_index[index]),
           .count          (ring_count[index]),
           .committed_count(ring_committed[index])
       );
-
-      for (slot = 0; slot < N; slot = slot + 1) begin : g_head
-        assign head_onehot[index][slot] = (head_index[index] == slot);
-      end
 
       assign head_ready[index] = (ring_committed[index] != {LK_SQ_CNT_W{1'b0}}) &&
           (|(head_onehot[index] & leave_ok));

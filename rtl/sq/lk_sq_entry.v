@@ -106,7 +106,7 @@ module lk_sq_entry #(
   output reg [LK_VA_W-1:0] va;
   output reg [LK_SIZE_W-1:0] size;
   output reg [LK_WORD_BYTES-1:0] mask0;
-  output reg [LK_WORD_BYTES-1:0] mask1;
+  output wire [LK_WORD_BYTES-1:0] mask1;
   output reg offv;
   output reg pav0;
   output reg pav1;
@@ -216,13 +216,19 @@ module lk_sq_entry #(
   end
 
   // DATAPATH FIELDS
+  // An access of at most eight bytes never reaches the last byte of the two-word window, so
+  // that mask bit is not stored.
+  reg [LK_WORD_BYTES-2:0] mask1_low;
+
+  assign mask1 = {1'b0, mask1_low};
+
   always @(posedge clk) begin
     if (alloc_we) amo_op <= alloc_amo_op;
     if (s1_we) begin
       va    <= s1_va;
       size  <= s1_size;
       mask0 <= window_mask[LK_WORD_BYTES-1:0];
-      mask1 <= window_mask[2*LK_WORD_BYTES-1:LK_WORD_BYTES];
+      mask1_low <= window_mask[2*LK_WORD_BYTES-2:LK_WORD_BYTES];
     end
     if (s2_we && !s2_fault && !s2_miss) begin
       if (s2_half) frame1 <= s2_frame;

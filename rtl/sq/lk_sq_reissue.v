@@ -108,45 +108,68 @@ module lk_sq_reissue #(
   endgenerate
 
   // RE-ISSUE PICK
-  wire [N-1:0] rei_request;
-  wire [IW-1:0] rei_index;
+  // The oldest waiting entry of each thread is picked from registers alone. A kill of a thread
+  // covers the youngest of its uncommitted entries, so when it takes that thread's pick it takes
+  // every later waiter of the thread as well. The kill then only chooses between the two picks,
+  // which gives the oldest waiter that survives it.
+  wire [N-1:0] rei_waiting;
+  wire [N-1:0] thread_one;
+  wire [N-1:0] rei_oldest;
+  wire [N-1:0] pick_hot[0:LK_THREADS-1];
   reg [LK_ROB_W-1:0] rei_rob_q;
 
   // A split store re-enters once, after the S2 of its second half.
-  assign rei_request = rei & valid & ~in_pass & ~kill;
+  assign rei_waiting = rei & valid & ~in_pass;
 
   generate
     for (index = 0; index < N; index = index + 1) begin : g_rei
-      assign rei_grant[index] = rei_request[index] && !(|(rei_request & younger[index*N+:N]));
+      wire [N-1:0] same_thread = thread_one[index] ? thread_one : ~thread_one;
+
+      assign thread_one[index] = thread[index] == 1'b1;
+      assign rei_oldest[index] = rei_waiting[index] && !(|(rei_waiting & younger[index*N+:N]));
+      assign pick_hot[0][index] = rei_waiting[index] && !thread_one[index] &&
+          !(|(rei_waiting & same_thread & younger[index*N+:N]));
+      assign pick_hot[1][index] = rei_waiting[index] && thread_one[index] &&
+          !(|(rei_waiting & same_thread & younger[index*N+:N]));
     end
   endgenerate
 
-  reg [ LK_TID_W-1:0] rei_thread;
-  reg [ LK_ROB_W-1:0] rei_rob;
-  reg [  LK_VA_W-1:0] rei_va;
-  reg [LK_SIZE_W-1:0] rei_size;
-
-  assign rei_index = encode(rei_grant);
+  // PICK FIELDS
+  reg [IW-1:0] pick_index[0:LK_THREADS-1];
+  reg [LK_ROB_W-1:0] pick_rob[0:LK_THREADS-1];
+  reg [LK_VA_W-1:0] pick_va[0:LK_THREADS-1];
+  reg [LK_SIZE_W-1:0] pick_size[0:LK_THREADS-1];
+  integer pick;
 
   always @(*) begin
-    rei_thread = {LK_TID_W{1'b0}};
-    rei_rob = {LK_ROB_W{1'b0}};
-    rei_va = {LK_VA_W{1'b0}};
-    rei_size = {LK_SIZE_W{1'b0}};
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      if (rei_grant[entry]) begin
-        rei_thread = rei_thread | thread[entry];
-        rei_rob = rei_rob | rob[entry];
-        rei_va = rei_va | va[entry];
-        rei_size = rei_size | size[entry];
+    for (pick = 0; pick < LK_THREADS; pick = pick + 1) begin
+      pick_index[pick] = encode(pick_hot[pick]);
+      pick_rob[pick] = {LK_ROB_W{1'b0}};
+      pick_va[pick] = {LK_VA_W{1'b0}};
+      pick_size[pick] = {LK_SIZE_W{1'b0}};
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (pick_hot[pick][entry]) begin
+          pick_rob[pick]  = pick_rob[pick] | rob[entry];
+          pick_va[pick]   = pick_va[pick] | va[entry];
+          pick_size[pick] = pick_size[pick] | size[entry];
+        end
       end
     end
   end
 
+  // CHOICE UNDER THE KILL
+  wire zero_first = |(rei_oldest & ~thread_one);
+  wire live0 = |(pick_hot[0] & ~kill);
+  wire live1 = |(pick_hot[1] & ~kill);
+  wire take1 = live1 && (!zero_first || !live0);
+
+  assign rei_grant = live0 && !take1 ? pick_hot[0] : (take1 ? pick_hot[1] : {N{1'b0}});
+
+  // RE-ISSUE REGISTER
   assign rei_killed = kill_valid[sq_rei_thread] && at_or_after(
       rei_rob_q, kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W]
   );
-  assign rei_load = (|rei_request) && (!sq_rei_valid || sq_rei_ready || rei_killed);
+  assign rei_load = (live0 || live1) && (!sq_rei_valid || sq_rei_ready || rei_killed);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,8 +178,8 @@ module lk_sq_reissue #(
       rei_rob_q <= {LK_ROB_W{1'b0}};
     end else if (rei_load) begin
       sq_rei_valid <= 1'b1;
-      sq_rei_thread <= rei_thread;
-      rei_rob_q <= rei_rob;
+      sq_rei_thread <= take1;
+      rei_rob_q <= pick_rob[take1];
     end else if (sq_rei_ready || rei_killed) begin
       sq_rei_valid <= 1'b0;
     end
@@ -164,11 +187,10 @@ module lk_sq_reissue #(
 
   always @(posedge clk) begin
     if (rei_load) begin
-      sq_rei_sq   <= rei_index;
-      sq_rei_va   <= rei_va;
-      sq_rei_size <= rei_size;
+      sq_rei_sq   <= pick_index[take1];
+      sq_rei_va   <= pick_va[take1];
+      sq_rei_size <= pick_size[take1];
     end
   end
-
 
 endmodule

@@ -14,7 +14,7 @@ module lk_sq_ring #(
     rollback,
     rollback_count,
 
-    head_index,
+    head_onehot,
     commit_index,
     count,
     committed_count
@@ -43,15 +43,16 @@ module lk_sq_ring #(
   input wire rollback;
   input wire [LK_SQ_CNT_W-1:0] rollback_count;
 
-  output wire [LK_SQ_IDX_W-1:0] head_index;
+  output reg [SQ_ENTRIES-1:0] head_onehot;  // entry in the head slot
   output wire [LK_SQ_IDX_W-1:0] commit_index;
-  output reg [LK_SQ_CNT_W-1:0] count;
+  output wire [LK_SQ_CNT_W-1:0] count;
   output reg [LK_SQ_CNT_W-1:0] committed_count;
 
   reg  [LK_SQ_IDX_W-1:0] slot_q       [0:SLOTS-1];
   reg  [      PTR_W-1:0] head_q;
   reg  [      PTR_W-1:0] commit_q;
   reg  [      PTR_W-1:0] tail_q;
+  reg  [LK_SQ_CNT_W-1:0] count_q;
 
   // POINTER ARITHMETIC
   wire [      SUM_W-1:0] tail_back;
@@ -66,46 +67,73 @@ module lk_sq_ring #(
     end
   endfunction
 
+  // The rollback arrives in the cycle after its kill, counted from the registered kill mask,
+  // which keeps the ROB compares off the tail. Until then the killed slots are left out of the
+  // count, and a push of that cycle already lands on the rolled-back tail.
   assign rolled_count = rollback ? rollback_count : {LK_SQ_CNT_W{1'b0}};
   assign tail_back = {{(SUM_W - PTR_W) {1'b0}}, tail_q} + SLOTS_WIDE - {1'b0, rolled_count};
   assign tail_rolled = (tail_back >= SLOTS_WIDE) ?
       tail_back[PTR_W-1:0] - SLOTS_WIDE[PTR_W-1:0] : tail_back[PTR_W-1:0];
 
   // SLOT READS
+  wire [PTR_W-1:0] head_after = next_slot(head_q);
   reg [LK_SQ_IDX_W-1:0] head_read;
+  reg [LK_SQ_IDX_W-1:0] after_read;
   reg [LK_SQ_IDX_W-1:0] commit_read;
   integer slot;
 
   always @(*) begin
     head_read   = {LK_SQ_IDX_W{1'b0}};
+    after_read  = {LK_SQ_IDX_W{1'b0}};
     commit_read = {LK_SQ_IDX_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (head_q == slot[PTR_W-1:0]) head_read = head_read | slot_q[slot];
+      if (head_after == slot[PTR_W-1:0]) after_read = after_read | slot_q[slot];
       if (commit_q == slot[PTR_W-1:0]) commit_read = commit_read | slot_q[slot];
     end
   end
 
-  assign head_index   = head_read;
   assign commit_index = commit_read;
 
+  // HEAD ENTRY
+  // The head entry is kept decoded in a register, so the release offer starts from flops. Both
+  // next values are decoded before the pop picks one, and a push into the slot that becomes the
+  // head is taken from the push itself.
+  wire [LK_SQ_IDX_W-1:0] stay_entry = (push && tail_rolled == head_q) ? push_index : head_read;
+  wire [LK_SQ_IDX_W-1:0] after_entry = (push && tail_rolled == head_after) ? push_index :
+      after_read;
+  reg [SQ_ENTRIES-1:0] stay_onehot;
+  reg [SQ_ENTRIES-1:0] after_onehot;
+  integer entry;
+
+  always @(*) begin
+    for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
+      stay_onehot[entry]  = stay_entry == entry[LK_SQ_IDX_W-1:0];
+      after_onehot[entry] = after_entry == entry[LK_SQ_IDX_W-1:0];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) head_onehot <= {SQ_ENTRIES{1'b0}};
+    else head_onehot <= pop ? after_onehot : stay_onehot;
+  end
+
   // POINTERS AND COUNTS
-  // A push and a rollback of one thread never meet, because an alloc lane of a killed
-  // thread is always younger than the kill and is killed instead of pushed. Keeping the
-  // push at the old tail takes the population count off the slot write path.
+  assign count = count_q - rolled_count;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       head_q          <= {PTR_W{1'b0}};
       commit_q        <= {PTR_W{1'b0}};
       tail_q          <= {PTR_W{1'b0}};
-      count           <= {LK_SQ_CNT_W{1'b0}};
+      count_q         <= {LK_SQ_CNT_W{1'b0}};
       committed_count <= {LK_SQ_CNT_W{1'b0}};
     end else begin
       if (pop) head_q <= next_slot(head_q);
       if (commit) commit_q <= next_slot(commit_q);
-      if (push) tail_q <= next_slot(tail_q);
+      if (push) tail_q <= next_slot(tail_rolled);
       else tail_q <= tail_rolled;
-      count <= count + {{(LK_SQ_CNT_W - 1) {1'b0}}, push} -
-          {{(LK_SQ_CNT_W - 1) {1'b0}}, pop} - rolled_count;
+      count_q <= count + {{(LK_SQ_CNT_W - 1) {1'b0}}, push} - {{(LK_SQ_CNT_W - 1) {1'b0}}, pop};
       committed_count <= committed_count + {{(LK_SQ_CNT_W - 1) {1'b0}}, commit} -
           {{(LK_SQ_CNT_W - 1) {1'b0}}, pop};
     end
@@ -117,7 +145,7 @@ module lk_sq_ring #(
   generate
     for (write_slot = 0; write_slot < SLOTS; write_slot = write_slot + 1) begin : g_slot
       always @(posedge clk) begin
-        if (push && (tail_q == write_slot)) slot_q[write_slot] <= push_index;
+        if (push && (tail_rolled == write_slot)) slot_q[write_slot] <= push_index;
       end
     end
   endgenerate

@@ -35,10 +35,16 @@ module lk_tlb_repl (
 
   reg [ENTRIES-1:0] ref_q;
 
+  // The set bits below each position are gathered in log2(ENTRIES) OR steps, which keeps the
+  // victim off a carry chain through all entries.
   function [ENTRIES-1:0] lowest;
     input [ENTRIES-1:0] bits;
+    reg [ENTRIES-1:0] below;
+    integer step;
     begin
-      lowest = bits & (~bits + {{ENTRIES - 1{1'b0}}, 1'b1});
+      below = bits << 1;
+      for (step = 1; step < ENTRIES; step = step * 2) below = below | (below << step);
+      lowest = bits & ~below;
     end
   endfunction
 
@@ -100,7 +106,7 @@ module lk_tlb_repl (
         preferred = ~ref_q;
         fallback  = {ENTRIES{1'b1}};
       end
-      victim[thread*ENTRIES+:ENTRIES] = lowest((|preferred) ? preferred : fallback);
+      victim[thread*ENTRIES+:ENTRIES] = (|preferred) ? lowest(preferred) : lowest(fallback);
     end
   end
 

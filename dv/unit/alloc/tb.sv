@@ -18,6 +18,8 @@ module tb;
   wire [1:0] alloc_ready;
   wire [4*LK_LQ_IDX_W-1:0] alloc_lq;
   wire [4*LK_SQ_IDX_W-1:0] alloc_sq;
+  wire [3*LQ_ENTRIES-1:0] alloc_lq_pick;
+  wire [2:0] alloc_lq_take;
   wire [3:0] alloc_lq_we;
   wire [3:0] alloc_sq_we;
   logic [7:0] dc_mshr_count;
@@ -39,6 +41,8 @@ module tb;
       .alloc_ready   (alloc_ready),
       .alloc_lq      (alloc_lq),
       .alloc_sq      (alloc_sq),
+      .alloc_lq_pick (alloc_lq_pick),
+      .alloc_lq_take (alloc_lq_take),
       .alloc_lq_we   (alloc_lq_we),
       .alloc_sq_we   (alloc_sq_we),
       .dc_mshr_count (dc_mshr_count),
@@ -216,6 +220,25 @@ module tb;
       if (expect_sq_we[lane] && alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] !== expect_sq[lane]) begin
         $error("lane %0d sq %0d, model %0d", lane, alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W],
                expect_sq[lane]);
+        errors++;
+      end
+    end
+
+    // The taken picks, in pick order, are the written entries in lane order.
+    begin
+      int written[$];
+      int taken[$];
+      for (int lane = 0; lane < 4; lane++) if (expect_lq_we[lane]) written.push_back(expect_lq[lane]);
+      for (int k = 0; k < 3; k++)
+      if (alloc_lq_take[k]) begin
+        int at;
+        at = -1;
+        for (int i = 0; i < LQ_ENTRIES; i++)
+        if (alloc_lq_pick[k*LQ_ENTRIES+i]) at = (at < 0) ? i : -2;
+        taken.push_back(at);
+      end
+      if (taken != written) begin
+        $error("taken picks %p, model entries %p", taken, written);
         errors++;
       end
     end

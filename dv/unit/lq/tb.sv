@@ -26,6 +26,8 @@ module tb;
   logic [4*48-1:0] alloc_pc;
   logic [3:0] alloc_lq_we;
   logic [4*IW-1:0] alloc_lq;
+  logic [3*N-1:0] alloc_lq_pick;
+  logic [2:0] alloc_lq_take;
   logic [1:0] fence_busy;
   logic [1:0] s2_valid;
   logic [2*IW-1:0] s2_lq;
@@ -108,6 +110,8 @@ module tb;
       .alloc_pc(alloc_pc),
       .alloc_lq_we(alloc_lq_we),
       .alloc_lq(alloc_lq),
+      .alloc_lq_pick(alloc_lq_pick),
+      .alloc_lq_take(alloc_lq_take),
       .fence_busy(fence_busy),
       .s2_valid(s2_valid),
       .s2_lq(s2_lq),
@@ -193,6 +197,24 @@ module tb;
       .lcam_ld_rob(lcam_ld_rob),
       .lcam_ld_pc(lcam_ld_pc)
   );
+
+  // The allocation unit offers the age matrix its picks as one-hots, taken in lane order. Here
+  // the k-th writing lane's entry is pick k.
+  always_comb begin
+    int taken;
+    alloc_lq_pick = '0;
+    alloc_lq_take = '0;
+    taken = 0;
+    for (int lane = 0; lane < 4; lane++)
+    if (alloc_lq_we[lane] && taken < 3) begin
+      alloc_lq_pick[taken*N+alloc_lq[lane*IW+:IW]] = 1'b1;
+      alloc_lq_take[taken] = 1'b1;
+      taken++;
+    end
+  end
+
+  always @(posedge clk)
+    if (rst_n && $countones(alloc_lq_we) > 3) $error("more than three loads allocated in a cycle");
 
   // MODEL AND EXPECTATIONS
   lq_model m;

@@ -266,6 +266,8 @@ module tb;
   int first_allocs;
   int committed_in_range;
   int both_killed;
+  int allocs_after_kill;
+  bit [1:0] kill_valid_last;
   int isolated_releases;
   int pair_waits;
 
@@ -543,6 +545,7 @@ module tb;
     int e;
     bit [7:0] rob;
 
+    kill_valid_last = kill_valid;
     idle_inputs();
     alloc_entry = -1;
     commit_entry = -1;
@@ -624,6 +627,8 @@ module tb;
         alloc_sq[lane_alloc*IW+:IW] = alloc_entry[IW-1:0];
         alloc_killed_now = kill_valid[alloc_thread_pick] &&
             at_or_after(next_rob[alloc_thread_pick], kill_rob[alloc_thread_pick*8+:8]);
+        // The ring rolls back a kill in the next cycle, where this push must meet it.
+        if (kill_valid_last[alloc_thread_pick] && !alloc_killed_now) allocs_after_kill++;
       end else begin
         alloc_entry = -1;
       end
@@ -1034,12 +1039,13 @@ module tb;
     if (first_allocs != 2) fail("no allocation in the first cycle after a reset");
     if (committed_in_range == 0) fail("no committed entry with a reused ROB id met a flush");
     if (both_killed == 0) fail("no cycle killed both threads");
+    if (allocs_after_kill == 0) fail("no allocation in the cycle after a kill of its thread");
     if (isolated_releases == 0) fail("no release while the other thread's ready was low");
     if (pair_waits == 0) fail("no store across two lines waited for the pair ready");
     $display(
-        "releases %0d, page-crossing %0d, rolled back %0d, re-issued %0d, killed allocs %0d, committed in a flush range %0d, released past a stalled thread %0d, pair waits %0d",
+        "releases %0d, page-crossing %0d, rolled back %0d, re-issued %0d, killed allocs %0d, committed in a flush range %0d, released past a stalled thread %0d, pair waits %0d, allocs after a kill %0d",
         releases, page_cross_releases, rollbacks, reissues, alloc_kills, committed_in_range,
-        isolated_releases, pair_waits);
+        isolated_releases, pair_waits, allocs_after_kill);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", errors);
     $finish;
