@@ -334,8 +334,8 @@ Rules for the neighbours
   shows it in the next cycle. The store buffer sends a write only while
   ``dis_sb_ready`` is high, and every write request with a bank gives exactly
   one ``dc_sbw_valid``, two or more cycles after the request register shows it.
-- The register block shows ``dis_flt_mode`` and adds ``dis_event_inc`` to
-  its counters.
+- The register block shows ``dis_flt_mode`` as STATUS.FLT_MODE and adds
+  ``dis_event_inc`` to its counters.
 - The flush controller takes ``dis_viol_*`` in the cycle it is presented.
 
 Timing
@@ -365,6 +365,22 @@ arrives at 3.0 ns. Built the same way at 2,048 counters (710,101 cells, 13,118
 flops), the unit misses the clock by 21 ps in that estimate, on the path from
 the removal registers through the counter update and the wider OR into the
 mode register (68 cells).
+
+In the block
+~~~~~~~~~~~~
+
+``lk_lsu`` connects the unit by the names above. The kill is the flush
+controller's ``kill_valid`` and ``kill_rob``, which merges the core flush with
+``dis_viol_*`` in the same cycle. ``dis_viol_store_rob`` is left unconnected,
+because the dependence predictor names the store by its SQ index.
+
+The two readies are combinational, and both partners take that. The L1 uses
+``dis_lev_ready`` only to decide an invalidation or eviction in its service
+port, whose result is registered before ``dc_sb_lev_*``. The store buffer uses
+``dis_sb_ready`` only to load its write request register. Every input behind
+the readies (``dc_sb_lev_*``, ``dc_sbw_*``, ``sb_dc_wr_*`` and
+``dc_sb_wr_ready``) is a register in its unit, so no loop forms, which the
+elaboration check of the block confirms.
 
 Reset
 -----
@@ -414,3 +430,7 @@ previous cycle's kill removed.
 
 The model was written from this note by the author of the RTL, so it shares
 its reading of the note.
+
+At the top, the random test with ``+DIS=1`` lets the core model issue loads
+ahead of older stores and loads of the same line, so violations and line
+searches decide the committed values, which the RVWMO reference model checks.

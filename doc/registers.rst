@@ -2,9 +2,9 @@ Lyskamm-LSQ registers
 =====================
 
 The register block (``lk_regs``) sits in the top level and holds one control
-register, one read-only configuration register and sixteen 32-bit event
-counters per thread. Software reaches it through the register port, and the
-C header ``sw/lk_lsu_regs.h`` carries the same map as
+register, two read-only registers (configuration and status) and sixteen
+32-bit event counters per thread. Software reaches it through the register
+port, and the C header ``sw/lk_lsu_regs.h`` carries the same map as
 ``rtl/include/lk_regmap.vh``.
 
 Access
@@ -21,7 +21,8 @@ There is one access per cycle, a read or a write.
   reset.
 - Addresses are byte addresses and only the word-aligned addresses below are
   mapped. A read of any other address, misaligned ones included, returns zero.
-- A write to the configuration register or to an unmapped address is ignored.
+- A write to the configuration or status register or to an unmapped address
+  is ignored.
 - Accesses offered while the block is in reset are ignored. The first cycle
   after reset takes an access like any later cycle.
 
@@ -33,6 +34,7 @@ Address                   Name         Access Reset         Fields
 ========================= ============ ====== ============= ==============================
 0x000                     CONFIG       RO     build         see `CONFIG`_
 0x004                     CONTROL      RW     0x0014_0001   see `CONTROL`_
+0x008                     STATUS       RO     0             see `STATUS`_
 0x100 + 0x40 t + 4 k      CNT t, k     RW     0             counter k of thread t, 31:0
 ========================= ============ ====== ============= ==============================
 
@@ -75,6 +77,22 @@ The reset value of SSIT_CLEAR gives a clear about every 3.3 ms at 320 MHz.
 The block drives the fields to the units as ``reg_mdp_enable``,
 ``reg_full_search[t]`` and ``reg_ssit_clear_log2``, straight from the
 register, so a write in cycle c is seen by the units from c+1.
+
+STATUS
+~~~~~~
+
+The status register shows state that the units keep, read straight from the
+unit's register, so a read in cycle c returns the value the unit held during
+c. Bits not listed read as zero.
+
+====== ============= ===============================================
+Bits   Field         Meaning
+====== ============= ===============================================
+t      FLT_MODE      thread t's filter is in full-search mode
+                     because a counter saturated (``dis_flt_mode[t]``).
+                     It clears when the thread has no load left in the
+                     filter. CONTROL.FULL_SEARCH does not set it
+====== ============= ===============================================
 
 Counters
 --------
@@ -139,6 +157,7 @@ reg_event_inc         2 x 16 x 2 (64)               in  field of thread t, count
 reg_mdp_enable        1                             out CONTROL.MDP_EN
 reg_full_search       2                             out CONTROL.FULL_SEARCH, bit t for thread t
 reg_ssit_clear_log2   5                             out CONTROL.SSIT_CLEAR
+dis_flt_mode          2                             in  STATUS.FLT_MODE, bit t for thread t
 ===================== ============================= === ==========================================
 
 The event vector is registered on entry, because it gathers signals from
@@ -160,7 +179,8 @@ checks every read in the cycle after it and the hold of ``reg_rdata``
 between reads, the control outputs in every cycle, reset values, every
 increment value from 0 to 3 on every counter of both threads, writes that
 meet an increment, wraps after writes near 0xFFFF_FFFF, reads of unmapped and
-misaligned addresses, ignored writes, and reset asserted in the middle of
-traffic with an access in the first cycle after it. It runs at the default
+misaligned addresses, ignored writes, status reads with every value of
+``dis_flt_mode``, and reset asserted in the middle of traffic with an access
+in the first cycle after it. It runs at the default
 sizes and at the LQ, SQ and filter sizes of the CI variants. The
 connection of each unit's events to the port is left to the top-level tests.

@@ -58,4 +58,10 @@ rtl/mdp/lk_mdp_ssit.v
 rtl/mdp/lk_mdp_lfst.v
 rtl/mdp/lk_mdp_train.v
 rtl/mdp/lk_mdp.v
+rtl/common/lk_h3_hash.v
+rtl/dis/lk_dis_filter.v
+rtl/dis/lk_dis_store.v
+rtl/dis/lk_dis_queue.v
+rtl/dis/lk_dis_viol.v
+rtl/dis/lk_dis.v
 rtl/lk_lsu.v

@@ -589,59 +589,45 @@ module lk_lsu #(
   wire [T-1:0] reg_full_search;
   wire [LK_CTRL_SSIT_CLEAR_W-1:0] reg_ssit_clear_log2;
 
-  // DISAMBIGUATION TIES
-  // Idle values until lk_dis is instantiated: no filter insert, no pending line
-  // search, no store or line CAM search, no violation, no filter events and a
-  // probe queue that always has room. The wires carry the names of the
-  // disambiguation note.
-  wire [P-1:0] dis_probe_replay_s3 = {P{1'b0}};
-  wire [P*SLOT_W-1:0] dis_probe_slot_s3 = {P * SLOT_W{1'b0}};
-  wire [P-1:0] s3_flt_valid = {P{1'b0}};
-  wire [P*IW-1:0] s3_flt_lq = {P * IW{1'b0}};
-  wire [P-1:0] s3_flt_epoch = {P{1'b0}};
-  wire [P-1:0] s3_flt_half = {P{1'b0}};
-  wire [P*HALF_IDX_W-1:0] s3_flt_idx = {P * HALF_IDX_W{1'b0}};
-  wire flt_walk_ready = 1'b1;
-  wire scam_valid = 1'b0;
-  wire [LK_TID_W-1:0] scam_thread = {LK_TID_W{1'b0}};
-  wire [LK_ROB_W-1:0] scam_rob = {LK_ROB_W{1'b0}};
-  wire [2*WORD_W-1:0] scam_word = {2 * WORD_W{1'b0}};
-  wire [2*LK_WORD_BYTES-1:0] scam_mask = {2 * LK_WORD_BYTES{1'b0}};
-  wire [LK_PROBE_QUEUE-1:0] lsnap_valid = {LK_PROBE_QUEUE{1'b0}};
-  wire [LK_PROBE_QUEUE*LK_TID_W-1:0] lsnap_thread = {LK_PROBE_QUEUE * LK_TID_W{1'b0}};
-  wire lcam_valid = 1'b0;
-  wire [SLOT_W-1:0] lcam_slot = {SLOT_W{1'b0}};
-  wire [LK_LINE_W-1:0] lcam_line = {LK_LINE_W{1'b0}};
-  wire [LK_PROBE_QUEUE-1:0] dis_probe_done = {LK_PROBE_QUEUE{1'b0}};
-  wire [T-1:0] dis_probe_pending = {T{1'b0}};
-  wire dis_viol_valid = 1'b0;
-  wire [LK_TID_W-1:0] dis_viol_thread = {LK_TID_W{1'b0}};
-  wire [LK_ROB_W-1:0] dis_viol_rob = {LK_ROB_W{1'b0}};
-  wire [LK_PC_W-1:0] dis_viol_pc = {LK_PC_W{1'b0}};
-  wire dis_viol_store = 1'b0;
-  wire [JW-1:0] dis_viol_sq = {JW{1'b0}};
-  wire dis_sb_ready = 1'b1;
-  wire dis_lev_ready = 1'b1;
-  wire [REG_EVENT_W-1:0] dis_event_inc = {REG_EVENT_W{1'b0}};
-
-
-  // Outputs whose only consumer is lk_dis
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire unused_dis_mdp_inputs = ^{
-    agu_flt_valid_s3, agu_flt_thread_s3, agu_flt_lq_s3, agu_flt_epoch_s3, agu_flt_half_s3,
-    agu_flt_line_s3, agu_sta_valid_s3, agu_sta_thread_s3, agu_sta_rob_s3, agu_sta_sq_s3,
-    agu_sta_half_s3, agu_sta_word_s3, agu_sta_mask_s3,
-    lq_rm_valid, lq_rm_thread, lq_rm_flt_valid, lq_rm_flt_idx, lq_flt_ins,
-    lq_scam_hit, lq_scam_lq, lq_scam_ld_rob, lq_scam_ld_pc,
-    lq_lcam_hit, lq_lcam_thread, lq_lcam_lq, lq_lcam_ld_rob, lq_lcam_ld_pc,
-    dc_sbw_valid, dc_sbw_thread, dc_sbw_line,
-    reg_full_search
-  };
+  // DISAMBIGUATION WIRES
+  wire [P-1:0] dis_probe_replay_s3;
+  wire [P*SLOT_W-1:0] dis_probe_slot_s3;
+  wire [P-1:0] s3_flt_valid;
+  wire [P*IW-1:0] s3_flt_lq;
+  wire [P-1:0] s3_flt_epoch;
+  wire [P-1:0] s3_flt_half;
+  wire [P*HALF_IDX_W-1:0] s3_flt_idx;
+  wire flt_walk_ready;
+  wire scam_valid;
+  wire [LK_TID_W-1:0] scam_thread;
+  wire [LK_ROB_W-1:0] scam_rob;
+  wire [2*WORD_W-1:0] scam_word;
+  wire [2*LK_WORD_BYTES-1:0] scam_mask;
+  wire [LK_PROBE_QUEUE-1:0] lsnap_valid;
+  wire [LK_PROBE_QUEUE*LK_TID_W-1:0] lsnap_thread;
+  wire lcam_valid;
+  wire [SLOT_W-1:0] lcam_slot;
+  wire [LK_LINE_W-1:0] lcam_line;
+  wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
+  wire [T-1:0] dis_probe_pending;
+  wire dis_viol_valid;
+  wire [LK_TID_W-1:0] dis_viol_thread;
+  wire [LK_ROB_W-1:0] dis_viol_rob;
+  wire [LK_PC_W-1:0] dis_viol_pc;
+  wire dis_viol_store;
+  wire [JW-1:0] dis_viol_sq;
+  wire [LK_ROB_W-1:0] dis_viol_store_rob;
+  wire dis_sb_ready;
+  wire dis_lev_ready;
+  wire [T-1:0] dis_flt_mode;
+  wire [REG_EVENT_W-1:0] dis_event_inc;
 
   // Outputs that no unit takes
+  /* verilator lint_off UNUSEDSIGNAL */
   wire unused_outputs = ^{
     tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
-    sb_lev_valid, sb_lev_thread, sb_lev_line
+    sb_lev_valid, sb_lev_thread, sb_lev_line,
+    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1135,6 +1121,83 @@ module lk_lsu #(
       .fwd_data_s4     (fwd_data_s4)
   );
 
+  // DISAMBIGUATION
+  lk_dis #(
+      .LQ_ENTRIES  (LQ_ENTRIES),
+      .SQ_ENTRIES  (SQ_ENTRIES),
+      .FLT_COUNTERS(FLT_COUNTERS)
+  ) u_dis (
+      .clk                (clk),
+      .rst_n              (rst_sync_n),
+      .agu_flt_valid_s3   (agu_flt_valid_s3),
+      .agu_flt_thread_s3  (agu_flt_thread_s3),
+      .agu_flt_lq_s3      (agu_flt_lq_s3),
+      .agu_flt_epoch_s3   (agu_flt_epoch_s3),
+      .agu_flt_half_s3    (agu_flt_half_s3),
+      .agu_flt_line_s3    (agu_flt_line_s3),
+      .lq_epoch           (lq_epoch),
+      .lq_flt_ins         (lq_flt_ins),
+      .s3_flt_valid       (s3_flt_valid),
+      .s3_flt_lq          (s3_flt_lq),
+      .s3_flt_epoch       (s3_flt_epoch),
+      .s3_flt_half        (s3_flt_half),
+      .s3_flt_idx         (s3_flt_idx),
+      .dis_probe_replay_s3(dis_probe_replay_s3),
+      .dis_probe_slot_s3  (dis_probe_slot_s3),
+      .rm_thread          (lq_rm_thread),
+      .rm_flt_valid       (lq_rm_flt_valid),
+      .rm_flt_idx         (lq_rm_flt_idx),
+      .flt_walk_ready     (flt_walk_ready),
+      .agu_sta_valid_s3   (agu_sta_valid_s3),
+      .agu_sta_thread_s3  (agu_sta_thread_s3),
+      .agu_sta_rob_s3     (agu_sta_rob_s3),
+      .agu_sta_sq_s3      (agu_sta_sq_s3),
+      .agu_sta_half_s3    (agu_sta_half_s3),
+      .agu_sta_word_s3    (agu_sta_word_s3),
+      .agu_sta_mask_s3    (agu_sta_mask_s3),
+      .scam_valid         (scam_valid),
+      .scam_thread        (scam_thread),
+      .scam_rob           (scam_rob),
+      .scam_word          (scam_word),
+      .scam_mask          (scam_mask),
+      .scam_hit           (lq_scam_hit),
+      .scam_ld_rob        (lq_scam_ld_rob),
+      .scam_ld_pc         (lq_scam_ld_pc),
+      .dc_sb_lev_valid    (dc_sb_lev_valid),
+      .dc_sb_lev_line     (dc_sb_lev_line),
+      .dc_sb_lev_inv      (dc_sb_lev_inv),
+      .dis_lev_ready      (dis_lev_ready),
+      .dc_sbw_valid       (dc_sbw_valid),
+      .dc_sbw_thread      (dc_sbw_thread),
+      .dc_sbw_line        (dc_sbw_line),
+      .sb_dc_wr_valid     (sb_dc_wr_valid),
+      .dc_sb_wr_ready     (dc_sb_wr_ready),
+      .sb_dc_wr_banks     (sb_dc_wr_banks),
+      .dis_sb_ready       (dis_sb_ready),
+      .lsnap_valid        (lsnap_valid),
+      .lsnap_thread       (lsnap_thread),
+      .lcam_valid         (lcam_valid),
+      .lcam_slot          (lcam_slot),
+      .lcam_line          (lcam_line),
+      .lcam_hit           (lq_lcam_hit),
+      .lcam_ld_rob        (lq_lcam_ld_rob),
+      .lcam_ld_pc         (lq_lcam_ld_pc),
+      .dis_probe_pending  (dis_probe_pending),
+      .dis_probe_done     (dis_probe_done),
+      .kill_valid         (rpl_kill_valid),
+      .kill_rob           (rpl_kill_rob),
+      .dis_viol_valid     (dis_viol_valid),
+      .dis_viol_thread    (dis_viol_thread),
+      .dis_viol_rob       (dis_viol_rob),
+      .dis_viol_pc        (dis_viol_pc),
+      .dis_viol_store     (dis_viol_store),
+      .dis_viol_sq        (dis_viol_sq),
+      .dis_viol_store_rob (dis_viol_store_rob),
+      .reg_full_search    (reg_full_search),
+      .dis_flt_mode       (dis_flt_mode),
+      .dis_event_inc      (dis_event_inc)
+  );
+
   // REPLAY QUEUE AND FLUSH CONTROLLER
   lk_rpl #(
       .LQ_ENTRIES  (LQ_ENTRIES),
@@ -1496,7 +1559,8 @@ module lk_lsu #(
       .reg_event_inc      (reg_event_inc),
       .reg_mdp_enable     (reg_mdp_enable),
       .reg_full_search    (reg_full_search),
-      .reg_ssit_clear_log2(reg_ssit_clear_log2)
+      .reg_ssit_clear_log2(reg_ssit_clear_log2),
+      .dis_flt_mode       (dis_flt_mode)
   );
 
 endmodule

@@ -14,7 +14,8 @@ module lk_regs #(
     reg_event_inc,
     reg_mdp_enable,
     reg_full_search,
-    reg_ssit_clear_log2
+    reg_ssit_clear_log2,
+    dis_flt_mode
 );
   // Shared constants, most of which this module does not use
   /* verilator lint_off UNUSEDPARAM */
@@ -37,12 +38,14 @@ module lk_regs #(
   output wire reg_mdp_enable;
   output wire [LK_THREADS-1:0] reg_full_search;
   output wire [LK_CTRL_SSIT_CLEAR_W-1:0] reg_ssit_clear_log2;
+  input wire [LK_THREADS-1:0] dis_flt_mode;  // register in the disambiguation unit
 
   // DECODE
   wire read_access = reg_valid && !reg_write;
   wire write_access = reg_valid && reg_write;
   wire config_hit = (reg_addr == LK_REG_CONFIG);
   wire control_hit = (reg_addr == LK_REG_CONTROL);
+  wire status_hit = (reg_addr == LK_REG_STATUS);
   wire [COUNTERS-1:0] counter_hit;
 
   genvar counter;
@@ -99,6 +102,14 @@ module lk_regs #(
   assign reg_full_search = full_search_q;
   assign reg_ssit_clear_log2 = ssit_clear_log2_q;
 
+  // STATUS VALUE
+  reg [LK_REG_DATA_W-1:0] status_value;
+
+  always @(*) begin
+    status_value = {LK_REG_DATA_W{1'b0}};
+    status_value[LK_STAT_FLT_MODE_LSB+:LK_THREADS] = dis_flt_mode;
+  end
+
   // EVENT STAGE
   // Events are registered before the adders because they arrive from every unit across the block.
   reg [EVENT_W-1:0] event_inc_q;
@@ -137,6 +148,7 @@ module lk_regs #(
     read_value = {LK_REG_DATA_W{1'b0}};
     if (config_hit) read_value = config_value;
     if (control_hit) read_value = control_value;
+    if (status_hit) read_value = status_value;
     for (k = 0; k < COUNTERS; k = k + 1) begin
       if (counter_hit[k]) read_value = counter_value[k*LK_CNT_W+:LK_CNT_W];
     end

@@ -4,6 +4,7 @@
 /* Byte offsets in the register window */
 #define LK_LSU_CONFIG 0x000u
 #define LK_LSU_CONTROL 0x004u
+#define LK_LSU_STATUS 0x008u
 #define LK_LSU_CNT_BASE 0x100u
 #define LK_LSU_CNT_THREAD_STRIDE 0x040u
 #define LK_LSU_CNT(thread, counter) \
@@ -25,6 +26,9 @@
 #define LK_LSU_CONTROL_SSIT_CLEAR_SHIFT 16
 #define LK_LSU_CONTROL_SSIT_CLEAR_MASK 0x1fu /* clear every 2^N cycles, 0 never */
 #define LK_LSU_CONTROL_RESET 0x00140001u
+
+/* STATUS fields, read-only */
+#define LK_LSU_STATUS_FLT_MODE(thread) (1u << (thread)) /* full-search mode after saturation */
 
 /* Counters of each thread, 32 bits, wrapping */
 #define LK_LSU_THREADS 2

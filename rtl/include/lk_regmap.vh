@@ -7,6 +7,7 @@ localparam LK_REG_DATA_W = 32;
 // BYTE ADDRESSES
 localparam [LK_REG_ADDR_W-1:0] LK_REG_CONFIG = 12'h000;
 localparam [LK_REG_ADDR_W-1:0] LK_REG_CONTROL = 12'h004;
+localparam [LK_REG_ADDR_W-1:0] LK_REG_STATUS = 12'h008;
 localparam [LK_REG_ADDR_W-1:0] LK_REG_CNT_BASE = 12'h100;  // thread 0, counter 0
 localparam LK_REG_CNT_THREAD_STRIDE = 'h40;
 localparam LK_REG_CNT_STRIDE = 4;
@@ -28,6 +29,9 @@ localparam LK_CTRL_SSIT_CLEAR_LSB = 16;
 localparam LK_CTRL_SSIT_CLEAR_W = 5;  // clear every 2^N cycles, 0 never
 localparam LK_CTRL_MDP_EN_RESET = 1'b1;
 localparam [LK_CTRL_SSIT_CLEAR_W-1:0] LK_CTRL_SSIT_CLEAR_RESET = 5'd20;
+
+// STATUS FIELDS (read-only)
+localparam LK_STAT_FLT_MODE_LSB = 0;  // one bit per thread
 
 // COUNTERS
 localparam LK_CNT_W = 32;

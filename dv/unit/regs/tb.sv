@@ -24,6 +24,7 @@ module tb;
   wire reg_mdp_enable;
   wire [LK_THREADS-1:0] reg_full_search;
   wire [LK_CTRL_SSIT_CLEAR_W-1:0] reg_ssit_clear_log2;
+  reg [LK_THREADS-1:0] dis_flt_mode = {LK_THREADS{1'b0}};
 
   always #5 clk = ~clk;
 
@@ -42,7 +43,8 @@ module tb;
       .reg_event_inc(reg_event_inc),
       .reg_mdp_enable(reg_mdp_enable),
       .reg_full_search(reg_full_search),
-      .reg_ssit_clear_log2(reg_ssit_clear_log2)
+      .reg_ssit_clear_log2(reg_ssit_clear_log2),
+      .dis_flt_mode(dis_flt_mode)
   );
 
   // WATCHDOG
@@ -70,6 +72,7 @@ module tb;
   integer write_with_event = 0;
   integer wraps = 0;
   integer first_cycle_accesses = 0;
+  integer status_reads[0:(1<<LK_THREADS)-1];  // per value of the mode inputs
   integer increments[0:COUNTERS*4-1];  // per counter and increment value
 
   task automatic model_reset;
@@ -107,6 +110,8 @@ module tb;
         model_read[0] = model_mdp_enable;
         model_read[8+:LK_THREADS] = model_full_search;
         model_read[20:16] = model_ssit_clear_log2;
+      end else if (addr == 12'h008) begin
+        model_read[0+:LK_THREADS] = dis_flt_mode;
       end else if (k >= 0) model_read = model_count[k];
     end
   endfunction
@@ -119,8 +124,10 @@ module tb;
       if (reg_valid && !reg_write) begin
         model_rdata = model_read(reg_addr);
         reads = reads + 1;
-        if (reg_addr != 12'h000 && reg_addr != 12'h004 && counter_of(reg_addr) < 0)
+        if (reg_addr != 12'h000 && reg_addr != 12'h004 && reg_addr != 12'h008 &&
+            counter_of(reg_addr) < 0)
           unmapped_reads = unmapped_reads + 1;
+        if (reg_addr == 12'h008) status_reads[dis_flt_mode] = status_reads[dis_flt_mode] + 1;
       end
       if (reg_valid && reg_write) begin
         writes = writes + 1;
@@ -174,7 +181,8 @@ module tb;
       if (choice < 60) random_addr = 12'h100 + 4 * ($urandom % COUNTERS);
       else if (choice < 70) random_addr = 12'h004;
       else if (choice < 75) random_addr = 12'h000;
-      else if (choice < 85) random_addr = 12'h100 + 4 * COUNTERS + 4 * ($urandom % 8);
+      else if (choice < 80) random_addr = 12'h008;
+      else if (choice < 87) random_addr = 12'h100 + 4 * COUNTERS + 4 * ($urandom % 8);
       else if (choice < 90) random_addr = 12'h100 + 4 * ($urandom % COUNTERS) + 1 + $urandom % 3;
       else random_addr = $urandom;
     end
@@ -201,6 +209,7 @@ module tb;
       reg_write = $urandom % 2;
       reg_addr = random_addr(0);
       reg_wdata = random_data(0);
+      dis_flt_mode = $urandom;
       for (k = 0; k < COUNTERS; k = k + 1) begin
         choice = $urandom % 8;
         reg_event_inc[k*LK_CNT_INC_W+:LK_CNT_INC_W] = (choice < 4) ? 2'd0 : choice - 4;
@@ -258,6 +267,7 @@ module tb;
     config_expected[19:16] = $clog2(FLT_COUNTERS);
     config_expected[23:20] = LK_THREADS;
     for (k = 0; k < COUNTERS * 4; k = k + 1) increments[k] = 0;
+    for (k = 0; k < (1 << LK_THREADS); k = k + 1) status_reads[k] = 0;
     model_reset;
 
     // RESET VALUES
@@ -279,10 +289,12 @@ module tb;
       $error("control reads %h after reset", reg_rdata);
     end
     reg_valid = 1'b0;
-    for (k = 0; k < COUNTERS + 2; k = k + 1) begin
+    for (k = 0; k < COUNTERS + 3; k = k + 1) begin
       reg_valid = 1'b1;
       reg_write = 1'b0;
-      reg_addr  = (k == 0) ? 12'h000 : (k == 1) ? 12'h004 : 12'h100 + 4 * (k - 2);
+      reg_addr = (k == 0) ? 12'h000 : (k == 1) ? 12'h004 : (k == 2) ? 12'h008 :
+          12'h100 + 4 * (k - 3);
+      dis_flt_mode = k[LK_THREADS-1:0];
       @(posedge clk);
       model_clock;
       @(negedge clk);
@@ -301,10 +313,11 @@ module tb;
     // COVERAGE
     missing = 0;
     for (k = 0; k < COUNTERS * 4; k = k + 1) if (increments[k] == 0) missing = missing + 1;
+    for (k = 0; k < (1 << LK_THREADS); k = k + 1) if (status_reads[k] < 20) missing = missing + 1;
     if (missing != 0 || unmapped_reads < 100 || ignored_writes < 100 || write_with_event < 100 ||
         wraps < 10 || first_cycle_accesses != RESETS + 1) begin
       errors = errors + 1;
-      $error("coverage: %0d increment values missing, %0d unmapped reads, %0d ignored writes",
+      $error("coverage: %0d increment or status values missing, %0d unmapped reads, %0d ignored writes",
              missing, unmapped_reads, ignored_writes);
       $error("coverage: %0d writes with events, %0d wraps, %0d first-cycle accesses",
              write_with_event, wraps, first_cycle_accesses);
