@@ -158,7 +158,7 @@ class lk_env;
     gen.atomic_pct = knob("ATOMICS", gen.atomic_pct);
     gen.fence_pct = knob("FENCES", gen.fence_pct);
     gen.max_delay = knob("DELAY", gen.max_delay);
-    core.dis = knob("DIS", 0);
+    core.dis = knob("DIS", 1);
     core.follow_pred = knob("PRED", 1);
     core.flush_per_mille = knob("FLUSH", core.flush_per_mille);
     core.watchdog = knob("WATCHDOG", 5000);

@@ -189,9 +189,13 @@ class lk_reg_agent;
       // Unmapped and misaligned addresses read zero.
       a.addr = $urandom_range(1) ? 12'(LK_REG_CNT_BASE + 'h80 + $urandom_range(11'h6ff)) :
           12'(LK_REG_CONTROL + $urandom_range(3, 1));
-      if (a.addr[1:0] == 0 && a.addr < 12'h180) a.addr = 12'h008;
+      if (a.addr[1:0] == 0 && a.addr < 12'h180) a.addr = 12'h00c;
     end else if (roll < write_pct + 10) begin
-      a.addr = $urandom_range(1) ? LK_REG_CONFIG : LK_REG_CONTROL;
+      case ($urandom_range(2))
+        0: a.addr = LK_REG_CONFIG;
+        1: a.addr = LK_REG_CONTROL;
+        default: a.addr = LK_REG_STATUS;
+      endcase
     end else begin
       a.addr = counter_addr($urandom_range(1), $urandom_range(COUNTERS - 1));
     end
@@ -275,6 +279,15 @@ class lk_reg_agent;
     end
     if (a.addr == LK_REG_CONTROL) begin
       expect_value(a, control);
+      return;
+    end
+    // The full-search mode follows the filter's own counts, which the ports do
+    // not show, so only the bits above the threads are checked.
+    if (a.addr == LK_REG_STATUS) begin
+      exact_checks++;
+      if (vif.reg_rdata[31:2] !== 30'h0)
+        fail($sformatf("read of STATUS in cycle %0d returned 0x%08h, reserved bits set", a.cycle,
+                       vif.reg_rdata));
       return;
     end
     for (int t = 0; t < 2; t++) begin
