@@ -136,6 +136,7 @@ class lk_env;
         if (!$value$plusargs("CASE=%s", case_name)) fail("+TEST=case needs +CASE=<file stem>");
         script = new(case_name, mem, l2);
         script.core = core;
+        script.regs = regs;
         core.script = script;
         gen.ops_per_thread = 0;
         if (!script.load({"dv/tests/cases/", case_name, ".txt"}))
@@ -336,9 +337,7 @@ class lk_env;
   // time to drain, or at once when the watchdog fires.
   function void check_end();
     bit done = core.idle() && gen.done(0) && gen.done(1) && resets_done >= reset_after.size();
-    if (script != null)
-      done = done && script.next_event >= script.events.size() &&
-        script.base >= 0 && lk_cycle - script.base > script.last_at + script.settle;
+    if (script != null) done = done && script.over(lk_cycle);
     if (core.stalled) finished = 1;
     if (!done) begin
       quiet_since = -1;
@@ -539,7 +538,13 @@ class lk_env;
            core.outstanding(),
            core.pending[0].size() + core.pending[1].size()
            ));
-    if (script != null) script.report();
+    // A case passes on its own checks and the reference model's loads and
+    // ordered values, so a case without a load still counts.
+    if (script != null) begin
+      script.finish(model.checked + model.lr_checked + model.amo_checked + model.sc_success +
+                    model.sc_failed + model.fences_checked);
+      script.report();
+    end
     if (test == "perf") begin
       $display("PERF loads_per_cycle=%0.3f stores_per_cycle=%0.3f", loads_per_cycle,
                stores_per_cycle);
@@ -584,7 +589,7 @@ class lk_env;
     total = errors + core.errors + model.errors + regs.errors +
         (script != null ? script.errors : 0);
     foreach (trace[t]) if (trace[t] != null) total += trace[t].errors;
-    if (model.checked == 0) fail("the reference model checked no load");
+    if (script == null && model.checked == 0) fail("the reference model checked no load");
     else if (total == 0) $display("TEST PASSED");
   endfunction
 endclass

@@ -309,23 +309,49 @@ endclass
 
 // CASE FILES
 // One transaction per line, led by its cycle counted from the first cycle after
-// reset, in the transaction language of the interface specification.
+// reset, in the transaction language of the interface specification. A cycle
+// may also be written NAME+N, counted from a mark that the run observes.
 class lk_case_event;
   longint at;
+  string mark;  // mark the cycle counts from, or empty
+  longint offset;
   string verb;
   string words[$];
   string line;
   int number;
+  bit done;  // handed to the core, or checked
+  int hits;  // matching events seen, for expect lines over the whole run
+  lk_op op;  // op of an alloc line
+endclass
+
+// A mark takes the case cycle of an event that the run observes, less its since
+// cycle: the first L1 write of a thread's store buffer entry to a line (drain),
+// the transfer of a snoop (snoop), the first DATA beat of a fill (fill), or the
+// ordered completion of an op (ordered). Lines counted from it are then aligned
+// on the latency that the run has shown.
+class lk_case_mark;
+  string name;
+  string kind;
+  int thread;
+  bit [33:0] line;
+  bit [7:0] rob;
+  longint since;
+  longint value = -1;
+  int number;
 endclass
 
 class lk_case;
+  localparam longint LATER = 64'h1 << 40;  // cycle of a line whose mark is not yet known
+
   lk_core core;
   lk_l2_model l2;
   lk_mem mem;
+  lk_reg_agent regs;
   string name;
   lk_case_event events[$];
   lk_case_event expects[$];
-  lk_op ops[2][bit [7:0]];  // by thread and ROB id
+  lk_case_mark marks[$];
+  lk_op ops[2][bit [7:0]];  // by thread and ROB id, the latest alloc line
   lk_op loads_by_case[$];  // case LQ numbers in alloc order
   lk_op stores_by_case[$];
   longint base = -1;
@@ -334,7 +360,13 @@ class lk_case;
   int checked;
   int skipped;
   int errors;
-  int next_event;
+  longint drains[bit [34:0]][$];  // {thread, line}: first bank cycles of its writes
+  longint snoops[bit [33:0]][$];  // transfer cycles by line
+  longint fills[bit [33:0]][$];  // first DATA beat cycles by line
+  bit [33:0] request_line[int];  // by L2 transaction id
+  bit [33:0] snoop_lines[$];  // every snoop taken, in order
+  longint snoop_answers[$];  // cycle of the answer of each, in the same order
+  longint completions[bit [8:0]][$];  // {thread, ROB id}: ordered completion cycles
 
   function new(string name, lk_mem mem, lk_l2_model l2);
     this.name = name;
@@ -376,6 +408,10 @@ class lk_case;
     return value;
   endfunction
 
+  function bit is_digit(byte c);
+    return c >= "0" && c <= "9";
+  endfunction
+
   // Value of KEY=VALUE among the words, or the default.
   function bit field(string words[$], string key, output string value);
     foreach (words[i]) begin
@@ -399,6 +435,31 @@ class lk_case;
     return 0;
   endfunction
 
+  // A cycle is N, or NAME+N for N cycles after a mark.
+  function bit parse_cycle(string text, lk_case_event e);
+    e.mark   = "";
+    e.offset = 0;
+    if (text.len() == 0) return 0;
+    if (is_digit(text[0])) begin
+      e.at = number(text);
+      return 1;
+    end
+    for (int i = 1; i < text.len(); i++) begin
+      if (text[i] == "+" && i + 1 < text.len() && is_digit(text[i+1])) begin
+        e.mark = text.substr(0, i - 1);
+        e.offset = number(text.substr(i + 1, text.len() - 1));
+        e.at = LATER;
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function lk_case_mark mark_named(string name);
+    foreach (marks[i]) if (marks[i].name == name) return marks[i];
+    return null;
+  endfunction
+
   function bit load(string path);
     int fd = $fopen(path, "r");
     string line;
@@ -409,34 +470,85 @@ class lk_case;
     )) begin
       lk_case_event event_ = new();
       string words[$];
+      bit is_expect;
       line_number++;
       split(line, words);
-      if (words.size() == 0) continue;
+      if (words.size() == 0 || words[0][0] == "#") continue;
       event_.line   = line;
       event_.number = line_number;
-      if (words[0] == "expect") begin
+
+      // mark NAME drain|snoop|fill [tT] pa=PA since=CYCLE, or NAME ordered tT rob=ID
+      if (words[0] == "mark") begin
+        lk_case_mark mark = new();
+        string value;
+        bit known;
+        mark.number = line_number;
+        known = words.size() >= 3 && (words[2] == "drain" || words[2] == "snoop" ||
+                                      words[2] == "fill" || words[2] == "ordered");
+        if (known && words[2] == "ordered") known = field(words, "rob", value);
+        else if (known) known = field(words, "pa", value);
+        if (!known) begin
+          fail($sformatf("line %0d: not a mark: %s", line_number, line));
+          continue;
+        end
+        mark.name   = words[1];
+        mark.kind   = words[2];
+        mark.thread = thread_of(words);
+        if (mark.kind == "ordered") mark.rob = number(value);
+        else mark.line = number(value) >> 6;
+        if (field(words, "since", value)) mark.since = number(value);
+        marks.push_back(mark);
+        continue;
+      end
+
+      // Expect lines led by "any" or "none" hold for the whole run. Other expect
+      // lines without a cycle are notes for the reader and the reference model.
+      is_expect = words[0] == "expect";
+      if (is_expect) begin
         void'(words.pop_front());
-        if (words.size() < 2 || words[0].len() == 0 || words[0][0] < "0" || words[0][0] > "9") begin
+        if (words.size() >= 2 && (words[0] == "any" || words[0] == "none")) begin
+          event_.at = -1;
+          event_.verb = words[1];
+          event_.words = words;
+          if (event_.verb != "violation" && event_.verb != "ordered") begin
+            fail(
+                $sformatf(
+                "line %0d: only violation and ordered lines hold for the run: %s", line_number, line
+                ));
+            continue;
+          end
+          expects.push_back(event_);
+          continue;
+        end
+        if (words.size() < 2 || !parse_cycle(words[0], event_)) begin
           skipped++;
           continue;
         end
+      end else if (!parse_cycle(words[0], event_)) begin
+        fail($sformatf("line %0d: no cycle: %s", line_number, line));
+        continue;
       end
-      event_.at = number(words[0]);
       void'(words.pop_front());
       event_.verb  = words[0];
       event_.words = words;
-      if (line.substr(0, 5) == "expect") expects.push_back(event_);
+      if (is_expect) expects.push_back(event_);
       else events.push_back(event_);
-      if (event_.at > last_at) last_at = event_.at;
+      if (event_.mark == "" && event_.at > last_at) last_at = event_.at;
     end
     $fclose(fd);
+    foreach (events[i])
+    if (events[i].mark != "" && mark_named(events[i].mark) == null)
+      fail($sformatf("line %0d: no mark named %s", events[i].number, events[i].mark));
+    foreach (expects[i])
+    if (expects[i].mark != "" && mark_named(expects[i].mark) == null)
+      fail($sformatf("line %0d: no mark named %s", expects[i].number, expects[i].mark));
     prepare();
     return 1;
   endfunction
 
   // Builds the ops of every alloc line, and fills their addresses, data and
-  // times from the issue and commit lines. The L2's data of a line is written
-  // into memory before the run.
+  // times from the issue and commit lines, which name the latest alloc line
+  // above them. The L2's data of a line is written into memory before the run.
   function void prepare();
     int loads = 0;
     int stores = 0;
@@ -449,9 +561,9 @@ class lk_case;
         string kinds[6] = '{"ld", "st", "fence", "lr", "sc", "amo"};
         op.thread = t;
         op.kind   = -1;
-        foreach (kinds[k]) if (e.words[2] == kinds[k]) op.kind = k;
+        foreach (kinds[k]) if (e.words.size() > 2 && e.words[2] == kinds[k]) op.kind = k;
         if (op.kind < 0) begin
-          fail($sformatf("line %0d: unknown kind %s", e.number, e.words[2]));
+          fail($sformatf("line %0d: unknown kind: %s", e.number, e.line));
           continue;
         end
         if (field(e.words, "rob", value)) op.rob = number(value);
@@ -459,7 +571,6 @@ class lk_case;
         op.aq = has_word(e.words, "aq");
         op.rl = has_word(e.words, "rl");
         op.fixed_rob = 1;
-        op.alloc_at = e.at;
         op.size = LK_SIZE_DOUBLE;
         if (op.kind == LK_KIND_LOAD) begin
           op.case_lq = loads++;
@@ -469,8 +580,9 @@ class lk_case;
           stores_by_case.push_back(op);
         end
         ops[t][op.rob] = op;
+        e.op = op;
       end else if (e.verb == "issue") begin
-        lk_op op = by_index(e.words[2] == "ld", e.words);
+        lk_op op = e.words.size() > 2 ? by_index(e.words[2] == "ld", e.words) : null;
         if (op == null) begin
           fail($sformatf("line %0d: issue of an op that no alloc line names", e.number));
           continue;
@@ -479,14 +591,13 @@ class lk_case;
         if (field(e.words, "sz", value)) op.size = $clog2(number(value));
         if (field(e.words, "data", value)) op.data = number(value);
         op.sign = has_word(e.words, "sext");
-        if (e.words[2] == "ld") op.ld_at = e.at;
-        else if (e.words[2] == "sta") op.sta_at = e.at;
-        else op.std_at = e.at;
+        e.op = op;
       end else if (e.verb == "commit") begin
         bit [7:0] rob;
         if (field(e.words, "rob", value)) rob = number(value);
-        if (ops[t].exists(rob)) ops[t][rob].commit_at = e.at;
-      end else if (e.verb == "l2" && e.words[1] == "data") begin
+        if (ops[t].exists(rob)) e.op = ops[t][rob];
+        else fail($sformatf("line %0d: commit of an op that no alloc line names", e.number));
+      end else if (e.verb == "l2" && e.words.size() > 1 && e.words[1] == "data") begin
         if (field(e.words, "pa", value)) begin
           bit [39:0] pa = number(value);
           bit [63:0] data = 0;
@@ -494,7 +605,23 @@ class lk_case;
           for (int b = 0; b < 8; b++) mem.write_byte(pa + 40'(b), data[b*8+:8]);
         end
       end
+      time_event(e);
     end
+  endfunction
+
+  // Gives the op of a line the cycle of that line.
+  function void time_event(lk_case_event e);
+    if (e.op == null) return;
+    case (e.verb)
+      "alloc":  e.op.alloc_at = e.at;
+      "commit": e.op.commit_at = e.at;
+      "issue": begin
+        if (e.words[2] == "ld") e.op.ld_at = e.at;
+        else if (e.words[2] == "sta") e.op.sta_at = e.at;
+        else e.op.std_at = e.at;
+      end
+      default:  ;
+    endcase
   endfunction
 
   function int amo_op_of(string name);
@@ -522,25 +649,36 @@ class lk_case;
     if (base < 0) base = now;
   endfunction
 
-  // Hands ops to the core in alloc order, and sends the snoops of their cycle.
+  // Hands ops to the core in alloc order, and sends the snoops and register
+  // accesses of their cycle.
   function void step(longint now);
     longint at = now - base;
-    while (next_event < events.size() && events[next_event].at <= at) begin
-      lk_case_event e = events[next_event];
+    foreach (events[i]) begin
+      lk_case_event e = events[i];
       string value;
-      next_event++;
+      if (e.done || e.at > at) continue;
       if (e.verb == "alloc") begin
-        lk_op op;
-        bit [7:0] rob;
-        int t = thread_of(e.words);
-        if (field(e.words, "rob", value)) rob = number(value);
-        op = ops[t][rob];
-        if (op != null) core.pending[t].push_back(op);
+        e.done = 1;
+        // A ROB id is taken again only once its op has been discarded.
+        if (e.op != null && core.find(e.op.thread, e.op.rob) != null)
+          fail($sformatf("line %0d: its ROB id is still live: %s", e.number, e.line));
+        else if (e.op != null) core.pending[e.op.thread].push_back(e.op);
       end else if (e.verb == "snoop") begin
+        e.done = 1;
         if (field(e.words, "pa", value)) begin
           bit [39:0] pa = number(value);
           l2.directed_snoop({pa[39:6], 6'h0}, e.words[1] == "inv");
         end
+      end else if (e.verb == "reg") begin
+        lk_reg_access access = new();
+        e.done = 1;
+        access.write = e.words.size() > 1 && e.words[1] == "write";
+        if (field(e.words, "addr", value)) access.addr = number(value);
+        if (field(e.words, "data", value)) access.wdata = number(value);
+        if (regs == null) fail($sformatf("line %0d: no register agent: %s", e.number, e.line));
+        else regs.queue.push_back(access);
+      end else begin
+        e.done = 1;
       end
     end
   endfunction
@@ -549,14 +687,15 @@ class lk_case;
     return op.alloc_at < 0 || now - base >= op.alloc_at;
   endfunction
 
-  // An issue without a line waits until the case has run out, then goes at once.
+  // An issue without a line, or with a mark never seen, waits until the case has
+  // run out, then goes at once.
   function bit issue_allowed(lk_op op, longint now, longint at);
-    if (at < 0) return now - base > last_at + settle && op.va != 0;
+    if (at < 0 || at == LATER) return now - base > last_at + settle && op.va != 0;
     return now - base >= at;
   endfunction
 
   function bit commit_allowed(lk_op op, longint now);
-    if (op.commit_at < 0) return now - base > last_at + settle;
+    if (op.commit_at < 0 || op.commit_at == LATER) return now - base > last_at + settle;
     return now - base >= op.commit_at;
   endfunction
 
@@ -584,6 +723,13 @@ class lk_case;
     return null;
   endfunction
 
+  // Every line has had its cycle and the case has settled. A line whose mark was
+  // never seen does not hold the end, and fails the case.
+  function bit over(longint now);
+    foreach (events[i]) if (!events[i].done && events[i].at != LATER) return 0;
+    return base >= 0 && now - base > last_at + settle;
+  endfunction
+
   // A transfer that could not go in its line's cycle shifts the exact checks
   // that follow it, so it is reported.
   function void note(string what, lk_op op, longint at, longint now);
@@ -598,23 +744,159 @@ class lk_case;
       );
   endfunction
 
+  // MARKS
+  // The reference model keeps the cycle of a store buffer write's first bank
+  // until the write is done, and then the cycle from which loads may see each
+  // byte, one later. A write whose first bank and end fall in one cycle is only
+  // found in the byte history, so both are read.
+  function void note_drain(bit [34:0] key, longint cycle);
+    if (drains.exists(key) && has_cycle(drains[key], cycle)) return;
+    drains[key].push_back(cycle);
+  endfunction
+
+  function bit has_cycle(longint cycles[$], longint cycle);
+    foreach (cycles[k]) if (cycles[k] == cycle) return 1;
+    return 0;
+  endfunction
+
+  // Earliest of the cycles at or after case cycle since, or -1.
+  function longint first_from(longint cycles[$], longint since);
+    longint seen = -1;
+    foreach (cycles[k])
+    if (cycles[k] - base >= since && (seen < 0 || cycles[k] < seen)) seen = cycles[k];
+    return seen;
+  endfunction
+
+  function void watch_drain(int t, bit [33:0] line);
+    for (int b = 0; b < 64; b++) begin
+      bit [39:0] pa = {line, 6'(b)};
+      lk_rvwmo_value history[$];
+      if (!core.model.memory.exists(pa)) continue;
+      history = core.model.memory[pa].history;
+      foreach (history[h]) begin
+        lk_rvwmo_write w = history[h].write;
+        if (w != null && w.thread == t) note_drain({t[0], line}, w.seen_from - 1);
+      end
+    end
+  endfunction
+
+  function longint first_drain(int t, bit [33:0] line, longint since);
+    bit [34:0] key = {t[0], line};
+    return drains.exists(key) ? first_from(drains[key], since) : -1;
+  endfunction
+
+  function void watch(longint now);
+    virtual lk_l2_if l2_vif = core.l2_vif;
+    string value;
+    if (core.model != null) begin
+      foreach (core.model.write_start[key]) note_drain(key, core.model.write_start[key]);
+      foreach (marks[i]) if (marks[i].kind == "drain") watch_drain(marks[i].thread, marks[i].line);
+      foreach (expects[i])
+      if (expects[i].verb == "drain" && field(expects[i].words, "pa", value))
+        watch_drain(thread_of(expects[i].words), 34'(number(value) >> 6));
+    end
+    if (l2_vif.snp_valid === 1'b1 && l2_vif.snp_ready === 1'b1) begin
+      snoops[l2_vif.snp_line].push_back(now);
+      snoop_lines.push_back(l2_vif.snp_line);
+    end
+    if (l2_vif.snp_rsp_valid === 1'b1 && l2_vif.snp_rsp_ready === 1'b1 &&
+        l2_vif.snp_rsp_opcode != LK_SNPRSP_GRANTACK && l2_vif.snp_rsp_beat == 0)
+      snoop_answers.push_back(now);
+    if (core.vif.ord_valid === 1'b1)
+      completions[{core.vif.ord_thread, core.vif.ord_rob}].push_back(now);
+    if (l2_vif.l2_req_valid === 1'b1 && l2_vif.l2_req_ready === 1'b1 &&
+        l2_vif.l2_req_opcode != LK_L2_PUTM)
+      request_line[int'(l2_vif.l2_req_id)] = l2_vif.l2_req_line;
+    if (l2_vif.l2_rsp_valid === 1'b1 && l2_vif.l2_rsp_opcode == LK_L2_DATA &&
+        l2_vif.l2_rsp_beat == 0 && request_line.exists(
+            int'(l2_vif.l2_rsp_id)
+        ))
+      fills[request_line[int'(l2_vif.l2_rsp_id)]].push_back(now);
+    foreach (marks[i]) begin
+      lk_case_mark mark = marks[i];
+      longint seen = -1;
+      if (mark.value >= 0) continue;
+      if (mark.kind == "drain") begin
+        seen = first_drain(mark.thread, mark.line, mark.since);
+      end else if (mark.kind == "snoop" && snoops.exists(mark.line)) begin
+        seen = first_from(snoops[mark.line], mark.since);
+      end else if (mark.kind == "fill" && fills.exists(mark.line)) begin
+        seen = first_from(fills[mark.line], mark.since);
+      end else if (mark.kind == "ordered" && completions.exists({mark.thread[0], mark.rob})) begin
+        seen = first_from(completions[{mark.thread[0], mark.rob}], mark.since);
+      end
+      if (seen < 0) continue;
+      mark.value = seen - base - mark.since;
+      $display("case %s: mark %s is %0d (line %0d)", name, mark.name, mark.value, mark.number);
+      resolve(mark);
+    end
+  endfunction
+
+  function void resolve(lk_case_mark mark);
+    foreach (events[i]) begin
+      lk_case_event e = events[i];
+      if (e.mark != mark.name) continue;
+      e.at = e.offset + mark.value;
+      if (e.at > last_at) last_at = e.at;
+      if (e.at <= lk_cycle - base) fail($sformatf("line %0d comes too late: %s", e.number, e.line));
+      time_event(e);
+    end
+    foreach (expects[i]) begin
+      if (expects[i].mark != mark.name) continue;
+      expects[i].at = expects[i].offset + mark.value;
+      if (expects[i].at > last_at) last_at = expects[i].at;
+    end
+  endfunction
+
   // CHECKS
-  // Checks the expect lines of this cycle that name a port event exactly.
+  // Checks the expect lines of this cycle that name a port event exactly, and
+  // counts the events that lines over the whole run name.
   function void check(longint now);
     longint at = now - base;
+    watch(now);
     foreach (expects[i]) begin
       lk_case_event e = expects[i];
+      if (e.at < 0) begin
+        count_run_event(e);
+        continue;
+      end
       if (e.at != at) continue;
+      e.done = 1;
       case (e.verb)
         "wb": check_wb(e);
         "violation": check_violation(e);
         "l2": check_l2(e);
-        default: begin
-          skipped++;
-          $display("case %s line %0d: not checked by the testbench: %s", name, e.number, e.line);
-        end
+        "ordered": check_ordered(e);
+        "reg": check_reg(e);
+        "drain", "fill": ;  // judged a cycle later, once the event is recorded
+        "answer": check_answer(e);
+        default: fail($sformatf("line %0d: the testbench cannot check: %s", e.number, e.line));
       endcase
     end
+    foreach (expects[i]) begin
+      if (expects[i].verb == "drain" && expects[i].at >= 0 && expects[i].at == at - 1)
+        check_drain(expects[i]);
+      if (expects[i].verb == "fill" && expects[i].at >= 0 && expects[i].at == at - 1)
+        check_fill(expects[i]);
+    end
+  endfunction
+
+  function bit run_event_matches(lk_case_event e);
+    virtual lk_core_if vif = core.vif;
+    string value;
+    if (e.verb == "violation") begin
+      if (vif.viol_valid !== 1'b1 || vif.viol_thread != thread_of(e.words)) return 0;
+      return !field(e.words, "rob", value) || vif.viol_rob == 8'(number(value));
+    end
+    if (vif.ord_valid !== 1'b1 || vif.ord_thread != thread_of(e.words)) return 0;
+    if (field(e.words, "rob", value) && vif.ord_rob != 8'(number(value))) return 0;
+    return !field(e.words, "data", value) || vif.ord_data == number(value);
+  endfunction
+
+  function void count_run_event(lk_case_event e);
+    if (!run_event_matches(e)) return;
+    e.hits++;
+    if (e.words[0] == "none") fail($sformatf("line %0d: seen: %s", e.number, e.line));
   endfunction
 
   function void check_wb(lk_case_event e);
@@ -691,13 +973,87 @@ class lk_case;
       fail($sformatf("line %0d: no such violation: %s", e.number, e.line));
   endfunction
 
+  function void check_ordered(lk_case_event e);
+    checked++;
+    if (!run_event_matches(e))
+      fail($sformatf("line %0d: no such completion: %s", e.number, e.line));
+  endfunction
+
+  // The read data of a register read in the cycle before.
+  function void check_reg(lk_case_event e);
+    string value;
+    checked++;
+    if (!field(e.words, "data", value)) begin
+      fail($sformatf("line %0d: a register expect line needs data=: %s", e.number, e.line));
+      return;
+    end
+    if (core.vif.reg_rdata !== 32'(number(value)))
+      fail($sformatf("line %0d: reg_rdata 0x%08h: %s", e.number, core.vif.reg_rdata, e.line));
+  endfunction
+
+  function void check_drain(lk_case_event e);
+    string value;
+    bit [34:0] key;
+    bit found = 0;
+    checked++;
+    if (!field(e.words, "pa", value)) begin
+      fail($sformatf("line %0d: a drain expect line needs pa=: %s", e.number, e.line));
+      return;
+    end
+    key   = {1'(thread_of(e.words)), 34'(number(value) >> 6)};
+    found = drains.exists(key) && has_cycle(drains[key], base + e.at);
+    if (!found && first_drain(key[34], key[33:0], 0) < 0)
+      fail($sformatf("line %0d: no L1 write of the line by then: %s", e.number, e.line));
+    else if (!found)
+      fail($sformatf(
+           "line %0d: first L1 write of the line in cycle %0d: %s",
+           e.number,
+           first_drain(
+               key[34], key[33:0], 0
+           ) - base,
+           e.line
+           ));
+  endfunction
+
+  // The latest snoop of the line taken by this cycle has had its answer. Snoops
+  // are answered in the order they were taken.
+  function void check_answer(lk_case_event e);
+    string value;
+    int index = -1;
+    checked++;
+    if (!field(e.words, "pa", value)) begin
+      fail($sformatf("line %0d: an answer expect line needs pa=: %s", e.number, e.line));
+      return;
+    end
+    foreach (snoop_lines[k]) if (snoop_lines[k] == 34'(number(value) >> 6)) index = k;
+    if (index < 0)
+      fail($sformatf("line %0d: no snoop of the line was taken: %s", e.number, e.line));
+    else if (snoop_answers.size() <= index)
+      fail($sformatf("line %0d: the snoop is not answered: %s", e.number, e.line));
+  endfunction
+
+  function void check_fill(lk_case_event e);
+    string value;
+    bit [33:0] line;
+    bit found = 0;
+    checked++;
+    if (!field(e.words, "pa", value)) begin
+      fail($sformatf("line %0d: a fill expect line needs pa=: %s", e.number, e.line));
+      return;
+    end
+    line  = number(value) >> 6;
+    found = fills.exists(line) && has_cycle(fills[line], base + e.at);
+    if (!found)
+      fail($sformatf("line %0d: no DATA for the line in its cycle: %s", e.number, e.line));
+  endfunction
+
   function void check_l2(lk_case_event e);
     string opcodes[4] = '{"gets", "getm", "upgrade", "putm"};
     string value;
     int opcode = -1;
     foreach (opcodes[i]) if (e.words[1] == opcodes[i]) opcode = i;
     if (opcode < 0) begin
-      skipped++;
+      fail($sformatf("line %0d: the testbench cannot check: %s", e.number, e.line));
       return;
     end
     checked++;
@@ -711,6 +1067,30 @@ class lk_case;
             value
         )))
       fail($sformatf("line %0d: no such L2 request: %s", e.number, e.line));
+  endfunction
+
+  // END OF CASE
+  // Every expect line with a cycle was reached, every line over the run held, and
+  // the run made at least one check. The caller adds the reference model's.
+  function void finish(int model_checks);
+    foreach (marks[i])
+    if (marks[i].value < 0)
+      fail($sformatf("line %0d: mark %s was never seen", marks[i].number, marks[i].name));
+    foreach (events[i])
+    if (!events[i].done)
+      fail($sformatf("line %0d never ran: %s", events[i].number, events[i].line));
+    foreach (expects[i]) begin
+      lk_case_event e = expects[i];
+      if (e.at < 0) begin
+        checked++;
+        if (e.words[0] == "any" && e.hits == 0)
+          fail($sformatf("line %0d: never seen: %s", e.number, e.line));
+      end else if (!e.done) begin
+        fail($sformatf("line %0d: the run ended before its cycle: %s", e.number, e.line));
+      end
+    end
+    if (checked + model_checks == 0)
+      fail("nothing was checked: no load or ordered value and no exact expect line");
   endfunction
 
   function void report();
