@@ -167,17 +167,32 @@ high when the slot of pipe ``p`` in c+1 belongs to core issue and thread
   re-issue register are at most ``rpl_credit_t - N_t``. Replay queue
   re-issues need no credit.
 - MSHR quota, only while the sibling is active (``thr_active``). ``H_t`` is
-  ``dc_mshr_count_t`` plus the loads of ``t`` in stages 1 to 3 in c plus the
-  re-issues of ``t`` entering stage 1 in c+1. Core issues of ``t`` in c+1
-  are at most ``LK_MSHR_QUOTA_SHARED - H_t``.
+  ``dc_mshr_count_t`` plus the halves of ``t`` that can still take an MSHR
+  in c, plus the re-issues of ``t`` entering stage 1 in c+1. The halves
+  counted are those in stages 1 and 2 and those in stage 3 with
+  ``dc_ld_hit_s3`` low. The lower half of a split in stage 1 counts its
+  upper half too, which enters stage 1 in c+1 without a ready. Core issues
+  of ``t`` in c+1 are at most ``LK_MSHR_QUOTA_SHARED - H_t``.
 
 A load in stage 4 that finishes needs no replay entry, so a thread with 8
-credits can take two loads in every cycle on L1 hits. The MSHR quota is
-stricter: with two loads in each of stages 1 to 3, ``H_t`` is already 6, so
-a thread whose sibling is active but issues no loads gets three cycles of
-two loads and one without, 1.5 loads a cycle. Counting only the stage 3
-loads that missed the L1 tags would lift this, but the L1 does not report
-its stage 3 hit to the pipe control.
+credits can take two loads in every cycle on L1 hits. The quota counts
+halves, not loads, because each half of a split is an L1 access of its own
+and can take an MSHR. A stage 3 half that hit the L1 tags takes no MSHR and
+leaves the count, so a thread whose loads hit has ``H_t = 4`` and keeps two
+loads a cycle while its sibling is active. Counting every stage 3 load gave
+it only 1.5.
+
+A stage 3 half that missed is counted in the cycle in which the L1 allocates
+its MSHR, and ``dc_mshr_count`` holds that MSHR from the next cycle. Because
+of this, a thread that misses on every load never has more halves in
+stages 1 to 3 than its free quota, none of its loads replays with
+``LK_RPL_MSHR`` unless its own ownership requests take MSHRs in the
+meantime, and each miss costs its issue slot and one re-issue after the
+fill. Two cases stay in the count although they may not need an MSHR. A half
+without a translation counts unless the L1 shows a hit, because the L1
+counts a pipe 0 tag miss against pipe 1's quota with or without a
+translation. A half that forwards counts too, because the L1 takes an MSHR
+for a tag miss whatever the forwarding result.
 
 When the room is one load, only the lowest-numbered pipe whose slot is free
 gets the ready. When it is two or more, both pipes do.
@@ -480,6 +495,10 @@ L1 load port
      - 2 x 40, 2
      - out
      - the TLB's PA and hit for the half
+   * - ``dc_ld_hit_s3``
+     - 2
+     - in
+     - the half in stage 3 hit the L1 tags, register
    * - ``dc_ld_replay_s4``, ``dc_ld_reason_s4``, ``dc_ld_mshr_s4``
      - 2, 2 x 3, 2 x 4
      - in
@@ -533,6 +552,8 @@ Registers and timing
 
 All stage contents are flops, reset only in their valid bits. ``ld_ready``,
 ``sta_ready``, the slot owners and the re-issue payload registers are flops.
+``ld_ready`` is loaded from the stage valid bits, the core transfers of the
+cycle and the L1's ``dc_ld_hit_s3``, which is a register of the L1.
 ``agu_rei_ready``, ``agu_lq_rei_ready`` and ``sq_rei_ready`` are
 combinational from stage 1 (split detect from the low sum bits), the
 re-issue valids and the credit counts. The credit count of
@@ -559,7 +580,11 @@ compared in every cycle. It also computes the readies of the next cycle and
 the re-issue readies from its own count of loads in the pipes, and compares
 them exactly. Table entries (TLB misses and faults, pending searches,
 forwarding stores, L1 replays) end after a random time, as a walk or fill
-would, so that every replay finishes.
+would, so that every replay finishes. The L1 model shows a stage 3 tag hit
+that agrees with its stage 4 outcome: no hit before MISS or MSHR, either
+value before BANK, and a random value for a half without a translation. The
+reference counts the halves that can still take an MSHR from its own record
+of the pipes and that bit.
 
 The directed phases are:
 
@@ -574,7 +599,10 @@ The directed phases are:
 - every pair of TLB outcomes (hit, miss, page fault, access fault) on the
   two halves of a page-crossing load and store,
 - a replay, an LQ re-issue and an SQ re-issue taken in the cycle of a kill
-  of their range.
+  of their range,
+- 240 loads of one thread that all hit the L1, with the sibling active and
+  no MSHR held, which must be taken in at most 124 cycles (seed 1 takes
+  120).
 
 Random phases follow with replays of every reason and parked loads, with
 kills of either or both threads, with credits forced between 0 and 3, with
@@ -594,7 +622,10 @@ fails on each of 22 hand-made faults in the RTL (priority, merge, credit,
 quota, kill, split detect, store half policy, re-issue kill, lookup flags).
 Two more changed nothing visible and are equivalent at the ports: the stage
 3 gating of the PROBE result by the TLB hit, and a PROBE check ahead of a
-TLB miss.
+TLB miss. A quota count that ignores ``dc_ld_hit_s3`` fails the test at
+seed 2, the earlier count of every stage 3 load fails it at seeds 1 and 2,
+and a count that leaves out the upper half of a split in stage 1 fails it
+at seeds 1 to 3.
 
 We synthesized ``lk_agu`` alone at 72 LQ and 56 SQ entries with the
 slow-corner RVT libraries of the PDK, with core inputs arriving 300 ps after
@@ -610,4 +641,8 @@ After the stage 4 replay insert joined the credit count, we synthesized the
 unit again with the block's constraints (``syn/lk_lsu.sdc``, every input
 arriving 40 % into the cycle). It met 3.125 ns by the synthesis estimate of
 the layout with 10 ps to spare (9,061 cells, 1,664 of them flops), with the
-same add as the longest path.
+same add as the longest path. With the stage 3 hit in the quota count it met
+the clock by the same estimate with 13 ps to spare (8,980 cells, 1,664 of
+them flops). The timing report of the netlist, which takes wires by
+fan-out, shows the stage 1 add of pipe 1 short by 22 ps, so the add remains
+the path to watch in layout.

@@ -64,6 +64,8 @@ dc_ld_thread_s2         P      in  thread of the stage 2 access
 dc_ld_pa_s2             P x 40 in  PA from the TLB, late in stage 2. Only
                                    PA[39:12] is used
 dc_ld_xlat_s2           P      in  the TLB hit for the access
+dc_ld_hit_s3            P      out the stage 3 access hit a valid way of its
+                                   colour, register
 dc_ld_replay_s4         P      out no L1 data, replay with ``dc_ld_reason_s4``,
                                    register
 dc_ld_reason_s4         P x 3  out ``LK_RPL_BANK``, ``LK_RPL_MSHR`` or
@@ -81,6 +83,13 @@ without a translation. A miss of an access whose stage 2 had
 decides (forwarding, a kill or another replay), so an MSHR can be spent on
 a load that no longer needs the line. Its fill then completes into the
 cache like any other.
+
+``dc_ld_hit_s3`` is the stage 2 tag hit, registered for stage 3 and gated by
+the stage 3 valid flop. The pipe control leaves a half out of its MSHR quota
+count when the bit is high, so an access shown with a hit never takes or
+merges into an MSHR and never ends with ``LK_RPL_MISS`` or ``LK_RPL_MSHR``.
+Without a translation the bit reflects a compare with a meaningless PA, and
+the pipe control treats it like any other.
 
 MSHRs, fills and threads
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -210,8 +219,8 @@ an MSHR holds the line, fill not yet done    miss with that MSHR
 an MSHR holds the line, installed and        miss with that MSHR if stage 3 is
 waiting to send GRANTACK                     in the cycle of its
                                              ``dc_fill_done``, else BANK
-an ownership request allocates an MSHR for   BANK
-the line in this cycle
+the allocation register of an ownership      BANK
+request holds the line
 pipe 1, and pipe 0 misses on the same line   BANK for pipe 1
 with no MSHR holding it
 no MSHR holds the line, the thread has       miss with a new MSHR, allocated
@@ -264,6 +273,8 @@ the two threads in turn when both wait:
 - Line leaving: looked up again later, because the L2 must see the PUTM of
   the line before any new request for it.
 - An MSHR holds the line: its ownership flag is set.
+- The allocation register of either thread holds the line: the request
+  joins it and nothing more is done.
 - Line in S: a new MSHR sends UPGRADE. Line absent: a new MSHR sends GETM.
   The lookup hands the request to the thread's allocation register, and the
   MSHR is taken from it in a later cycle ahead of the loads, when one is
@@ -273,6 +284,20 @@ the two threads in turn when both wait:
   by at most a cycle. The S way is pinned from the lookup on. While
   the allocation register is full, or while a stage 3 load misses on the
   same line, the lookup is repeated four cycles later.
+
+A second request for a line must not allocate, because the L1 keeps at
+most one open request per line (interface specification, section *L2
+channels*). From the lookup that decided on a new request, its line is
+held by the thread's allocation register, and the MSHR takes it over at
+the clock edge at which the register empties. Every later lookup of either
+thread therefore finds the line in one of the two and joins. A load miss
+allocates at the edge after its stage 3, and a lookup that decides in that
+stage 3 cycle is repeated. Loads in turn replay with ``LK_RPL_BANK`` while
+an allocation register holds their line.
+
+A request that joins is ended by the ``dc_sb_own_done`` of the MSHR it
+joined. That names only the line, so it ends the waiting entries of both
+threads, and two requests for one line get a single ``dc_sb_own_done``.
 
 The ownership requests of a thread have a quota of their own, two less than
 the thread's MSHR quota (4 while the other thread is active, 10 otherwise),
@@ -443,6 +468,7 @@ Registered outputs
 Every ready, every request and response towards the L2 and the store
 buffer except ``dc_sb_hold_snoop``, the events, ``dc_mshr_free``,
 ``dc_fill_done_*`` and the stage 4 load outputs are registers.
+``dc_ld_hit_s3`` is the AND of two stage 3 flops.
 ``dc_mshr_count`` is a count of MSHR valid flops.
 
 Reset
@@ -517,7 +543,18 @@ of PLRU bit 2, which no other phase observed. A fault that lets
 loads merge into an MSHR after its ``dc_fill_done`` was not caught, because
 the smoke test does not park loads.
 
-The class-based bench (``dv/unit/dc``) has a phase for the ownership quota.
+The class-based bench (``dv/unit/dc``) has two phases for ownership
+requests. In the race phase both threads ask for one line in the same
+cycle and up to eight cycles apart, with the line absent or in S, and an
+absent line also with a load miss of either thread in between. A load miss
+of one thread then meets an ownership request of the other at offsets of
+-6 to 10 cycles. Each round must send one GETM for an absent line, or one
+GETS that the requests join followed by at most one UPGRADE, and one
+UPGRADE for a line in S. The stored words are read back after each round.
+With the join of a waiting allocation register removed from the lookup,
+seed 1 sent two GETMs in the first round.
+
+The other phase is for the ownership quota.
 Its L2 model holds back the GETMs of eight absent lines stored by thread 0.
 Exactly four ownership requests of thread 0 must be taken and four GETMs
 held at the L2, with the ready of thread 0 low in each of the next 540
@@ -526,6 +563,11 @@ and are written. Its store buffer model keeps one request per thread and
 shows a request only while its thread's ready is high, as the store buffer
 does.
 
+Both benches compare ``dc_ld_hit_s3`` with the outcome of every translated
+load: a hit must not end with MISS or MSHR, and data must not come without a
+hit. The class-based bench also fails a hit shown with no load in stage 3.
+Reporting every stage 3 access as a hit fails both benches at seed 1.
+
 In the top-level perf test at seed 1, letting either queue entry write
 raised the loads per cycle from 1.880 to 1.956 and the stores from 0.940
 to 0.978, and the cycles with ``dc_sb_wr_ready`` low fell from 30 % to
@@ -533,7 +575,9 @@ to 0.978, and the cycles with ``dc_sb_wr_ready`` low fell from 30 % to
 
 The bound checker (``lk_dc_chk``) asserts one way per line at every service
 lookup, drain writes only into a locked way in M, one open request per line
-among the MSHRs, the quota at every allocation, the ownership quota of the
+among the MSHRs, no line in an allocation register that is also in an MSHR
+or in the other register, the quota at every allocation, no MISS or MSHR
+outcome after a stage 3 hit and no data without one, the ownership quota of the
 cycle before at every ownership request taken, GRANTACK only for a granted
 id whose line is installed, no snoop answer that starts while an eviction
 copy of its line is under way, stable requests and snoop responses until
@@ -555,3 +599,8 @@ The latest path runs from ``dc_ld_valid_s2`` into the MESI flops, and the
 latest path from an input to the MSHRs from ``thread_active`` through the
 quota into the MSHR line registers. The unit has not been placed and
 routed.
+
+With ``dc_ld_hit_s3`` added, synthesis with the block's constraints
+(``syn/lk_lsu.sdc``) gave 90,199 cells (17,502 registers) and met the clock
+with 21 ps to spare by the estimate of the layout, with the path from
+``dc_ld_valid_s2`` into the MESI flops still the latest.

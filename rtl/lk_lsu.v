@@ -555,6 +555,7 @@ module lk_lsu #(
   wire [T*LK_VPN_W-1:0] tlb_fault_vpn;
 
   // L1 DATA CACHE WIRES
+  wire [P-1:0] dc_ld_hit_s3;
   wire [P-1:0] dc_ld_replay_s4;
   wire [P*LK_REASON_W-1:0] dc_ld_reason_s4;
   wire [P*LK_MSHR_IDX_W-1:0] dc_ld_mshr_s4;
@@ -854,6 +855,7 @@ module lk_lsu #(
       .dc_ld_thread_s2     (dc_ld_thread_s2),
       .dc_ld_pa_s2         (dc_ld_pa_s2),
       .dc_ld_xlat_s2       (dc_ld_xlat_s2),
+      .dc_ld_hit_s3        (dc_ld_hit_s3),
       .dc_ld_replay_s4     (dc_ld_replay_s4),
       .dc_ld_reason_s4     (dc_ld_reason_s4),
       .dc_ld_mshr_s4       (dc_ld_mshr_s4),
@@ -1391,6 +1393,7 @@ module lk_lsu #(
       .dc_ld_thread_s2      (dc_ld_thread_s2),
       .dc_ld_pa_s2          (dc_ld_pa_s2),
       .dc_ld_xlat_s2        (dc_ld_xlat_s2),
+      .dc_ld_hit_s3         (dc_ld_hit_s3),
       .dc_ld_replay_s4      (dc_ld_replay_s4),
       .dc_ld_reason_s4      (dc_ld_reason_s4),
       .dc_ld_mshr_s4        (dc_ld_mshr_s4),

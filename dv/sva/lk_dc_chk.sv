@@ -3,6 +3,9 @@ module lk_dc_chk (
     input logic clk,
     input logic rst_n,
     input logic [1:0] thread_active,
+    input logic [1:0] dc_ld_hit_s3,
+    input logic [1:0] dc_ld_replay_s4,
+    input logic [5:0] dc_ld_reason_s4,
     input logic [7:0] dc_mshr_count,
     input logic [11:0] mshr_valid,
     input logic [12*34-1:0] mshr_line,
@@ -12,6 +15,7 @@ module lk_dc_chk (
     input logic [11:0] mshr_thread,
     input logic [11:0] mshr_own_alloc,
     input logic [1:0] own_pend_valid,
+    input logic [2*34-1:0] own_pend_line,
     input logic [2048-1:0] mesi,
     input logic [3:0] svc_hit_vec,
     input logic [15:0] lock_valid,
@@ -97,6 +101,25 @@ module lk_dc_chk (
   a_one_request_per_line :
   assert property (@(posedge clk) disable iff (!rst_n) !line_twice);
 
+  // ONE REQUEST PER LINE IN THE ALLOCATION REGISTERS
+  // A line waiting for its MSHR in an allocation register has no MSHR yet and is not waiting in
+  // the other thread's register, so the two requests can never both allocate.
+  logic pend_twice;
+  always_comb begin
+    pend_twice = own_pend_valid == 2'b11 && own_pend_line[0+:34] == own_pend_line[34+:34];
+    for (int thread = 0; thread < 2; thread++) begin
+      for (int entry = 0; entry < M; entry++) begin
+        if (own_pend_valid[thread] && mshr_valid[entry] &&
+            mshr_line[entry*34+:34] == own_pend_line[thread*34+:34]) begin
+          pend_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  a_one_pending_request_per_line :
+  assert property (@(posedge clk) disable iff (!rst_n) !pend_twice);
+
   // MSHR QUOTA
   // The count may pass a quota that has just shrunk, but never grows past the quota it was
   // allocated under.
@@ -110,6 +133,19 @@ module lk_dc_chk (
     a_quota :
     assert property (@(posedge clk) disable iff (!rst_n)
         dc_mshr_count[thread*4+:4] > count_q |-> dc_mshr_count[thread*4+:4] <= quota_q);
+  end
+
+  // STAGE 3 HIT
+  // The pipe control leaves a stage 3 hit out of its quota count, so a hit
+  // must take no MSHR and never end with MISS or MSHR. Data comes only after
+  // a hit.
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_hit
+    a_hit_takes_no_mshr :
+    assert property (@(posedge clk) disable iff (!rst_n) dc_ld_hit_s3[pipe] |=>
+        !dc_ld_replay_s4[pipe] || dc_ld_reason_s4[pipe*3+:3] == LK_RPL_BANK);
+    a_data_after_hit :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) && !dc_ld_replay_s4[pipe] |-> $past(dc_ld_hit_s3[pipe]));
   end
 
   // OWNERSHIP QUOTA
@@ -280,6 +316,9 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .clk(clk),
     .rst_n(rst_n),
     .thread_active(thread_active),
+    .dc_ld_hit_s3(dc_ld_hit_s3),
+    .dc_ld_replay_s4(dc_ld_replay_s4),
+    .dc_ld_reason_s4(dc_ld_reason_s4),
     .dc_mshr_count(dc_mshr_count),
     .mshr_valid(mshr_valid),
     .mshr_line(mshr_line),
@@ -289,6 +328,7 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .mshr_thread(u_mshr.thread_q),
     .mshr_own_alloc(u_mshr.own_alloc_q),
     .own_pend_valid(u_mshr.pend_valid_q),
+    .own_pend_line(u_mshr.pend_line_q),
     .mesi(u_state.mesi_q),
     .svc_hit_vec(u_svc.hit_vec & {4{u_svc.kind_q != 3'd0}}),
     .lock_valid(lock_valid),

@@ -161,6 +161,7 @@ module lk_agu #(
     dc_ld_thread_s2,
     dc_ld_pa_s2,
     dc_ld_xlat_s2,
+    dc_ld_hit_s3,
     dc_ld_replay_s4,
     dc_ld_reason_s4,
     dc_ld_mshr_s4,
@@ -366,6 +367,7 @@ module lk_agu #(
   output wire [P*LK_TID_W-1:0] dc_ld_thread_s2;
   output wire [P*LK_PA_W-1:0] dc_ld_pa_s2;
   output wire [P-1:0] dc_ld_xlat_s2;
+  input wire [P-1:0] dc_ld_hit_s3;
   input wire [P-1:0] dc_ld_replay_s4;
   input wire [P*LK_REASON_W-1:0] dc_ld_reason_s4;
   input wire [P*LK_MSHR_IDX_W-1:0] dc_ld_mshr_s4;
@@ -457,6 +459,7 @@ module lk_agu #(
 
   // LOAD READIES
   wire [P*T*2-1:0] count_early;
+  wire [P*T*3-1:0] count_quota;
 
   lk_agu_ready #(
       .LQ_ENTRIES  (LQ_ENTRIES),
@@ -469,6 +472,7 @@ module lk_agu #(
       .dc_mshr_count  (dc_mshr_count),
       .thr_active     (thr_active),
       .count_early    (count_early),
+      .count_quota    (count_quota),
       .ins_valid      (ins_valid_s4),
       .ins_thread     (ins_thread_s4),
       .lq_take        (lq_take),
@@ -533,6 +537,7 @@ module lk_agu #(
           .kill_rob            (kill_rob),
           .s1_split_lower      (s1_split_lower[pipe]),
           .count_early         (count_early[pipe*T*2+:T*2]),
+          .count_quota         (count_quota[pipe*T*3+:T*3]),
           .dc_ld_valid_s1      (dc_ld_valid_s1[pipe]),
           .dc_ld_index_s1      (dc_ld_index_s1[pipe*INDEX_W+:INDEX_W]),
           .tlb_lookup_valid_s2 (tlb_lookup_valid_s2[pipe]),
@@ -556,6 +561,7 @@ module lk_agu #(
           .dc_ld_thread_s2     (dc_ld_thread_s2[pipe*LK_TID_W+:LK_TID_W]),
           .dc_ld_pa_s2         (dc_ld_pa_s2[pipe*LK_PA_W+:LK_PA_W]),
           .dc_ld_xlat_s2       (dc_ld_xlat_s2[pipe]),
+          .dc_ld_hit_s3        (dc_ld_hit_s3[pipe]),
           .agu_s2_valid        (agu_s2_valid[pipe]),
           .agu_s2_lq           (agu_s2_lq[pipe*IW+:IW]),
           .agu_s2_epoch        (agu_s2_epoch[pipe]),

@@ -35,6 +35,7 @@ module lk_agu_ld_pipe #(
 
     s1_split_lower,
     count_early,
+    count_quota,
 
     dc_ld_valid_s1,
     dc_ld_index_s1,
@@ -62,6 +63,7 @@ module lk_agu_ld_pipe #(
     dc_ld_thread_s2,
     dc_ld_pa_s2,
     dc_ld_xlat_s2,
+    dc_ld_hit_s3,
 
     agu_s2_valid,
     agu_s2_lq,
@@ -148,6 +150,7 @@ module lk_agu_ld_pipe #(
   // STAGE 1 STATUS AND OCCUPANCY
   output wire s1_split_lower;
   output reg [T*2-1:0] count_early;  // loads in stages 1 to 3
+  output reg [T*3-1:0] count_quota;  // halves that can still take an MSHR
 
   // STAGE 1 PORTS
   output wire dc_ld_valid_s1;
@@ -190,6 +193,7 @@ module lk_agu_ld_pipe #(
   output wire agu_s2_split;
 
   // STAGE 3 PORTS
+  input wire dc_ld_hit_s3;
   output wire agu_flt_valid_s3;
   output wire [LK_TID_W-1:0] agu_flt_thread_s3;
   output wire [IW-1:0] agu_flt_lq_s3;
@@ -466,6 +470,22 @@ module lk_agu_ld_pipe #(
       count_early[thread*2+:2] = {1'b0, valid_s1 && !half_s1 && thread_s1 == thread[LK_TID_W-1:0]} +
           {1'b0, valid_s2 && !half_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
           {1'b0, valid_s3 && thread_s3 == thread[LK_TID_W-1:0]};
+    end
+  end
+
+  // MSHR CANDIDATES
+  // Each half is an L1 access of its own and can take an MSHR. The lower
+  // half of a split in stage 1 also counts its upper half, which takes the
+  // next slot without a ready. A stage 3 half leaves the count once the L1
+  // shows its tag hit. A half without a translation counts like any other,
+  // as the L1 counts a pipe 0 tag miss against pipe 1's quota either way.
+  always @(*) begin
+    count_quota = {T * 3{1'b0}};
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      count_quota[thread*3+:3] = {2'b00, valid_s1 && thread_s1 == thread[LK_TID_W-1:0]} +
+          {2'b00, s1_split_lower && thread_s1 == thread[LK_TID_W-1:0]} +
+          {2'b00, valid_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
+          {2'b00, valid_s3 && !dc_ld_hit_s3 && thread_s3 == thread[LK_TID_W-1:0]};
     end
   end
 

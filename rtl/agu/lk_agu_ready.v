@@ -11,6 +11,7 @@ module lk_agu_ready #(
     dc_mshr_count,
     thr_active,
     count_early,
+    count_quota,
     ins_valid,
     ins_thread,
 
@@ -40,6 +41,7 @@ module lk_agu_ready #(
   input wire [T*LK_MSHR_IDX_W-1:0] dc_mshr_count;
   input wire [T-1:0] thr_active;
   input wire [P*T*2-1:0] count_early;
+  input wire [P*T*3-1:0] count_quota;
   input wire [P-1:0] ins_valid;
   input wire [P*LK_TID_W-1:0] ins_thread;
 
@@ -71,6 +73,7 @@ module lk_agu_ready #(
   // from taking two loads in every cycle.
   reg signed [SW-1:0] in_pipes;
   reg signed [SW-1:0] early;
+  reg signed [SW-1:0] candidates;
   reg signed [SW-1:0] entering;
   reg signed [SW-1:0] budget;
   reg signed [SW-1:0] quota_room;
@@ -82,10 +85,12 @@ module lk_agu_ready #(
     for (thread = 0; thread < T; thread = thread + 1) begin
       in_pipes = {SW{1'b0}};
       early = {SW{1'b0}};
+      candidates = {SW{1'b0}};
       entering = {SW{1'b0}};
       quota_room = {SW{1'b0}};
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin
         early = early + $signed({{(SW - 2) {1'b0}}, count_early[(pipe*T+thread)*2+:2]});
+        candidates = candidates + $signed({{(SW - 3) {1'b0}}, count_quota[(pipe*T+thread)*3+:3]});
         if (ins_valid[pipe] && ins_thread[pipe*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0])
           in_pipes = in_pipes + 1;
         if (rei_next[pipe] && rei_next_thread[pipe*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0])
@@ -101,7 +106,7 @@ module lk_agu_ready #(
       if (thr_active[T-1-thread]) begin
         quota_room = LK_MSHR_QUOTA_SHARED - $signed(
             {{(SW - LK_MSHR_IDX_W) {1'b0}}, dc_mshr_count[thread*LK_MSHR_IDX_W+:LK_MSHR_IDX_W]}) -
-            early - entering;
+            candidates - entering;
         if (quota_room < room) room = quota_room;
       end
       room_one[thread] = room > 0;

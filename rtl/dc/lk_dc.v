@@ -15,6 +15,7 @@ module lk_dc #(
     dc_ld_thread_s2,
     dc_ld_pa_s2,
     dc_ld_xlat_s2,
+    dc_ld_hit_s3,
     dc_ld_replay_s4,
     dc_ld_reason_s4,
     dc_ld_mshr_s4,
@@ -122,6 +123,7 @@ module lk_dc #(
   input wire [P*LK_TID_W-1:0] dc_ld_thread_s2;
   input wire [P*LK_PA_W-1:0] dc_ld_pa_s2;
   input wire [P-1:0] dc_ld_xlat_s2;
+  output wire [P-1:0] dc_ld_hit_s3;
   output wire [P-1:0] dc_ld_replay_s4;
   output wire [P*LK_REASON_W-1:0] dc_ld_reason_s4;
   output wire [P*IW-1:0] dc_ld_mshr_s4;
@@ -295,6 +297,7 @@ module lk_dc #(
           .dc_ld_word_s4(dc_ld_word_s4[pipe*LK_XLEN+:LK_XLEN])
       );
       assign touch_valid[pipe] = s3_valid[pipe] && s3_hit[pipe] && s3_served[pipe];
+      assign dc_ld_hit_s3[pipe] = s3_valid[pipe] && s3_hit[pipe];
       assign touch_set[pipe*LK_DC_SET_W+:LK_DC_SET_W] = s3_line[pipe*LW+:LK_DC_SET_W];
     end
   endgenerate
@@ -378,6 +381,7 @@ module lk_dc #(
   wire [LK_DC_SET_W-1:0] own_alloc_set;
   wire [LK_DC_WAY_W-1:0] own_alloc_way;
   wire [T-1:0] own_alloc_busy;
+  wire [T*LW-1:0] own_pend_line;
   wire [T*(IW+1)-1:0] own_space;
   wire own_flag_valid;
   wire [IW-1:0] own_flag_id;
@@ -430,6 +434,7 @@ module lk_dc #(
       .own_alloc_set(own_alloc_set),
       .own_alloc_way(own_alloc_way),
       .own_alloc_busy(own_alloc_busy),
+      .own_pend_line(own_pend_line),
       .own_space(own_space),
       .own_flag_valid(own_flag_valid),
       .own_flag_id(own_flag_id),
@@ -775,6 +780,7 @@ module lk_dc #(
       .own_alloc_set(own_alloc_set),
       .own_alloc_way(own_alloc_way),
       .own_alloc_busy(own_alloc_busy),
+      .own_pend_line(own_pend_line),
       .own_space(own_space),
       .own_flag_valid(own_flag_valid),
       .own_flag_id(own_flag_id),

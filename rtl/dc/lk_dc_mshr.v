@@ -19,6 +19,7 @@ module lk_dc_mshr (
     own_alloc_set,
     own_alloc_way,
     own_alloc_busy,
+    own_pend_line,
     own_space,
     own_flag_valid,
     own_flag_id,
@@ -108,6 +109,7 @@ module lk_dc_mshr (
   input wire [LK_DC_SET_W-1:0] own_alloc_set;
   input wire [LK_DC_WAY_W-1:0] own_alloc_way;
   output wire [T-1:0] own_alloc_busy;
+  output wire [T*LW-1:0] own_pend_line;
   output reg [T*(IW+1)-1:0] own_space;
   input wire own_flag_valid;
   input wire [IW-1:0] own_flag_id;
@@ -186,6 +188,7 @@ module lk_dc_mshr (
   assign mshr_valid = valid_q;
   assign mshr_line = line_q;
   assign own_alloc_busy = pend_valid_q;
+  assign own_pend_line = pend_line_q;
   wire rsp_mshr = rsp_id < LK_MSHRS;
   wire [IW-1:0] rsp_entry = rsp_id[IW-1:0];
 

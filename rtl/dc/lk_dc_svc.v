@@ -64,6 +64,7 @@ module lk_dc_svc (
     own_alloc_set,
     own_alloc_way,
     own_alloc_busy,
+    own_pend_line,
     own_space,
     own_flag_valid,
     own_flag_id,
@@ -193,6 +194,7 @@ module lk_dc_svc (
   output reg [LK_DC_SET_W-1:0] own_alloc_set;
   output reg [LK_DC_WAY_W-1:0] own_alloc_way;
   input wire [T-1:0] own_alloc_busy;
+  input wire [T*LW-1:0] own_pend_line;
   input wire [T*(IW+1)-1:0] own_space;
   output reg own_flag_valid;
   output reg [IW-1:0] own_flag_id;
@@ -431,6 +433,7 @@ module lk_dc_svc (
   reg wb_held_index;
   reg mshr_hit;
   reg [IW-1:0] mshr_hit_id;
+  reg pend_hit;
   reg pipe_miss_same;
   reg snoop_waits_here;
 
@@ -455,6 +458,10 @@ module lk_dc_svc (
         mshr_hit = 1'b1;
         mshr_hit_id = entry[IW-1:0];
       end
+    end
+    pend_hit = 1'b0;
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      if (own_alloc_busy[thread] && own_pend_line[thread*LW+:LW] == line_q) pend_hit = 1'b1;
     end
     pipe_miss_same = 1'b0;
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
@@ -608,6 +615,9 @@ module lk_dc_svc (
           else own_done_now = 1'b1;
         end else if (mshr_hit) begin
           own_flag_valid = 1'b1;
+        end else if (pend_hit) begin
+          // Join the line waiting in either thread's allocation register. Its MSHR ends with
+          // dc_sb_own_done for the line, which serves both requests.
         end else if (own_alloc_busy[own_sel_q] || pipe_miss_same) begin
           own_retry_now = 1'b1;
         end else begin

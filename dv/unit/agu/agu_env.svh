@@ -82,16 +82,27 @@ end
 
 // L1 LOAD PORT MODEL
 // The PA of stage 2 is registered, and the stage 3 result is registered
-// for stage 4.
+// for stage 4. The tag hit shown in stage 3 agrees with the stage 4
+// outcome: MISS and MSHR replays missed the tags, a BANK replay may have
+// hit or missed, and without a translation the tags were compared with a
+// meaningless PA.
 logic [ 1:0] dc_v3;
 logic [39:0] dc_pa3[2];
 
 always @(posedge clk or negedge rst_n) begin
   if (!rst_n) begin
     dc_v3 <= 2'b00;
+    dc_ld_hit_s3 <= 2'b00;
     dc_ld_replay_s4 <= 2'b00;
   end else begin
     for (int pipe = 0; pipe < 2; pipe++) begin
+      logic [36:0] word2;
+      word2 = dc_ld_pa_s2[pipe*40+3+:37];
+      if (!dc_ld_valid_s2[pipe]) dc_ld_hit_s3[pipe] <= 1'b0;
+      else if (!dc_ld_xlat_s2[pipe]) dc_ld_hit_s3[pipe] <= 1'($urandom_range(0, 1));
+      else if (!dc_held(word2, cycle + 1)) dc_ld_hit_s3[pipe] <= 1'b1;
+      else if (dc_tab[word2] == RPL_BANK) dc_ld_hit_s3[pipe] <= 1'($urandom_range(0, 1));
+      else dc_ld_hit_s3[pipe] <= 1'b0;
       dc_v3[pipe] <= dc_ld_valid_s2[pipe] && dc_ld_xlat_s2[pipe];
       dc_pa3[pipe] <= dc_ld_pa_s2[pipe*40+:40];
       dc_ld_replay_s4[pipe] <= dc_v3[pipe] && dc_held(dc_pa3[pipe][39:3], cycle);

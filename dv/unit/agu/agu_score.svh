@@ -428,6 +428,27 @@ function automatic int loads_in(int thread, longint when, int last_stage);
   return count;
 endfunction
 
+// Halves of a thread that can still take an MSHR: those in stages 1 and 2,
+// and those in stage 3 for which the L1 shows no tag hit. The lower half of
+// a split in stage 1 also stands for its upper half, which follows it
+// without a ready.
+function automatic int mshr_candidates(int thread, longint when);
+  int count;
+  count = 0;
+  foreach (accs[id]) begin
+    if (accs[id].store || accs[id].thread != thread) continue;
+    if (accs[id].kill_at >= 0 && accs[id].kill_at < when) continue;
+    for (int half = 0; half <= int'(accs[id].split); half++) begin
+      longint stage;
+      stage = when - accs[id].s1 - half + 1;
+      if (stage == 1 || stage == 2) count++;
+      if (stage == 1 && half == 0 && accs[id].split) count++;
+      if (stage == 3 && !dc_ld_hit_s3[accs[id].pipe]) count++;
+    end
+  end
+  return count;
+endfunction
+
 // Loads of a thread whose stage 4 in this cycle ends in a replay insert.
 function automatic int inserts_in(int thread, longint when);
   int count;
@@ -609,8 +630,8 @@ task automatic monitor_cycle();
     if (rei_next[pipe] && rei_next_thread[pipe] == thread) entering++;
     if (thr_active[1-thread]) begin
       int quota;
-      quota = LK_MSHR_QUOTA_SHARED - int'(dc_mshr_count[thread*4+:4]) - loads_in(thread, cycle, 3) -
-          entering;
+      quota = LK_MSHR_QUOTA_SHARED - int'(dc_mshr_count[thread*4+:4]) -
+          mshr_candidates(thread, cycle) - entering;
       if (quota < room[thread]) room[thread] = quota;
     end
   end

@@ -479,6 +479,45 @@ task automatic reset_in_traffic();
   quiesce();
 endtask
 
+// MSHR QUOTA WITH L1 HITS
+// With the sibling active and no MSHR held, a thread whose loads all hit
+// the L1 must take two loads in almost every cycle, because its stage 3
+// hits leave the quota count. The 240 loads may take at most 124 cycles
+// from the first transfer, where counting every stage 3 load would need
+// 160.
+task automatic quota_hit_rate_check();
+  longint first;
+  longint last;
+  int taken;
+  logic [35:0] vpn;
+  quiesce();
+  clear_tables();
+  thr_active = 2'b11;
+  dc_mshr_count = 8'h00;
+  resume();
+  vpn = vpn_pool[0][1];
+  for (int i = 0; i < 120; i++)
+    for (int pipe = 0; pipe < 2; pipe++)
+      directed_ld[pipe].push_back('{1'b1, 0, 0, 8'h00, {16'h0, vpn, 12'((i * 2 + pipe) * 8)}, 3, 1'b0});
+  first = -1;
+  last  = -1;
+  taken = 0;
+  while (directed_ld[0].size() > 0 || directed_ld[1].size() > 0 || pend[0].valid || pend[1].valid) begin
+    @(negedge clk);
+    #1;
+    for (int pipe = 0; pipe < 2; pipe++)
+      if (ld_valid[pipe] && ld_ready[pipe*2+ld_thread[pipe]]) begin
+        taken++;
+        if (first < 0) first = cycle;
+        last = cycle;
+      end
+  end
+  if (taken != 240 || last - first + 1 > 124)
+    fail($sformatf("quota with hits: %0d loads in %0d cycles", taken, last - first + 1));
+  $display("quota with hits: %0d loads in %0d cycles", taken, last - first + 1);
+  wait_cycles(8);
+endtask
+
 task automatic drain();
   clear_tables();
   resume();
@@ -586,6 +625,7 @@ initial begin
   credit_force = -1;
 
   $display("phase: MSHR quota");
+  random_tables(3);
   quota_random = 1;
   thr_active   = 2'b11;
   resume();
@@ -600,6 +640,9 @@ initial begin
   quota_random = 0;
   dc_mshr_count = 8'h00;
   thr_active = 2'b11;
+
+  $display("phase: MSHR quota with L1 hits");
+  quota_hit_rate_check();
 
   $display("phase: faults and non-canonical addresses");
   noncanonical_on = 1;

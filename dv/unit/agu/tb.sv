@@ -166,6 +166,7 @@ module tb;
   wire [1:0] dc_ld_thread_s2;
   wire [79:0] dc_ld_pa_s2;
   wire [1:0] dc_ld_xlat_s2;
+  logic [1:0] dc_ld_hit_s3;
   logic [1:0] dc_ld_replay_s4;
   logic [5:0] dc_ld_reason_s4;
   logic [7:0] dc_ld_mshr_s4;
@@ -339,6 +340,7 @@ module tb;
       .dc_ld_thread_s2     (dc_ld_thread_s2),
       .dc_ld_pa_s2         (dc_ld_pa_s2),
       .dc_ld_xlat_s2       (dc_ld_xlat_s2),
+      .dc_ld_hit_s3        (dc_ld_hit_s3),
       .dc_ld_replay_s4     (dc_ld_replay_s4),
       .dc_ld_reason_s4     (dc_ld_reason_s4),
       .dc_ld_mshr_s4       (dc_ld_mshr_s4),

@@ -90,6 +90,7 @@ class dc_env;
     active_q = vif.thread_active;
 
     ld.sample_s4();
+    ld.sample_s3();
 
     // An MSHR granted S with an ownership request waiting may go on with an UPGRADE under the same id.
     skip_count = 0;
@@ -160,7 +161,7 @@ class dc_env;
     if ($isunknown({vif.l2_req_valid, vif.snp_ready, vif.snp_rsp_valid, vif.dc_sb_lock_ready, vif.dc_sb_wr_ready,
                     vif.dc_sb_own_ready, vif.dc_sb_lock_rsp_valid, vif.dc_sb_wr_done_valid, vif.dc_sb_own_done_valid,
                     vif.dc_sb_lev_valid, vif.dc_sbw_valid, vif.dc_fill_done_valid, vif.dc_mshr_free, vif.dc_mshr_count,
-                    vif.dc_sb_hold_snoop, vif.dc_sb_bank_busy}))
+                    vif.dc_ld_hit_s3, vif.dc_sb_hold_snoop, vif.dc_sb_bank_busy}))
       dc_log::error("unknown value on a valid, ready or count output of the L1");
     for (int p = 0; p < 2; p++)
     if (ld.s4[p] != null && $isunknown({vif.dc_ld_replay_s4[p], vif.dc_ld_replay_s4[p] ? vif.dc_ld_reason_s4[p*3+:3] :

@@ -10,6 +10,7 @@ interface dc_if (
   logic [1:0] dc_ld_thread_s2;
   logic [79:0] dc_ld_pa_s2;
   logic [1:0] dc_ld_xlat_s2;
+  logic [1:0] dc_ld_hit_s3;
   logic [1:0] dc_ld_replay_s4;
   logic [5:0] dc_ld_reason_s4;
   logic [7:0] dc_ld_mshr_s4;

@@ -12,6 +12,7 @@ class dc_load;
   bit pend_s2;
   bit [63:0] pend_value_s2;
   bit in_l1_s2;  // the L2 lists the line in the L1 at stage 2
+  bit hit_s3;  // the L1 showed a tag hit in stage 3
   int outcomes[$];  // 0 data, 1 miss, 2 bank replay, 3 MSHR replay
   bit done;
   bit dropped;
@@ -162,6 +163,12 @@ class dc_ld_agent;
         continue;
       end
 
+      if (load.hit_s3 && replay && reason != LK_RPL_BANK)
+        dc_log::error($sformatf("pipe %0d load %0d: tag hit in stage 3, then replay reason %0d", p, load.serial,
+                                reason));
+      if (!load.hit_s3 && !replay)
+        dc_log::error($sformatf("pipe %0d load %0d: data without a tag hit in stage 3", p, load.serial));
+
       if (!replay) begin
         bit [63:0] seen = vif.dc_ld_word_s4[p*64+:64];
         load.outcomes.push_back(0);
@@ -244,6 +251,15 @@ class dc_ld_agent;
         dc_log::error($sformatf("pipe %0d load %0d: replay with reason %0d", p, load.serial, reason));
         retry(load, 1);
       end
+    end
+  endfunction
+
+  // STAGE 3 TAG HIT
+  function void sample_s3();
+    if (!vif.rst_n) return;
+    for (int p = 0; p < 2; p++) begin
+      if (s3[p] != null) s3[p].hit_s3 = vif.dc_ld_hit_s3[p];
+      else if (vif.dc_ld_hit_s3[p]) dc_log::error($sformatf("pipe %0d: tag hit with no load in stage 3", p));
     end
   endfunction
 

@@ -587,3 +587,105 @@ task automatic phase_own_quota();
   quiesce("ownership quota");
   flush_all("ownership quota");
 endtask
+
+// OWNERSHIP OF ONE LINE BY BOTH THREADS
+bit [33:0] race_line;
+bit race_on;
+int race_requests[4];  // by request opcode
+
+always @(posedge clk)
+  if (race_on && rst_n && bus.l2_req_valid && bus.l2_req_ready && bus.l2_req_line == race_line)
+    race_requests[bus.l2_req_opcode]++;
+
+// The entry skips its lock and is shown to the L1 from the next falling edge on.
+function automatic void ask_ownership(int thread, bit [33:0] line);
+  dc_sb_entry entry;
+  bit [511:0] data = '0;
+  int word = $urandom_range(0, 7);
+
+  if (env.sb.own_reg[thread] >= 0) begin
+    dc_log::error($sformatf("ownership request of thread %0d for line %h finds the request register full", thread,
+                            line));
+    return;
+  end
+  data[word*64+:64] = {$urandom(), $urandom()};
+  entry = env.sb.add_store(thread, line, 64'hff << (8 * word), data);
+  entry.state = SB_OWNREQ;
+  env.sb.own_reg[thread] = entry.index;
+endfunction
+
+// A line absent from the L1 gets one GETM, or one GETS that the ownership requests join, followed
+// by at most one UPGRADE. A line in S gets one UPGRADE.
+function automatic void check_race(string what, bit shared, bit load_miss);
+  int gets = race_requests[LK_L2_GETS];
+  int getms = race_requests[LK_L2_GETM];
+  int upgrades = race_requests[LK_L2_UPGRADE];
+  bit ok;
+
+  if (shared) ok = gets == 0 && getms == 0 && upgrades == 1;
+  else if (!load_miss) ok = gets == 0 && getms == 1 && upgrades == 0;
+  else ok = (gets == 0 && getms == 1 && upgrades == 0) || (gets == 1 && getms == 0 && upgrades <= 1);
+  if (!ok)
+    env.l2.line_error(race_line, $sformatf("%s: %0d GETS, %0d GETM and %0d UPGRADE for line %h", what, gets, getms,
+                                           upgrades, race_line));
+endfunction
+
+// Every word is read back against the reference, and the L2 takes the line back for the next round.
+task automatic end_race_round();
+  race_on = 0;
+  for (int word = 0; word < 8; word++) void'(env.ld.add(word % 2, race_line, word));
+  quiesce("ownership race");
+  env.l2.push_op(race_line, OP_FLUSH, dc_log::cycle);
+  quiesce("ownership race");
+  // One dc_sb_own_done serves every request for the line, so requests that joined leave counts behind.
+  env.sb.own_out.delete(race_line);
+endtask
+
+task automatic phase_own_race();
+  int grant_s = env.l2.grant_s_pct;
+  longint start;
+
+  // Both threads ask for one line in the same cycle or up to eight cycles apart.
+  race_line = make_line(8'h45, 120);
+  for (int shared = 0; shared < 2; shared++)
+    for (int gap = 0; gap <= 8; gap++)
+      for (int load_miss = 0; load_miss < 2 - shared; load_miss++)
+        for (int first = 0; first < 2; first++) begin
+          string what = $sformatf("%s line, thread %0d first, gap %0d%s", shared ? "shared" : "absent", first, gap,
+                                  load_miss ? ", load miss between" : "");
+          if (shared) begin
+            env.l2.grant_s_pct = 100;
+            void'(env.ld.add(first, race_line, 0));
+            quiesce("ownership race");
+            env.l2.grant_s_pct = grant_s;
+          end
+          race_requests = '{0, 0, 0, 0};
+          race_on = 1;
+          start = dc_log::cycle;
+          ask_ownership(first, race_line);
+          if (load_miss)
+            void'(env.ld.add_fixed($urandom_range(0, 1), $urandom_range(0, 1), race_line, $urandom_range(0, 7),
+                                   start + 2 + $urandom_range(0, gap)));
+          tick(gap);
+          ask_ownership(1 - first, race_line);
+          quiesce("ownership race");
+          check_race(what, shared, load_miss);
+          end_race_round();
+        end
+
+  // A load miss of one thread meets the other thread's request, from six cycles before to ten after.
+  race_line = make_line(8'h13, 121);
+  for (int offset = -6; offset <= 10; offset++)
+    for (int thread = 0; thread < 2; thread++) begin
+      race_requests = '{0, 0, 0, 0};
+      race_on = 1;
+      start = dc_log::cycle + 8;
+      void'(env.ld.add_fixed((offset + 6) % 2, 1 - thread, race_line, $urandom_range(0, 7), start + offset));
+      while (dc_log::cycle < start) tick();
+      ask_ownership(thread, race_line);
+      quiesce("ownership race");
+      check_race($sformatf("load miss of thread %0d at offset %0d", 1 - thread, offset), 0, 1);
+      end_race_round();
+    end
+  flush_all("ownership race");
+endtask

@@ -26,6 +26,7 @@ module tb;
       .dc_ld_thread_s2(bus.dc_ld_thread_s2),
       .dc_ld_pa_s2(bus.dc_ld_pa_s2),
       .dc_ld_xlat_s2(bus.dc_ld_xlat_s2),
+      .dc_ld_hit_s3(bus.dc_ld_hit_s3),
       .dc_ld_replay_s4(bus.dc_ld_replay_s4),
       .dc_ld_reason_s4(bus.dc_ld_reason_s4),
       .dc_ld_mshr_s4(bus.dc_ld_mshr_s4),
@@ -200,6 +201,8 @@ module tb;
     phase_snoop_no_wait();
     $display("cycle %0d: ownership quota", dc_log::cycle);
     phase_own_quota();
+    $display("cycle %0d: ownership race", dc_log::cycle);
+    phase_own_race();
     $display("cycle %0d: random", dc_log::cycle);
     phase_random();
 

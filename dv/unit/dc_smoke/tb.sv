@@ -33,6 +33,7 @@ module tb;
   logic [1:0] dc_ld_thread_s2;
   logic [79:0] dc_ld_pa_s2;
   logic [1:0] dc_ld_xlat_s2;
+  wire [1:0] dc_ld_hit_s3;
   wire [1:0] dc_ld_replay_s4;
   wire [5:0] dc_ld_reason_s4;
   wire [7:0] dc_ld_mshr_s4;
@@ -334,6 +335,7 @@ module tb;
   task automatic load_on(input int pipe, input bit [39:0] pa, input bit thread, input bit xlat,
                          output outcome_t outcome, output bit [63:0] data, output bit [3:0] mshr);
     int stage3_cycle;
+    bit hit_s3;
     @(negedge clk);
     dc_ld_valid_s1[pipe] = 1'b1;
     dc_ld_index_s1[pipe*9+:9] = pa[11:3];
@@ -346,6 +348,7 @@ module tb;
     @(negedge clk);
     dc_ld_valid_s2[pipe] = 1'b0;
     stage3_cycle = cycle;
+    hit_s3 = dc_ld_hit_s3[pipe];
     @(negedge clk);
     data = dc_ld_word_s4[pipe*64+:64];
     mshr = dc_ld_mshr_s4[pipe*4+:4];
@@ -354,6 +357,9 @@ module tb;
     else if (dc_ld_reason_s4[pipe*3+:3] == LK_RPL_BANK) outcome = OUT_BANK;
     else if (dc_ld_reason_s4[pipe*3+:3] == LK_RPL_MSHR) outcome = OUT_MSHR;
     else `DC_ERROR(("load %h: replay reason %0d", pa, dc_ld_reason_s4[pipe*3+:3]))
+    // Stage 3 shows the tag hit that the outcome implies.
+    if (xlat && (outcome == OUT_HIT && !hit_s3 || (outcome == OUT_MISS || outcome == OUT_MSHR) && hit_s3))
+      `DC_ERROR(("load %h: outcome %0d after a stage 3 tag hit of %b", pa, outcome, hit_s3))
     // A load that waits on an MSHR must see its fill done in its stage 3 cycle or later.
     if (outcome == OUT_MISS && xlat && last_fill[mshr] < stage3_cycle) begin
       wake_waits.push_back('{mshr, stage3_cycle});
