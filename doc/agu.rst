@@ -530,7 +530,7 @@ exchanges with it.
      - out
      - its PA[39:6], register
    * - ``dis_probe_replay_s3``, ``dis_probe_slot_s3``
-     - 2, 2 x 2
+     - 2, 2 x 3
      - in
      - a search of the thread is pending on the line, and its probe slot
    * - ``agu_sta_valid_s3``, ``agu_sta_thread_s3``, ``agu_sta_rob_s3``, ``agu_sta_sq_s3``

@@ -6,7 +6,7 @@ must search the load queue, and turns the search results into violations.
 Each thread has a counting Bloom filter over the lines of its resident loads.
 A store of the thread probes the filter at S3 and searches the LQ store CAM at
 S4 on a hit. Snoop invalidations, evictions and the sibling's store buffer
-writes enter a four-entry probe queue, take an LQ snapshot in their event
+writes enter an eight-entry probe queue, take an LQ snapshot in their event
 cycle, probe the filter when their turn comes and then run the LQ line CAM.
 The unit reports at most one violation per cycle to the flush controller.
 
@@ -100,7 +100,7 @@ and is not used.
 Entries and snapshots
 ~~~~~~~~~~~~~~~~~~~~~
 
-The queue has ``LK_PROBE_QUEUE`` (4) entries, and entry ``s`` owns LQ
+The queue has ``LK_PROBE_QUEUE`` (8) entries, and entry ``s`` owns LQ
 snapshot slot ``s``. An entry holds its thread, its line, the line's two
 filter indices and its age. Up to three entries arrive in one cycle, in the
 order invalidation thread 0, invalidation thread 1, store buffer write, and
@@ -230,7 +230,7 @@ the low bits.
      - out
      - insert made, to the LQ, index_a in the low bits
    * - ``dis_probe_replay_s3``, ``dis_probe_slot_s3``
-     - P, P x 2
+     - P, P x 3
      - out
      - the stage 3 half replays on a pending search, and its slot
    * - ``rm_thread``, ``rm_flt_valid``, ``rm_flt_idx``
@@ -278,11 +278,11 @@ the low bits.
      - out
      - room for a store buffer write sent in this cycle
    * - ``lsnap_valid``, ``lsnap_thread``
-     - 4, 4
+     - 8, 8
      - out
      - capture the thread's snapshot into each marked slot
    * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
-     - 1, 2, 34
+     - 1, 3, 34
      - out
      - line search, from registers
    * - ``lcam_hit``, ``lcam_ld_rob``, ``lcam_ld_pc``
@@ -290,7 +290,7 @@ the low bits.
      - in
      - oldest load to flush (LQ)
    * - ``dis_probe_pending``, ``dis_probe_done``
-     - 2, 4
+     - 2, 8
      - out
      - a search of the thread is pending, the slot's search ended (register)
    * - ``kill_valid``, ``kill_rob``

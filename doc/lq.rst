@@ -196,7 +196,7 @@ Line CAM and snapshots
 ----------------------
 
 A line search is judged against the LQ as it stood at its event. The LQ
-keeps four snapshot slots, one per probe queue entry. In the event cycle the
+keeps eight snapshot slots, one per probe queue entry. In the event cycle the
 probe queue marks each slot it writes (``lsnap_valid``, one bit per slot) with
 the thread of that slot (``lsnap_thread``). An invalidation is probed for both
 threads, so up to three slots are written in one cycle. For each marked slot
@@ -402,7 +402,7 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - oldest stale load, register
      - c+1 (S5)
    * - ``lsnap_valid``, ``lsnap_thread``
-     - 4, 4
+     - 8, 8
      - in
      - capture a snapshot of the slot's thread into each marked slot at a
        line event
@@ -415,7 +415,7 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
        set (one lane per stage and pipe)
      - c
    * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
-     - 1, 2, 34
+     - 1, 3, 34
      - in
      - line search against a snapshot
      - c

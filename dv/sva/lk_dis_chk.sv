@@ -138,7 +138,7 @@ module lk_dis_queue_chk #(
     dis_probe_done
 );
 
-  localparam Q = 4;
+  localparam Q = 8;
 
   input logic clk;
   input logic rst_n;
@@ -153,9 +153,9 @@ module lk_dis_queue_chk #(
   input logic [Q-1:0] waiting_q;
   input logic [Q-1:0] probe_hot;
   input logic lcam_valid;
-  input logic [1:0] lcam_slot;
+  input logic [2:0] lcam_slot;
   input logic result_valid;
-  input logic [1:0] result_slot;
+  input logic [2:0] result_slot;
   input logic [Q-1:0] line_done;
   input logic [1:0] pend_q;
   input logic wr_seen;

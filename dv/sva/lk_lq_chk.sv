@@ -87,8 +87,8 @@ module lk_lq_chk #(
   input logic [11:0] cmt_kind;
   input logic [1:0] kill_valid;
   input logic [15:0] kill_rob;
-  input logic [3:0] lsnap_valid;
-  input logic [3:0] lsnap_thread;
+  input logic [LK_PROBE_QUEUE-1:0] lsnap_valid;
+  input logic [LK_PROBE_QUEUE-1:0] lsnap_thread;
   input logic [3:0] lsnap_pipe_valid;
   input logic [4*IW-1:0] lsnap_pipe_lq;
   input logic [3:0] lsnap_pipe_half;

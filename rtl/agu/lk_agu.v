@@ -198,7 +198,7 @@ module lk_agu #(
   localparam CW = LK_RPL_IDX_W + 1;
   localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
   localparam INDEX_W = LK_PAGE_OFF_W - LK_WORD_OFF_W;
-  localparam SLOT_W = 2;
+  localparam SLOT_W = $clog2(LK_PROBE_QUEUE);
   localparam SNAP_LANES = 2 * P;
 
   input wire clk;

@@ -113,7 +113,7 @@ module lk_agu_ld_pipe #(
   localparam T = LK_THREADS;
   localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
   localparam INDEX_W = LK_PAGE_OFF_W - LK_WORD_OFF_W;
-  localparam SLOT_W = 2;
+  localparam SLOT_W = $clog2(LK_PROBE_QUEUE);
 
   input wire clk;
   input wire rst_n;

@@ -75,7 +75,7 @@ module lk_agu_wb #(
 
   localparam IW = LK_LQ_IDX_W;
   localparam JW = LK_SQ_IDX_W;
-  localparam SLOT_W = 2;
+  localparam SLOT_W = $clog2(LK_PROBE_QUEUE);
 
   input wire clk;
 

@@ -176,7 +176,7 @@ localparam LK_RPL_WAIT_MAX = 4;  // store data, partial overlap and atomic waits
 // DISAMBIGUATION AND PREDICTION
 localparam LK_FLT_HASHES = 2;
 localparam LK_FLT_CNT_W = 3;
-localparam LK_PROBE_QUEUE = 4;
+localparam LK_PROBE_QUEUE = 8;
 localparam LK_SSIT_ENTRIES = 1024;
 localparam LK_SSIT_IDX_W = 10;
 localparam LK_LFST_ENTRIES = 64;

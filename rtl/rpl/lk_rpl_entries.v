@@ -74,7 +74,7 @@ module lk_rpl_entries #(
   localparam IW = LK_LQ_IDX_W;
   localparam RW = LK_ROB_W;
   localparam CW = LK_RPL_IDX_W + 1;
-  localparam PROBE_W = 2;
+  localparam PROBE_W = $clog2(LK_PROBE_QUEUE);
 
   input wire clk;
   input wire rst_n;

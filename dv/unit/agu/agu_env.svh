@@ -25,7 +25,8 @@ always_comb begin
     logic [34:0] key;
     key = {agu_flt_thread_s3[pipe], agu_flt_line_s3[pipe*34+:34]};
     dis_probe_replay_s3[pipe] = probe_held(key, cycle);
-    dis_probe_slot_s3[pipe*2+:2] = probe_held(key, cycle) ? 2'(probe_tab[key]) : 2'd0;
+    dis_probe_slot_s3[pipe*PROBE_SLOT_W+:PROBE_SLOT_W] =
+        probe_held(key, cycle) ? PROBE_SLOT_W'(probe_tab[key]) : '0;
   end
 end
 

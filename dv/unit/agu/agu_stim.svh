@@ -225,7 +225,7 @@ task automatic random_tables(int level);
           if (word >= 8 && word < 504) continue;
           paword = {frame, 9'(word)};
           if ($urandom_range(0, 99) < 3 * level) begin
-            probe_tab[{1'(thread), paword[36:3]}] = $urandom_range(0, 3);
+            probe_tab[{1'(thread), paword[36:3]}] = $urandom_range(0, LK_PROBE_QUEUE - 1);
             probe_end[{1'(thread), paword[36:3]}] = cycle + $urandom_range(10, 300);
           end
           if ($urandom_range(0, 99) < 10 * level) begin

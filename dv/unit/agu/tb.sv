@@ -12,6 +12,7 @@ module tb;
   localparam IW = LK_LQ_IDX_W;
   localparam JW = LK_SQ_IDX_W;
   localparam WATCHDOG = 400000;
+  localparam PROBE_SLOT_W = $clog2(LK_PROBE_QUEUE);
   localparam LQ_PER_THREAD = LQ_ENTRIES / 2;
   localparam SQ_PER_THREAD = SQ_ENTRIES / 2;
 
@@ -178,7 +179,7 @@ module tb;
   wire [1:0] agu_flt_half_s3;
   wire [67:0] agu_flt_line_s3;
   logic [1:0] dis_probe_replay_s3;
-  logic [3:0] dis_probe_slot_s3;
+  logic [2*PROBE_SLOT_W-1:0] dis_probe_slot_s3;
   wire agu_sta_valid_s3;
   wire agu_sta_thread_s3;
   wire [7:0] agu_sta_rob_s3;

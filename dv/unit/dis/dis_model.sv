@@ -2,10 +2,11 @@
 package dis_model_pkg;
 
   `include "lk_h3_table.vh"
+  `include "lk_defs.vh"
 
   localparam int THREADS = 2;
   localparam int PIPES = 2;
-  localparam int SLOTS = 4;
+  localparam int SLOTS = LK_PROBE_QUEUE;
   localparam int RM_LANES = 5;
   localparam int COUNT_MAX = 7;
 

@@ -16,6 +16,7 @@ module tb;
   localparam FIW = LK_FLT_IDX_W;
   localparam HIW = 2 * FIW;
   localparam LINES = 12;
+  localparam SLOT_W = $clog2(LK_PROBE_QUEUE);
   localparam WATCHDOG = 400000;
 
   logic clk = 1'b0;
@@ -37,7 +38,7 @@ module tb;
   wire [1:0] s3_flt_half;
   wire [2*HIW-1:0] s3_flt_idx;
   wire [1:0] dis_probe_replay_s3;
-  wire [3:0] dis_probe_slot_s3;
+  wire [2*SLOT_W-1:0] dis_probe_slot_s3;
   logic [4:0] rm_thread;
   logic [9:0] rm_flt_valid;
   logic [10*HIW-1:0] rm_flt_idx;
@@ -68,16 +69,16 @@ module tb;
   logic dc_sb_wr_ready;
   logic [7:0] sb_dc_wr_banks;
   wire dis_sb_ready;
-  wire [3:0] lsnap_valid;
-  wire [3:0] lsnap_thread;
+  wire [LK_PROBE_QUEUE-1:0] lsnap_valid;
+  wire [LK_PROBE_QUEUE-1:0] lsnap_thread;
   wire lcam_valid;
-  wire [1:0] lcam_slot;
+  wire [SLOT_W-1:0] lcam_slot;
   wire [33:0] lcam_line;
   logic lcam_hit;
   logic [7:0] lcam_ld_rob;
   logic [47:0] lcam_ld_pc;
   wire [1:0] dis_probe_pending;
-  wire [3:0] dis_probe_done;
+  wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
   logic [1:0] kill_valid;
   logic [15:0] kill_rob;
   wire dis_viol_valid;
@@ -228,7 +229,7 @@ module tb;
   bit scam_asked, lcam_asked;
   bit [7:0] scam_asked_rob;
   int lcam_asked_slot;
-  bit slot_thread[4];
+  bit slot_thread[LK_PROBE_QUEUE];
   bit force_scam, force_lcam;
   bit forced_scam_hit, forced_lcam_hit;
   bit [7:0] forced_scam_rob, forced_lcam_rob;
@@ -259,7 +260,7 @@ module tb;
   int cov_sb_blocked = 0;
   int cov_queue_full = 0;
   int cov_three_arrivals = 0;
-  int cov_slot_used[4] = '{0, 0, 0, 0};
+  int cov_slot_used[LK_PROBE_QUEUE] = '{default: 0};
   int cov_needless = 0;
   int cov_held = 0;
   int cov_mode_entered = 0;
@@ -561,8 +562,8 @@ module tb;
       if (dis_probe_replay_s3[p] !== out.replay[p])
         fail($sformatf("pipe %0d probe replay %b, model %b", p, dis_probe_replay_s3[p],
                        out.replay[p]));
-      else if (out.replay[p] && dis_probe_slot_s3[p*2+:2] !== 2'(out.replay_slot[p]))
-        fail($sformatf("pipe %0d replay slot %0d, model %0d", p, dis_probe_slot_s3[p*2+:2],
+      else if (out.replay[p] && dis_probe_slot_s3[p*SLOT_W+:SLOT_W] !== SLOT_W'(out.replay_slot[p]))
+        fail($sformatf("pipe %0d replay slot %0d, model %0d", p, dis_probe_slot_s3[p*SLOT_W+:SLOT_W],
                        out.replay_slot[p]));
     end
     if (flt_walk_ready !== out.walk_ready) fail("flt_walk_ready differs from the model");
@@ -572,7 +573,7 @@ module tb;
              (scam_thread !== out.scam_thread || scam_rob !== out.scam_rob ||
               scam_word !== out.scam_word || scam_mask !== out.scam_mask))
       fail("store CAM fields differ from the model");
-    for (int s = 0; s < 4; s++) begin
+    for (int s = 0; s < LK_PROBE_QUEUE; s++) begin
       if (lsnap_valid[s] !== out.lsnap_valid[s] ||
           (out.lsnap_valid[s] && lsnap_thread[s] !== out.lsnap_thread[s]))
         fail($sformatf("slot %0d snapshot %b/%b, model %b/%b", s, lsnap_valid[s], lsnap_thread[s],
@@ -582,7 +583,7 @@ module tb;
     end
     if (lcam_valid !== out.lcam_valid)
       fail($sformatf("lcam_valid %b, model %b", lcam_valid, out.lcam_valid));
-    else if (out.lcam_valid && (lcam_slot !== 2'(out.lcam_slot) || lcam_line !== out.lcam_line))
+    else if (out.lcam_valid && (lcam_slot !== SLOT_W'(out.lcam_slot) || lcam_line !== out.lcam_line))
       fail($sformatf("line search slot %0d, model %0d", lcam_slot, out.lcam_slot));
     if (dis_lev_ready !== out.lev_ready)
       fail($sformatf("dis_lev_ready %b, model %b", dis_lev_ready, out.lev_ready));
@@ -625,7 +626,7 @@ module tb;
     if ((lsnap_valid[0] + lsnap_valid[1] + lsnap_valid[2] + lsnap_valid[3]) == 3)
       cov_three_arrivals++;
     if (dc_sb_lev_valid && dc_sb_lev_inv && dc_sbw_valid) cov_inv_and_sbw++;
-    for (int s = 0; s < 4; s++) if (lsnap_valid[s]) cov_slot_used[s]++;
+    for (int s = 0; s < LK_PROBE_QUEUE; s++) if (lsnap_valid[s]) cov_slot_used[s]++;
     if (|dut.u_viol.hold_valid_q) cov_held++;
     if (dis_viol_valid && dis_viol_store) cov_viol_store++;
     if (dis_viol_valid && !dis_viol_store) cov_viol_line++;
@@ -689,7 +690,7 @@ module tb;
     scam_asked_rob = scam_rob;
     lcam_asked = lcam_valid;
     lcam_asked_slot = lcam_slot;
-    for (int s = 0; s < 4; s++) if (lsnap_valid[s]) slot_thread[s] = lsnap_thread[s];
+    for (int s = 0; s < LK_PROBE_QUEUE; s++) if (lsnap_valid[s]) slot_thread[s] = lsnap_thread[s];
 
     // invalidations are decided only while the queue is ready
     inv_next = 0;
@@ -1006,6 +1007,13 @@ module tb;
     p_sta = 60;
     random_phase(RANDOM_CYCLES / 4);
 
+    $display("line events at the queue's full rate");
+    p_inv = 100;
+    p_write = 100;
+    p_full = 100;
+    p_lcam_hit = 80;
+    random_phase(RANDOM_CYCLES / 4);
+
     $display("dense loads and kills");
     p_inv = 20;
     p_write = 40;
@@ -1035,7 +1043,7 @@ module tb;
         cov_viol_store == 0 || cov_viol_line == 0 || cov_mode_entered == 0 ||
         cov_mode_left == 0 || cov_inv_and_sbw == 0)
       fail("a planned case was not reached");
-    for (int s = 0; s < 4; s++) if (cov_slot_used[s] == 0) fail($sformatf("slot %0d never used", s));
+    for (int s = 0; s < LK_PROBE_QUEUE; s++) if (cov_slot_used[s] == 0) fail($sformatf("slot %0d never used", s));
 
     if (errors == 0) $display("TEST PASSED");
     else $display("TEST FAILED: %0d errors", errors);
