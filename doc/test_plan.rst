@@ -58,7 +58,7 @@ agu            exists  splits and page crossings, sign extension, writeback cycl
                        arbitration, readies under credit and MSHR-quota pressure,
                        kills, exceptions and tval per half, against models of the
                        TLB, L1 load port, forwarding and replay queue
-dis            planned filter counts, saturation and drain, probe queue, snapshot
+dis            exists  filter counts, saturation and drain, probe queue, snapshot
                        capture, needless-search count
 dc             exists  independent class-based bench: both load ports, the drain
                        port and the L2 channels against an L2 directory model with
@@ -66,16 +66,22 @@ dc             exists  independent class-based bench: both load ports, the drain
                        memory model, pinned ways (R4), leaving lines (S1), LR spin
                        (S5), GRANTACK channel, reset in mid-traffic
 dc_smoke       exists  directed miss, hit, dirty eviction and snoop
+mdp            exists  predictions checked every cycle against a reference model,
+                       training, flush of one thread, same-cycle same-set lanes,
+                       the SSIT sweep after reset
+lsu_smoke      exists  bring-up of the wired top with a simple L2 responder: misses,
+                       hits, forwarding, drains, splits, flushes, counters
 ============== ======= ============================================================
 
-The MDP will be tested at the top level only. A unit test listed
+The MDP has its own test (``mdp``) against a reference model, and its
+training is exercised at the top by every violation. A unit test listed
 as existing is in ``dv/unit/tests.list``. ``make test`` reports whether it
 passes, and a failing one is listed in the known issues.
 
 Top-level testbench
 -------------------
 
-The testbench (planned) contains:
+The testbench (dv/top) contains:
 
 - a core model that allocates in program order over the four lanes, issues
   out of order with random delays, honours or ignores the dependence
@@ -93,6 +99,14 @@ Transactions use the language of the interface specification and can be
 read from files in ``dv/tests/cases/``, so a directed test is a case file
 plus the generic testbench.
 
+In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
+``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the
+known issues). ``rnd_mix`` runs as ``top_random``, ``rnd_isa`` as
+``top_trace``, ``rnd_reset`` as ``top_reset``, and the measurements as
+``top_perf``, ``top_isolation`` and ``top_filter``. Besides these, the case
+files ``dir_sta_ld_race_offsets`` (R1 at every offset), ``dir_alloc_lanes``
+(R10) and ``dir_probe_forward_event`` are run the same way.
+
 Directed tests
 --------------
 
@@ -101,21 +115,21 @@ The corner cases of the requirements:
 ===================== ======= ============================================================
 Test                  Status  Case
 ===================== ======= ============================================================
-dir_sta_ld_race       planned a store resolves while a younger load to the same line is in
+dir_sta_ld_race       exists  a store resolves while a younger load to the same line is in
                               the other pipe, at load offsets -3 to +3 from the store's
                               S2, for overlapping and disjoint bytes and for both halves
                               of a split store. Violation exactly three cycles after S2
                               for offsets -1 and below, forwarding or the stated replay
                               for 0 and above (R1, S2)
-dir_flt_saturate      planned a counter passes 7, every probe then searches, results are
+dir_flt_saturate      exists  a counter passes 7, every probe then searches, results are
                               unchanged, and the mode ends when the thread's
                               filter-resident loads have left
-dir_page_cross_fwd    planned a page-crossing load with one half forwarded from the SQ or
+dir_page_cross_fwd    exists  a page-crossing load with one half forwarded from the SQ or
                               store buffer and the other from the L1, both ways round (R3)
-dir_lr_sibling        planned the sibling's store to a reserved line makes the SC fail. A
+dir_lr_sibling        exists  the sibling's store to a reserved line makes the SC fail. A
                               sibling store to another line and the thread's own store to
                               the line leave it
-dir_flush_on_fill     planned a flush lands on a missing load at fill return offsets -2 to
+dir_flush_on_fill     exists  a flush lands on a missing load at fill return offsets -2 to
                               +2, and its LQ entry is reused at once
 ===================== ======= ============================================================
 
@@ -126,25 +140,25 @@ Test                     Status  Case
 ======================== ======= ============================================================
 dir_line_snapshot        planned both R2 cases with the probe queue held busy, and a sibling
                                  drain that writes several words of the line
-dir_page_cross_store     planned a page-crossing store drains to two frames (R3)
-dir_split_between_halves planned a store resolves between the halves of a split load (R3)
-dir_fill_pinned_set      planned a fill into a set whose other ways have an UPGRADE pending,
+dir_page_cross_store     exists  a page-crossing store drains to two frames (R3)
+dir_split_between_halves exists  a store resolves between the halves of a split load (R3)
+dir_fill_pinned_set      exists  a fill into a set whose other ways have an UPGRADE pending,
                                  an LR hold and a read-modify-write lock (R4)
-dir_replay_credit        planned the R6 sequence at LQ 32 and the default
+dir_replay_credit        exists  the R6 sequence at LQ 32 and the default
 dir_fence_litmus         planned fenced store buffering with a sibling writer and an outside
                                  writer (R7)
 dir_acquire_amo          planned loads after ``amoswap.w.aq`` that ran ahead (R7)
 dir_sfence_walk          planned walker response delayed past SFENCE.VMA and past a satp
                                  change (R8)
-dir_fwd_reuse            planned the R9 sequence at SQ 24 and the default
-dir_drain_leaving        planned a drain meets an eviction copy and a dirty snoop copy of its
+dir_fwd_reuse            exists  the R9 sequence at SQ 24 and the default
+dir_drain_leaving        exists  a drain meets an eviction copy and a dirty snoop copy of its
                                  line (S1)
-dir_fwd_sb_age           planned a load forwarded from the store buffer, the window moves
+dir_fwd_sb_age           exists  a load forwarded from the store buffer, the window moves
                                  past 128 ids, an older store resolves (S3). Also a committed
                                  store waiting in the SQ whose ROB id the core has reused
-dir_probe_commit         planned a delayed line search with an older same-line load replaying
+dir_probe_commit         exists  a delayed line search with an older same-line load replaying
                                  PROBE and a fence waiting (S4)
-dir_lr_spin_snoop        planned the core spins on LR and the snoop is answered within 64
+dir_lr_spin_snoop        exists  the core spins on LR and the snoop is answered within 64
                                  cycles of the first hold (S5)
 dir_reset                planned reset alone, in mid-traffic with every queue busy, release
                                  timing, and an access of every port in the first cycle after
@@ -176,7 +190,7 @@ dir_atomics       planned LR, SC and every AMO operation at both sizes, aq and r
 
 Each counterexample of the protocol models is a case file in
 ``dv/tests/cases/`` (these exist), replayed by the directed test of the same
-name (planned): ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
+name: ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
 ``dir_fill_pinned_set``, ``dir_fwd_sb_age``, ``dir_grantack_channel``,
 ``dir_lr_spin_snoop``, ``dir_probe_commit``, ``dir_probe_commit_backward``,
 ``dir_probe_other_line``, ``dir_probe_stage2`` and ``dir_sta_ld_race``. A
@@ -190,15 +204,15 @@ Those of these tests not listed above:
 ========================= ======= ====================================================
 Test                      Status  Case
 ========================= ======= ====================================================
-dir_drain_leaving_snoop   planned a drain meets a dirty snoop copy of its line, both
+dir_drain_leaving_snoop   exists  a drain meets a dirty snoop copy of its line, both
                                   snoop kinds (S1)
-dir_grantack_channel      planned a GRANTACK behind a request to a line that the L2
+dir_grantack_channel      exists  a GRANTACK behind a request to a line that the L2
                                   holds busy
-dir_probe_commit_backward planned a sibling drain between two same-line loads, the
+dir_probe_commit_backward exists  a sibling drain between two same-line loads, the
                                   older one replaying PROBE (R2, S4)
-dir_probe_other_line      planned an older load on another line does not make a
+dir_probe_other_line      exists  an older load on another line does not make a
                                   younger one stale (S4)
-dir_probe_stage2          planned a load in stage 2 at a sibling write counts as not
+dir_probe_stage2          exists  a load in stage 2 at a sibling write counts as not
                                   yet read (R2)
 ========================= ======= ====================================================
 
@@ -208,15 +222,15 @@ Random tests
 ============ ======= ============================================================
 Test         Status  Stimulus
 ============ ======= ============================================================
-rnd_mix      planned constrained-random transactions of both threads with every
+rnd_mix      exists  constrained-random transactions of both threads with every
                      kind of op, run on fixed seeds at the default sizes and at
                      LQ 32 and 96, SQ 24 and 64, and filters of 256 and 2048
                      counters
-rnd_isa      planned per-thread programs over disjoint data, compiled with the
+rnd_isa      exists  per-thread programs over disjoint data, compiled with the
                      RISC-V GCC, traced by the instruction-set simulator and
                      replayed out of order with random delays, checked against
                      the traced values
-rnd_reset    planned ``rnd_mix`` with resets at random points
+rnd_reset    exists  ``rnd_mix`` with resets at random points
 ============ ======= ============================================================
 
 Knobs of ``rnd_mix``:
@@ -247,7 +261,7 @@ Measured targets
 ----------------
 
 Each measurement is a test that fails when its target is missed. ``make
-perf`` runs them (planned) and prints the measured values.
+perf`` runs them and prints the measured values.
 
 ==================== ======================================================== ============
 Test                 Target                                                   Make target
