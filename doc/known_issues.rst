@@ -15,10 +15,6 @@ the run. A listed test that passes is reported so that its row can be removed.
      - A fence or acquire completion waits while its thread has any pending line
        search, not only the searches pending when it became ready. A steady
        stream of searches can delay it without bound.
-   * - Filter removal bandwidth
-     - The LQ hands the filter up to five removals a cycle (three commit pops and
-       two flush-walk entries, up to 20 counter decrements). Commit removals
-       cannot be throttled, so the filter must take all of them.
    * - Multi-word drain event
      - A store buffer entry written over several cycles is one line event whose
        search stays pending until after its last word. The pipeline model drains
@@ -34,11 +30,11 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Replay queue reference model
      - The ``rpl`` testbench model and the RTL follow one reading of the unit
        note, so that test is not independent of the design.
-   * - L1 ownership requests and snoops
-     - Store buffer ownership requests wait in a one-entry register and count
-       against the MSHR quota, so one thread's stores can hold back the
-       sibling's. The snoop engine and the fill installer each handle one line
-       at a time. The throughput cost has not been measured.
+   * - L1 snoops and fill installs
+     - The snoop engine and the fill installer each handle one line at a time,
+       and a fill install that must evict waits while the probe queue has no
+       room for its line event. The throughput cost beside a store-heavy
+       sibling has not been measured.
    * - L1 replacement observed only by a directed test
      - The independent ``dc`` bench does not check the victim choice. The PLRU
        order is checked by the replacement phase of ``dc_smoke`` only.
@@ -46,25 +42,9 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
-   * - Top level without disambiguation and prediction
-     - ``lk_dis`` is not built yet, and ``lk_mdp`` is built and tested on its own
-       but not instantiated. ``lk_lsu`` ties the inputs they will drive to their
-       idle values: no filter insert, no pending line search, no store or line
-       CAM search, no violation, a probe queue that always has room, and no
-       prediction. A load that runs ahead of an older store to the same bytes
-       keeps its stale value without a violation, and line events order no
-       loads. The top-level core model therefore keeps each load behind the
-       older store-kind ops of its thread on the same line, and behind older
-       same-line loads, fences and acquires.
    * - Disambiguation reference model
      - The ``dis`` testbench model and the RTL follow one reading of the unit
        note, so that test is not independent of the design.
-   * - MSHR hold of a lone issuing thread
-     - While its sibling is active, a thread's load readies drop when its MSHRs
-       plus its loads in stages 1 to 3 reach 6. A thread that takes two loads a
-       cycle on L1 hits while its active sibling issues none gets 1.5 loads a
-       cycle. The L1 does not report its stage 3 tag hit to the pipe control,
-       which would let hits leave the count.
    * - Line search snapshot of replaying halves
      - The pipes name on ``lsnap_pipe_*`` every translated stage 3 half and
        every stage 4 half with a TLB hit, also those that replay (bank
@@ -82,10 +62,29 @@ the run. A listed test that passes is reported so that its row can be removed.
        holds its commit the violation can name a committed load, which the
        port checker rejects (``top 6 +TEST=random +XLAT=1 +ATOMICS=5
        +FENCES=3``).
-   * - ``top_filter``
-     - The filter measurement needs ``lk_dis`` in the top, which is not yet
-       instantiated, so no probe is counted and no violation is reported.
-   * - ``top_isolation``
-     - Thread 0 keeps 74 % of its solo throughput (2.86 against 2.13 loads and
-       stores per cycle) while thread 1 misses on every load, against the
-       target of 85 % (``make perf``, seed 1).
+   * - Fence completion in the cycle of a line event
+     - The store buffer decides a fence or acquire completion from
+       ``dis_probe_pending``, which rises only in the cycle after a line
+       event, and reports it one cycle later. A completion decided in the
+       event cycle is not held for that event's search, so a load that the op
+       ordered at the event can commit before the search names it. In ``top 6
+       +TEST=random +XLAT=1 +ATOMICS=5 +FENCES=3`` a sibling write of thread 0
+       lands in cycle 1186, fence rob 0x0c of thread 1 completes in 1187,
+       load rob 0x0e commits in 1188 and the violation names it in 1189. The
+       decision must also see the line events of its own cycle.
+   * - ``top_random_s6``
+     - ``top 6 +TEST=random +XLAT=1 +ATOMICS=5 +FENCES=3`` fails: a violation
+       names a load that the core has already committed (the port checker's
+       ``lsu_viol_target``), by the fence completion race in the row above.
+   * - ``top_random_s8``
+     - ``top 8 +TEST=random +XLAT=2 +ATOMICS=5 +FENCES=3`` fails the replay
+       queue checker's ``a_cap`` in cycle 59,177: thread 0 holds more replay
+       entries than its cap allows after its sibling became active, under
+       heavy walk and fault replays. The cause is not yet found.
+   * - Filter measurement below the theory
+     - ``top_filter`` measures 0.26 % and 0.13 % needless searches (2 of 779
+       probes on seed 1), where 36 random lines per thread in 512 counters
+       with two hashes give about 1.7 %. The test's count of filter-resident
+       loads and their lines at the time of each probe has not been checked
+       against the filter's own counts, so the figure may come from fewer
+       resident lines than the target states.

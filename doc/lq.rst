@@ -44,8 +44,8 @@ the entry keeps both.
      - slot of the entry in its thread's ring
    * - ordered
      - 1
-     - allocation, cleared by ``fence_busy``
-     - ordered by an older fence or acquire
+     - allocation, cleared by ordered completions
+     - ordered by an older fence or acquire that has not completed
    * - VA, size, signed, split
      - 48, 2, 1, 1
      - stage 2, half 0
@@ -94,14 +94,37 @@ flips, its other state clears, it takes the youngest place in the age
 matrix and it is pushed at its thread's ring tail. Lanes of one cycle are
 in program order, lane 0 oldest.
 
-A load is marked ordered when its thread's ``fence_busy`` is high or an
-earlier lane of the same cycle and thread is a fence, or an LR, SC or AMO
-with aq set. The ordered bits of a thread are all cleared in a cycle in
-which its ``fence_busy`` is low. The store side drives ``fence_busy[t]``
-high from the cycle after a fence or acquire op of thread ``t`` is
-allocated until the cycle after it completes. Keeping every bit of the
-thread until the last fence completes is conservative, because it can only
-add line-search flushes.
+A load is marked ordered when its thread's ordering list (below) still
+holds an op after the cycle's completion, or when an earlier lane of the
+same cycle and thread allocates a fence, or an LR, SC or AMO with aq set.
+
+Ordering
+--------
+
+A load is ordered while a fence or acquire of its thread that is older than
+the load has not completed. Each thread keeps an ordering list of the ROB
+ids of its incomplete fences and acquires, oldest first. An op joins the
+list when its lane writes the SQ (``alloc_sq_we``), which happens on one
+lane per cycle at most. It leaves when its ordered completion names it
+(``ord_valid``, ``ord_thread``, ``ord_rob`` equal to the list head), or when
+a kill of its thread covers it. The kill covers the youngest ops of the
+list, so the tail moves back to the oldest killed one. A thread holds at
+most its SQ cap of these ops plus the one that has been committed and not
+yet completed, so the list has ``LK_SQ_CAP + 1`` slots.
+
+The core commits nothing younger than a fence or acquire before its
+completion, so the ops of a thread complete in list order, and a load is
+ordered exactly while the list head is older than the load. Every listed op
+is older than a newly allocated load, so a load is ordered at allocation
+when the list is not empty. When the head completes, an ordered load stays
+ordered only if the next op of the list is older than it. Each entry
+therefore compares its ROB id with the second list op of its thread, which
+is a register read, and no entry looks at the rest of the list. Younger
+fences and acquires never keep an older load ordered. Completions of LR, SC
+and AMO without aq name no listed op and change nothing.
+
+The logic does not use ``fence_busy``. The bound checker asserts that it is
+high whenever the thread's list is not empty.
 
 Commit
 ------
@@ -206,7 +229,8 @@ the LQ captures, per half, for every live load of the slot's thread:
   name it on ``lsnap_pipe_*``,
 - whether it had not (every other half, including those of loads in stage 2
   or earlier),
-- and, per load, whether it is marked ordered.
+- and, per load, whether it is still ordered once the completion reported
+  in the event cycle is applied.
 
 The pipes name the loads whose stage 3 in the event cycle supplied their
 data (an L1 hit or a forward), and those in stage 4 whose executed bit is
@@ -240,8 +264,17 @@ event and the search is compared by that PA.
 The named load is never committed. Every older load that makes ``L`` stale
 has not read by the search, because a load on the line replays until the
 search has ended and a load without a PA has not yet reached stage 3. A
-fence or acquire that orders ``L`` completes only after the search. The
-oldest match is registered and output in the next cycle.
+fence or acquire that orders ``L`` in the snapshot has not been reported
+complete by the end of the event cycle, and the core cannot commit ``L``
+before the cycle after that report. This relies on the store side holding
+the completion until the event's search has reported. The store buffer
+decides a completion one cycle before it reports it, from
+``dis_probe_pending``, which rises only in the cycle after the event. A
+completion decided in the event cycle itself is therefore reported in the
+next cycle without waiting for the search, and ``L`` can commit before the
+search names it. The LQ cannot resolve that case, because the op was not yet
+complete at the event, so the decision must also see the events of its own
+cycle. The oldest match is registered and output in the next cycle.
 
 Ports
 -----
@@ -274,10 +307,21 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - the allocation unit's three LQ picks as one-hot vectors, and which
        of them are written, in lane order
      - c
+   * - ``alloc_sq_we``
+     - 4
+     - in
+     - lane writes the SQ (allocation unit), one lane at most
+     - c
    * - ``fence_busy``
      - 2
      - in
-     - a fence or acquire op of the thread is incomplete
+     - a fence or acquire op of the thread is incomplete, read only by the
+       bound checker
+     - c
+   * - ``ord_valid``, ``ord_thread``, ``ord_rob``
+     - 1, 1, 8
+     - in
+     - ordered completion of a fence, LR, SC or AMO (store buffer)
      - c
    * - ``s2_valid``, ``s2_lq``, ``s2_epoch``, ``s2_half``
      - per pipe
@@ -444,6 +488,8 @@ Rules for the neighbours
 - Stage writes for an entry that is not live, or carries an old epoch, are
   dropped. They are expected after a flush and a reallocation.
 - A commit lane must name the ring head of its thread.
+- The fences and acquires of a thread complete in program order, and a
+  completed op is never killed. At most one lane per cycle writes the SQ.
 - The core's own flush never meets alloc or commit traffic of its thread in
   one cycle, but a violation can, and both are handled as above. A commit
   lane never names a load that the same cycle's kill of its thread covers.
@@ -464,7 +510,11 @@ one-hot slot mux, ring tail), and the second kill costs a second select over
 the age matrix. Each ring counts its surviving alloc lanes from its own
 thread's lane kills. The re-issue register compares its own thread and ROB id
 with the kill, so it never reads the kill mask by entry index. Commit reads three ring slots and the entries behind them in
-one cycle and registers the removal lanes.
+one cycle and registers the removal lanes. An ordered completion compares
+``ord_rob`` with the list head of its thread, and each entry then picks its
+next ordered bit with one 8-bit compare against the second list op, which
+also feeds the snapshot capture. No output depends on ``ord_*`` in the same
+cycle.
 
 The age matrix takes the allocation unit's three registered picks as
 one-hot vectors and a take bit for each. A taken pick is younger than the
@@ -514,13 +564,28 @@ replay, at the LQ ports, the cycles of the pipeline model's cases
 ``dir_probe_other_line`` from their events to their searches, and check the
 named load (or that none is named) against the case. Two more cases check
 that an older load in stage 3 at the event counts as having read, and that a
-search names a load ordered by a fence that completed after the event. The bound checker
+search names a load ordered by a fence that completed after the event.
+Two fence cases follow. In the first, a load between two fences is named
+while the older fence is incomplete and not after it completes, though the
+younger fence is still incomplete. In the second, a fence is allocated in
+every cycle after the load, so the thread always has an incomplete fence.
+The load is not named at an event in whose cycle its fence completes, and
+is named at an event one cycle earlier. A younger load stays ordered by
+the fences before it through a kill of the youngest fences, until each of
+them has completed. A third case fills every slot of a thread's list and
+completes the fences one at a time, with the load behind them named until
+the last one completes. The random traffic allocates fences and acquires on
+the SQ lane, completes them in order, and also sends completions of ops
+that order nothing. The bound checker
 (``lk_lq_chk``) asserts ring consistency, that no entry is lost or held
 twice between the free list and the rings, that a commit names the ring
 head, that each thread's kill covers exactly its own entries and lanes in
 its range and rolls back only its own ring, that an entry of a thread
 without a kill keeps its state, that filter inserts come
 only for live entries, and that every half named by the pipes at a line
-event has its PA. It runs at 72, 32, 96 and 8 entries on the seeds in
+event has its PA. For the ordering lists it asserts that a listed op keeps
+``fence_busy`` of its thread high, that a list never overflows, that a
+completion never names a listed op behind the head, and that the ordered
+bit of every live entry equals the list-head compare. It runs at 72, 32, 96 and 8 entries on the seeds in
 the test list, and it also builds and passes in Verilator. Formal proofs of
 these properties have not been run yet.

@@ -7,6 +7,11 @@ module lk_lq_chk #(
     rst_n,
     alloc_thread,
     alloc_rob,
+    alloc_sq_we,
+    fence_busy,
+    ord_valid,
+    ord_thread,
+    ord_rob,
     alloc_lq_we,
     alloc_lq,
     alloc_kill,
@@ -72,6 +77,11 @@ module lk_lq_chk #(
   input logic rst_n;
   input logic [3:0] alloc_thread;
   input logic [31:0] alloc_rob;
+  input logic [3:0] alloc_sq_we;
+  input logic [1:0] fence_busy;
+  input logic ord_valid;
+  input logic ord_thread;
+  input logic [7:0] ord_rob;
   input logic [3:0] alloc_lq_we;
   input logic [4*IW-1:0] alloc_lq;
   input logic [3:0] alloc_kill;
@@ -290,6 +300,64 @@ module lk_lq_chk #(
       lsnap_pipe_valid[lane] && entry_live[lsnap_pipe_lq[lane*IW+:IW]] &&
       snap_threads[entry_thread[lsnap_pipe_lq[lane*IW+:IW]]] |->
       entry_addressed[lsnap_pipe_half[lane]*N+lsnap_pipe_lq[lane*IW+:IW]]);
+  end
+
+  // ORDERING LISTS
+  // Every listed fence or acquire is incomplete, so the store side must show it as busy. Ops
+  // complete in program order, and a load is ordered exactly while its thread's list head is
+  // older than it.
+  localparam ORDER_SLOTS = LK_SQ_CAP + 1;
+
+  int order_count[2];
+  logic [7:0] order_head[2];
+  logic [1:0] order_behind;  // the completion names a listed op behind the head
+
+  always_comb begin
+    order_count[0] = int'(u_entries.g_order[0].count_q);
+    order_count[1] = int'(u_entries.g_order[1].count_q);
+    order_head[0] = u_entries.g_order[0].head_rob;
+    order_head[1] = u_entries.g_order[1].head_rob;
+    order_behind = '0;
+    for (int k = 1; k < ORDER_SLOTS; k++) begin
+      if (k < order_count[0] && u_entries.g_order[0].op_rob_q[
+          (int'(u_entries.g_order[0].head_q) + k) % ORDER_SLOTS] == ord_rob)
+        order_behind[0] = 1'b1;
+      if (k < order_count[1] && u_entries.g_order[1].op_rob_q[
+          (int'(u_entries.g_order[1].head_q) + k) % ORDER_SLOTS] == ord_rob)
+        order_behind[1] = 1'b1;
+    end
+  end
+
+  function automatic logic orders_load(input logic [7:0] op, input logic [7:0] load);
+    logic [7:0] distance;
+    distance = load - op - 8'd1;
+    orders_load = !distance[7];
+  endfunction
+
+  a_order_one_push :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(alloc_sq_we));
+
+  for (genvar thread = 0; thread < 2; thread++) begin : g_order
+    a_order_busy :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      order_count[thread] != 0 |-> fence_busy[thread]);
+    a_order_room :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      order_count[thread] <= ORDER_SLOTS &&
+      !(order_count[thread] == ORDER_SLOTS && u_entries.order_push[thread] &&
+        !u_entries.order_pop[thread]));
+    a_order_in_order :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      !(ord_valid && ord_thread == thread && order_behind[thread]));
+  end
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_ordered
+    a_ordered_mark :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_live[entry] |->
+      u_entries.g_entry[entry].ordered_q ==
+      (order_count[entry_thread[entry]] != 0 &&
+       orders_load(order_head[entry_thread[entry]], entry_rob[entry*8+:8])));
   end
 
   // OUTPUT HANDSHAKES

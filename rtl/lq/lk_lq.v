@@ -16,7 +16,12 @@ module lk_lq #(
     alloc_lq,
     alloc_lq_pick,
     alloc_lq_take,
+    alloc_sq_we,
     fence_busy,
+
+    ord_valid,
+    ord_thread,
+    ord_rob,
 
     s2_valid,
     s2_lq,
@@ -145,7 +150,16 @@ module lk_lq #(
   input wire [L*IW-1:0] alloc_lq;
   input wire [LK_ALLOC_LOADS_MAX*N-1:0] alloc_lq_pick;
   input wire [LK_ALLOC_LOADS_MAX-1:0] alloc_lq_take;
+  input wire [L-1:0] alloc_sq_we;
+  // Read only by the bound checker, which holds it against the ordering lists.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LK_THREADS-1:0] fence_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ORDERED COMPLETION
+  input wire ord_valid;
+  input wire [LK_TID_W-1:0] ord_thread;
+  input wire [LK_ROB_W-1:0] ord_rob;
 
   // LOAD PIPE WRITES
   input wire [P-1:0] s2_valid;
@@ -393,7 +407,12 @@ module lk_lq #(
       .alloc_aq         (alloc_aq),
       .alloc_rob        (alloc_rob),
       .alloc_pc         (alloc_pc),
-      .fence_busy       (fence_busy),
+      .alloc_sq_we      (alloc_sq_we),
+      .kill_valid       (kill_valid),
+      .kill_rob         (kill_rob),
+      .ord_valid        (ord_valid),
+      .ord_thread       (ord_thread),
+      .ord_rob          (ord_rob),
       .kill_mask        (kill_mask),
       .pop_mask         (pop_mask),
       .walk_mask        (walk_mask),

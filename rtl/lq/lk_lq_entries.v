@@ -16,7 +16,13 @@ module lk_lq_entries #(
     alloc_aq,
     alloc_rob,
     alloc_pc,
-    fence_busy,
+    alloc_sq_we,
+
+    kill_valid,
+    kill_rob,
+    ord_valid,
+    ord_thread,
+    ord_rob,
 
     kill_mask,
     pop_mask,
@@ -116,7 +122,13 @@ module lk_lq_entries #(
   input wire [L-1:0] alloc_aq;
   input wire [L*LK_ROB_W-1:0] alloc_rob;
   input wire [L*LK_PC_W-1:0] alloc_pc;
-  input wire [LK_THREADS-1:0] fence_busy;
+  input wire [L-1:0] alloc_sq_we;
+
+  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire ord_valid;
+  input wire [LK_TID_W-1:0] ord_thread;
+  input wire [LK_ROB_W-1:0] ord_rob;
 
   input wire [N-1:0] kill_mask;
   input wire [N-1:0] pop_mask;
@@ -168,7 +180,7 @@ module lk_lq_entries #(
   output wire [N-1:0] entry_removing;
   output wire [N-1:0] entry_thread;
   output wire [N-1:0] entry_epoch;
-  output wire [N-1:0] entry_ordered;
+  output wire [N-1:0] entry_ordered;  // after this cycle's completion
   output wire [N-1:0] entry_split;
   output wire [N-1:0] entry_parked;
   output wire [N-1:0] entry_woken;
@@ -188,23 +200,152 @@ module lk_lq_entries #(
   output wire [2*N*LK_ROB_W-1:0] entry_fwd_rob;
   output wire [2*N*LK_FLT_HASHES*FIW-1:0] entry_flt_idx;
 
+  // ORDERING LISTS
+  // Each thread lists the ROB ids of its incomplete fences and acquires in program order. They
+  // complete in that order, so a load is ordered exactly while its thread's list head is older
+  // than the load. The SQ takes one store-kind op per cycle, so one lane at most pushes.
+  localparam ORDER_SLOTS = LK_SQ_CAP + 1;
+  localparam ORDER_IW = $clog2(ORDER_SLOTS);
+  localparam ORDER_CW = $clog2(ORDER_SLOTS + 1);
+  localparam ORDER_LAST_SLOT = ORDER_SLOTS - 1;
+  localparam [ORDER_IW-1:0] ORDER_LAST = ORDER_LAST_SLOT[ORDER_IW-1:0];
+
+  reg [L-1:0] lane_orders;
+  reg [LK_THREADS-1:0] order_push;
+  reg [LK_THREADS*LK_ROB_W-1:0] order_push_rob;
+  reg [LK_KIND_W-1:0] order_kind;
+  reg [LK_ROB_W-1:0] push_distance;
+  integer push_lane;
+  integer push_thread;
+
+  always @(*) begin
+    order_push = {LK_THREADS{1'b0}};
+    order_push_rob = {LK_THREADS * LK_ROB_W{1'b0}};
+    for (push_lane = 0; push_lane < L; push_lane = push_lane + 1) begin
+      order_kind = alloc_kind[push_lane*LK_KIND_W+:LK_KIND_W];
+      lane_orders[push_lane] = alloc_sq_we[push_lane] && (order_kind == LK_KIND_FENCE ||
+          (alloc_aq[push_lane] && (order_kind == LK_KIND_LR || order_kind == LK_KIND_SC ||
+                                   order_kind == LK_KIND_AMO)));
+      for (push_thread = 0; push_thread < LK_THREADS; push_thread = push_thread + 1) begin
+        push_distance = alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W] -
+            kill_rob[push_thread*LK_ROB_W+:LK_ROB_W];
+        if (lane_orders[push_lane] &&
+            alloc_thread[push_lane*LK_TID_W+:LK_TID_W] == push_thread[LK_TID_W-1:0] &&
+            !(kill_valid[push_thread] && !push_distance[LK_ROB_W-1])) begin
+          order_push[push_thread] = 1'b1;
+          order_push_rob[push_thread*LK_ROB_W+:LK_ROB_W] = alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W];
+        end
+      end
+    end
+  end
+
+  wire [LK_THREADS-1:0] order_pop;
+  wire [LK_THREADS-1:0] order_left;  // the list still holds an op after this cycle's completion
+  wire [LK_THREADS-1:0] order_next_valid;
+  wire [LK_THREADS*LK_ROB_W-1:0] order_next_rob;
+
+  genvar order_thread;
+  generate
+    for (
+        order_thread = 0; order_thread < LK_THREADS; order_thread = order_thread + 1
+    ) begin : g_order
+      localparam [LK_TID_W-1:0] THREAD = order_thread;
+
+      reg [LK_ROB_W-1:0] op_rob_q[0:ORDER_SLOTS-1];
+      reg [ORDER_IW-1:0] head_q;
+      reg [ORDER_IW-1:0] tail_q;
+      reg [ORDER_CW-1:0] count_q;
+
+      wire [ORDER_IW-1:0] second = (head_q == ORDER_LAST) ? {ORDER_IW{1'b0}} :
+          head_q + {{(ORDER_IW - 1) {1'b0}}, 1'b1};
+      wire [ORDER_IW-1:0] tail_step = (tail_q == ORDER_LAST) ? {ORDER_IW{1'b0}} :
+          tail_q + {{(ORDER_IW - 1) {1'b0}}, 1'b1};
+      wire [LK_ROB_W-1:0] head_rob = op_rob_q[head_q];
+      wire pop = ord_valid && ord_thread == THREAD && count_q != {ORDER_CW{1'b0}} &&
+          ord_rob == head_rob;
+
+      // Kill
+      // The killed ops are the youngest, so the tail moves back to the oldest of them.
+      reg [ORDER_SLOTS-1:0] slot_killed;
+      reg [ORDER_SLOTS*ORDER_CW-1:0] slot_offset;
+      // The carry of the slot offset is dropped after the wrap.
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [ORDER_CW:0] wrapped;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [LK_ROB_W-1:0] slot_distance;
+      reg [ORDER_IW-1:0] cut_slot;
+      reg [ORDER_CW-1:0] cut_offset;
+      reg cut;
+      integer slot;
+
+      always @(*) begin
+        for (slot = 0; slot < ORDER_SLOTS; slot = slot + 1) begin
+          wrapped = {1'b0, slot[ORDER_CW-1:0]} + ORDER_SLOTS[ORDER_CW:0] -
+              {{(ORDER_CW + 1 - ORDER_IW) {1'b0}}, head_q};
+          if (slot[ORDER_IW-1:0] >= head_q)
+            wrapped = {1'b0, slot[ORDER_CW-1:0]} - {{(ORDER_CW + 1 - ORDER_IW) {1'b0}}, head_q};
+          slot_offset[slot*ORDER_CW+:ORDER_CW] = wrapped[ORDER_CW-1:0];
+          slot_distance = op_rob_q[slot] - kill_rob[order_thread*LK_ROB_W+:LK_ROB_W];
+          slot_killed[slot] = kill_valid[order_thread] && wrapped[ORDER_CW-1:0] < count_q &&
+              !slot_distance[LK_ROB_W-1];
+        end
+        cut = 1'b0;
+        cut_slot = {ORDER_IW{1'b0}};
+        cut_offset = {ORDER_CW{1'b0}};
+        for (slot = 0; slot < ORDER_SLOTS; slot = slot + 1) begin
+          if (slot_killed[slot] && (slot[ORDER_IW-1:0] == head_q ||
+                                    !slot_killed[(slot == 0) ? ORDER_SLOTS - 1 : slot - 1])) begin
+            cut = 1'b1;
+            cut_slot = cut_slot | slot[ORDER_IW-1:0];
+            cut_offset = cut_offset | slot_offset[slot*ORDER_CW+:ORDER_CW];
+          end
+        end
+      end
+
+      // Pointers
+      // A completed op is never killed, so a pop and a kill can meet without overlapping.
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          head_q  <= {ORDER_IW{1'b0}};
+          tail_q  <= {ORDER_IW{1'b0}};
+          count_q <= {ORDER_CW{1'b0}};
+        end else begin
+          if (pop) head_q <= second;
+          if (cut) begin
+            tail_q  <= cut_slot;
+            count_q <= cut_offset - {{(ORDER_CW - 1) {1'b0}}, pop};
+          end else begin
+            if (order_push[order_thread]) tail_q <= tail_step;
+            count_q <= count_q + {{(ORDER_CW - 1) {1'b0}}, order_push[order_thread]} -
+                {{(ORDER_CW - 1) {1'b0}}, pop};
+          end
+        end
+      end
+
+      always @(posedge clk) begin
+        if (order_push[order_thread])
+          op_rob_q[tail_q] <= order_push_rob[order_thread*LK_ROB_W+:LK_ROB_W];
+      end
+
+      assign order_pop[order_thread] = pop;
+      assign order_left[order_thread] = pop ? count_q > {{(ORDER_CW - 1) {1'b0}}, 1'b1} :
+          count_q != {ORDER_CW{1'b0}};
+      assign order_next_valid[order_thread] = count_q > {{(ORDER_CW - 1) {1'b0}}, 1'b1};
+      assign order_next_rob[order_thread*LK_ROB_W+:LK_ROB_W] = op_rob_q[second];
+    end
+  endgenerate
+
   // ORDERING AT ALLOCATION
-  // A load is ordered when its thread has an incomplete fence or acquire, or when an earlier
-  // lane of the same cycle and thread is one.
+  // Every listed op is older than a new load. An earlier lane of the same cycle may add one.
   reg [L-1:0] lane_ordered;
   reg [LK_THREADS-1:0] fence_seen;
-  reg [LK_KIND_W-1:0] lane_kind;
   integer lane;
 
   always @(*) begin
-    fence_seen = fence_busy;
+    fence_seen = order_left;
     for (lane = 0; lane < L; lane = lane + 1) begin
-      lane_kind = alloc_kind[lane*LK_KIND_W+:LK_KIND_W];
       lane_ordered[lane] = fence_seen[alloc_thread[lane*LK_TID_W+:LK_TID_W]];
-      if (lane_kind == LK_KIND_FENCE ||
-          (alloc_aq[lane] && (lane_kind == LK_KIND_LR || lane_kind == LK_KIND_SC ||
-                              lane_kind == LK_KIND_AMO)))
-        fence_seen[alloc_thread[lane*LK_TID_W+:LK_TID_W]] = 1'b1;
+      if (lane_orders[lane]) fence_seen[alloc_thread[lane*LK_TID_W+:LK_TID_W]] = 1'b1;
     end
   end
 
@@ -344,6 +485,12 @@ module lk_lq_entries #(
         end
       end
 
+      // Ordering after this cycle's completion
+      // Once the list head completes, the load stays ordered only if the next op is older.
+      wire [LK_ROB_W-1:0] next_distance = rob_q + ~order_next_rob[thread_q*LK_ROB_W+:LK_ROB_W];
+      wire ordered_now = ordered_q && !(order_pop[thread_q] &&
+          !(order_next_valid[thread_q] && !next_distance[LK_ROB_W-1]));
+
       wire wake_now = parked_q && wakes(
           reason_q,
           event_q,
@@ -421,7 +568,7 @@ module lk_lq_entries #(
             live_q <= 1'b0;
           end
           if (walk_mask[entry]) removing_q <= 1'b0;
-          if (!fence_busy[thread_q]) ordered_q <= 1'b0;
+          ordered_q <= ordered_now;
 
           // Park and wake
           if (kill_mask[entry] || pop_mask[entry]) begin
@@ -483,7 +630,7 @@ module lk_lq_entries #(
       assign entry_removing[entry] = removing_q;
       assign entry_thread[entry] = thread_q;
       assign entry_epoch[entry] = epoch_q;
-      assign entry_ordered[entry] = ordered_q;
+      assign entry_ordered[entry] = ordered_now;
       assign entry_split[entry] = split_q;
       assign entry_parked[entry] = parked_q;
       assign entry_woken[entry] = woken_q;

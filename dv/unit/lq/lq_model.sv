@@ -17,7 +17,6 @@ package lq_model_pkg;
     bit [7:0] rob;
     bit [47:0] pc;
     bit epoch;
-    bit ordered;
     bit split;
     bit [1:0] exec;
     bit [1:0] fwd_sq;
@@ -84,6 +83,7 @@ package lq_model_pkg;
     int cap;
     entry_t e[];
     int ring[2][$];
+    bit [7:0] orders[2][$];  // incomplete fences and acquires, oldest first
     longint next_seq;
     events_t previous;
 
@@ -120,12 +120,13 @@ package lq_model_pkg;
         e[i].parked = 0;
         e[i].woken = 0;
         e[i].seq = 0;
-        e[i].ordered = 0;
         e[i].exec = 0;
         e[i].split = 0;
       end
       ring[0].delete();
       ring[1].delete();
+      orders[0].delete();
+      orders[1].delete();
       next_seq = 1;
       previous = '{default: 0};
       for (int s = 0; s < SLOTS; s++) begin
@@ -143,6 +144,36 @@ package lq_model_pkg;
 
     function bit live(int i);
       return e[i].state == LIVE;
+    endfunction
+
+    // ORDERING
+    // A load is ordered while a fence or acquire of its thread that is older than it has not
+    // completed.
+    function bit ordered(int i);
+      for (int k = 0; k < orders[e[i].thread].size(); k++)
+      if (younger(e[i].rob, orders[e[i].thread][k])) return 1;
+      return 0;
+    endfunction
+
+    // Returns whether the completion named a listed op.
+    function bit complete(bit thread, bit [7:0] rob);
+      for (int k = 0; k < orders[thread].size(); k++)
+      if (orders[thread][k] == rob) begin
+        orders[thread].delete(k);
+        return 1;
+      end
+      return 0;
+    endfunction
+
+    // Returns the number of ops removed.
+    function int kill_orders(bit thread, bit [7:0] from);
+      int removed = 0;
+      for (int k = orders[thread].size() - 1; k >= 0; k--)
+      if (at_or_after(orders[thread][k], from)) begin
+        orders[thread].delete(k);
+        removed++;
+      end
+      return removed;
     endfunction
 
     // Oldest of a set by allocation order
@@ -210,7 +241,7 @@ package lq_model_pkg;
         bit mine = live(i) && e[i].thread == thread;
         snap_read[slot][0][i] = mine && e[i].exec[0];
         snap_read[slot][1][i] = mine && e[i].exec[1];
-        snap_ordered[slot][i] = mine && e[i].ordered;
+        snap_ordered[slot][i] = mine && ordered(i);
       end
       for (int k = 0; k < 4; k++)
       if (pipe_valid[k] && live(pipe_lq[k]) && e[pipe_lq[k]].thread == thread)

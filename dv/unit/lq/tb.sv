@@ -28,7 +28,10 @@ module tb;
   logic [4*IW-1:0] alloc_lq;
   logic [3*N-1:0] alloc_lq_pick;
   logic [2:0] alloc_lq_take;
+  logic [3:0] alloc_sq_we;
   logic [1:0] fence_busy;
+  logic ord_valid, ord_thread;
+  logic [7:0] ord_rob;
   logic [1:0] s2_valid;
   logic [2*IW-1:0] s2_lq;
   logic [1:0] s2_epoch, s2_half;
@@ -112,7 +115,11 @@ module tb;
       .alloc_lq(alloc_lq),
       .alloc_lq_pick(alloc_lq_pick),
       .alloc_lq_take(alloc_lq_take),
+      .alloc_sq_we(alloc_sq_we),
       .fence_busy(fence_busy),
+      .ord_valid(ord_valid),
+      .ord_thread(ord_thread),
+      .ord_rob(ord_rob),
       .s2_valid(s2_valid),
       .s2_lq(s2_lq),
       .s2_epoch(s2_epoch),
@@ -233,6 +240,7 @@ module tb;
   int cover_commit3, cover_park_wake_same, cover_flush;
   int cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_commit_same;
   int cover_kill_order[2];
+  int cover_order_done, cover_order_kill, cover_order_snap, cover_order_full;
 
   task automatic fail(input string what);
     $error("%s", what);
@@ -260,6 +268,10 @@ module tb;
     alloc_pc = '0;
     alloc_lq_we = '0;
     alloc_lq = '0;
+    alloc_sq_we = '0;
+    ord_valid = 0;
+    ord_thread = 0;
+    ord_rob = 0;
     s2_valid = '0;
     s2_lq = '0;
     s2_epoch = '0;
@@ -367,14 +379,18 @@ module tb;
     bit walk[] = new[N];
     bit take[] = new[N];
     bit lane_kill[4];
-    bit alloc_ordered[4];
-    bit fence_seen[2];
     events_t now;
     int removal;
     int ordinal[2];
     bit [36:0] sw[2];
     bit [7:0] smask[2];
     int walked;
+
+    // Ordered completion, seen by a snapshot of the same cycle
+    if (ord_valid && m.complete(ord_thread, ord_rob)) begin
+      cover_order_done++;
+      if (lsnap_valid != 0) cover_order_snap++;
+    end
 
     // Store and line CAM on the state of this cycle
     for (int p = 0; p < 2; p++) begin
@@ -492,7 +508,6 @@ module tb;
         if (m.e[i].state == RETURNING) m.e[i].state = FREE;
         if (pop[i] || walk[i]) m.e[i].state = RETURNING;
         if (kill[i]) m.e[i].state = REMOVING;
-        if (!fence_busy[prior[i].thread]) m.e[i].ordered = 0;
         if (kill[i] || pop[i]) begin
           m.e[i].parked = 0;
           m.e[i].woken = 0;
@@ -560,17 +575,16 @@ module tb;
       if (kill[m.ring[t][k]]) fail("model: flush kill not a ring suffix");
     end
 
-    // Allocation
-    fence_seen[0] = fence_busy[0];
-    fence_seen[1] = fence_busy[1];
+    // Fences and acquires: kills, then the allocated ones in lane order
+    for (int t = 0; t < 2; t++) if (kill_valid[t]) cover_order_kill += m.kill_orders(t, kill_rob[t*8+:8]);
     for (int lane = 0; lane < 4; lane++) begin
       int t = alloc_thread[lane];
-      bit [2:0] kind = alloc_kind[lane*3+:3];
-      alloc_ordered[lane] = fence_seen[t];
-      if (kind == LK_KIND_FENCE || (alloc_aq[lane] &&
-          (kind == LK_KIND_LR || kind == LK_KIND_SC || kind == LK_KIND_AMO)))
-        fence_seen[t] = 1;
+      if (alloc_sq_we[lane] && orders_op(alloc_kind[lane*3+:3], alloc_aq[lane]) &&
+          !(kill_valid[t] && at_or_after(alloc_rob[lane*8+:8], kill_rob[t*8+:8])))
+        m.orders[t].push_back(alloc_rob[lane*8+:8]);
     end
+
+    // Allocation
     for (int lane = 0; lane < 4; lane++) begin
       if (alloc_lq_we[lane]) begin
         int i = alloc_lq[lane*IW+:IW];
@@ -580,7 +594,6 @@ module tb;
         m.e[i].rob = alloc_rob[lane*8+:8];
         m.e[i].pc = alloc_pc[lane*48+:48];
         m.e[i].epoch = !m.e[i].epoch;
-        m.e[i].ordered = alloc_ordered[lane];
         m.e[i].split = 0;
         m.e[i].exec = 0;
         m.e[i].fwd_sq = 0;
@@ -596,18 +609,34 @@ module tb;
     end
   endtask
 
+  function automatic bit orders_op(bit [2:0] kind, bit aq);
+    return kind == LK_KIND_FENCE ||
+        (aq && (kind == LK_KIND_LR || kind == LK_KIND_SC || kind == LK_KIND_AMO));
+  endfunction
+
   // ONE CYCLE
+  // The store side holds fence_busy high at least while the LQ lists an incomplete op.
   task automatic step();
     #1;
     check_outputs();
     model_step();
     @(negedge clk);
     idle_inputs();
+    fence_busy = {m.orders[1].size() != 0, m.orders[0].size() != 0};
   endtask
 
   // RANDOM STIMULUS
   int fence_rate;
+  int order_rate;
   bit [7:0] rob_limit[2];
+
+  // Oldest ROB id of the thread still in flight for the LQ: its oldest load or listed op
+  function automatic bit [7:0] oldest_open(int t);
+    bit [7:0] oldest = m.ring[t].size() > 0 ? m.e[m.ring[t][0]].rob : next_rob[t];
+    if (m.orders[t].size() > 0 && 8'(next_rob[t] - m.orders[t][0]) > 8'(next_rob[t] - oldest))
+      oldest = m.orders[t][0];
+    return oldest;
+  endfunction
 
   function automatic bit entry_busy(int i);
     return m.e[i].parked || m.e[i].woken || (m.rei_valid && m.rei_lq == i);
@@ -695,14 +724,23 @@ module tb;
       int t = $urandom_range(0, 1);
       int pick = -1;
       if ($urandom_range(0, 99) < (profile == 1 ? 10 : 45)) continue;
-      oldest_rob = m.ring[t].size() > 0 ? m.e[m.ring[t][0]].rob : next_rob[t];
+      oldest_rob = oldest_open(t);
       window = 8'(next_rob[t] - oldest_rob);
       if (window > 100) continue;
       if ($urandom_range(0, 4) == 0 || loads_left == 0) begin
-        // A store-kind op takes a ROB id and may order later loads.
+        // A store-kind op takes a ROB id and may order later loads. The SQ takes one per cycle,
+        // and a thread holds at most its SQ cap of them plus the one committed and incomplete.
+        if (alloc_sq_we != 0) continue;
         alloc_thread[lane] = t;
         alloc_kind[lane*3+:3] = 3'($urandom_range(1, 5));
         alloc_aq[lane] = $urandom_range(0, 1);
+        if (orders_op(alloc_kind[lane*3+:3], alloc_aq[lane]) &&
+            m.orders[t].size() > LK_SQ_CAP) begin
+          cover_order_full++;
+          alloc_kind[lane*3+:3] = LK_KIND_STORE;
+          alloc_aq[lane] = 0;
+        end
+        alloc_sq_we[lane] = 1;
         alloc_rob[lane*8+:8] = next_rob[t];
         next_rob[t]++;
         continue;
@@ -814,7 +852,29 @@ module tb;
     end
     rei_ready = $urandom_range(0, 99) < 60;
     flt_walk_ready = $urandom_range(0, 99) < 70;
-    if ($urandom_range(0, 99) < fence_rate) fence_busy = 2'($urandom());
+    if ($urandom_range(0, 99) < fence_rate) fence_busy |= 2'($urandom());
+
+    // Ordered completions in program order, and now and then that of an atomic without aq,
+    // which orders nothing. A completed op is never killed.
+    if ($urandom_range(0, 99) < order_rate) begin
+      int t = $urandom_range(0, 1);
+      if (m.orders[t].size() > 0 && $urandom_range(0, 7) != 0) begin
+        if (!(kill_valid[t] && at_or_after(m.orders[t][0], kill_rob[t*8+:8]))) begin
+          ord_valid = 1;
+          ord_thread = t;
+          ord_rob = m.orders[t][0];
+        end
+      end else begin
+        bit listed = 0;
+        bit [7:0] rob = next_rob[t] - 8'($urandom_range(1, 40));
+        for (int k = 0; k < m.orders[t].size(); k++) if (m.orders[t][k] == rob) listed = 1;
+        if (!listed) begin
+          ord_valid = 1;
+          ord_thread = t;
+          ord_rob = rob;
+        end
+      end
+    end
 
     // CAM searches
     if ($urandom_range(0, 99) < 50) begin
@@ -877,10 +937,10 @@ module tb;
   // Empties the queue by killing both threads in one cycle and walking every removal.
   task automatic quiesce();
     for (int t = 0; t < 2; t++) begin
-      if (m.ring[t].size() > 0) begin
+      if (m.ring[t].size() > 0 || m.orders[t].size() > 0) begin
         kill_valid[t] = 1;
-        kill_rob[t*8+:8] = m.e[m.ring[t][0]].rob;
-        next_rob[t] = m.e[m.ring[t][0]].rob;
+        kill_rob[t*8+:8] = oldest_open(t);
+        next_rob[t] = oldest_open(t);
       end
     end
     step();
@@ -1244,6 +1304,19 @@ module tb;
     lcam_line = line;
   endtask
 
+  task automatic put_order(input int lane, input bit [7:0] rob);
+    alloc_sq_we[lane] = 1;
+    alloc_thread[lane] = 0;
+    alloc_kind[lane*3+:3] = LK_KIND_FENCE;
+    alloc_rob[lane*8+:8] = rob;
+  endtask
+
+  task automatic put_complete(input bit [7:0] rob);
+    ord_valid = 1;
+    ord_thread = 0;
+    ord_rob = rob;
+  endtask
+
   task automatic put_commit(input int lane, input bit [7:0] rob);
     cmt_valid[lane] = 1;
     cmt_thread[lane] = 0;
@@ -1266,7 +1339,6 @@ module tb;
 
   task automatic case_start(input int count);
     quiesce();
-    fence_busy = 0;
     pick_entries(count);
   endtask
 
@@ -1464,26 +1536,163 @@ module tb;
     step();
     expect_search("stage3_read", -1, 0);
 
-    fence_busy = 2'b01;
-    put_alloc(0, 2, 8'h32);
+    // A fence (0x32) orders the load 0x33 and completes after the event, so the search names
+    // the load.
+    put_order(0, 8'h32);
+    put_alloc(1, 2, 8'h33);
     step();
-    fence_busy = 2'b01;
     put_s2(0, 2, LINE_4000);
     step();
-    fence_busy = 2'b01;
     step();
-    fence_busy = 2'b01;
     put_s4(0, 2, 1);
     step();
-    fence_busy = 2'b01;
     put_snapshot(1);
     step();
-    // The fence completes before the search, which still judges the ordering of the event.
-    fence_busy = 2'b00;
+    step();
+    put_complete(8'h32);
     step();
     put_search(1, LINE_4000);
     step();
-    expect_search("fence ordered", 2, 8'h32);
+    expect_search("fence ordered", 2, 8'h33);
+    step();
+  endtask
+
+  // Fence 0x40, load 0x41 on line 0x4000, fence 0x42. The load is ordered only until 0x40
+  // completes, whatever 0x42 does.
+  task automatic case_fence_between();
+    case_start(1);
+    put_order(0, 8'h40);
+    put_alloc(1, 0, 8'h41);
+    step();
+    put_order(0, 8'h42);
+    put_s2(0, 0, LINE_4000);
+    step();
+    step();
+    put_s4(0, 0, 1);
+    step();
+    put_snapshot(0);
+    step();
+    put_search(0, LINE_4000);
+    step();
+    expect_search("fence_between, both fences incomplete", 0, 8'h41);
+    put_complete(8'h40);
+    step();
+    step();
+    put_snapshot(1);
+    step();
+    put_search(1, LINE_4000);
+    step();
+    expect_search("fence_between, older fence complete", -1, 0);
+    put_complete(8'h42);
+    step();
+    put_commit(0, 8'h41);
+    step();
+  endtask
+
+  // Fence 0x50 and load 0x51, then a fence in every cycle from 0x52 on, which keeps the
+  // thread's fences busy throughout. 0x50 completes in the cycle of the event of slot 1, so only
+  // the event of slot 0, one cycle earlier, finds the load ordered. A later load (0x58) is
+  // ordered by the fences before it, and a kill of the youngest fences leaves it ordered by the
+  // older ones.
+  task automatic case_fence_stream();
+    bit [7:0] rob;
+    case_start(2);
+    put_order(0, 8'h50);
+    put_alloc(1, 0, 8'h51);
+    step();
+    put_order(0, 8'h52);
+    put_s2(0, 0, LINE_4000);
+    step();
+    put_order(0, 8'h53);
+    step();
+    put_order(0, 8'h54);
+    put_s4(0, 0, 1);
+    step();
+    put_order(0, 8'h55);
+    put_snapshot(0);
+    step();
+    put_order(0, 8'h56);
+    put_snapshot(1);
+    put_complete(8'h50);
+    step();
+    put_order(0, 8'h57);
+    put_search(1, LINE_4000);
+    step();
+    expect_search("fence_stream, completion in the event cycle", -1, 0);
+    put_alloc(0, 1, 8'h58);
+    put_search(0, LINE_4000);
+    step();
+    expect_search("fence_stream, completion after the event cycle", 0, 8'h51);
+    put_order(0, 8'h59);
+    put_s2(0, 1, LINE_4000);
+    step();
+    put_order(0, 8'h5a);
+    step();
+    put_s4(0, 1, 1);
+    step();
+    put_snapshot(2);
+    step();
+    put_search(2, LINE_4000);
+    step();
+    expect_search("fence_stream, younger load ordered", 1, 8'h58);
+
+    // Kill from 0x59: 0x52 to 0x57 still order 0x58.
+    kill_valid[0] = 1;
+    kill_rob[0+:8] = 8'h59;
+    next_rob[0] = 8'h59;
+    step();
+    rob = 8'h52;
+    for (int k = 0; k < 6; k++) begin
+      put_snapshot(3);
+      step();
+      put_search(3, LINE_4000);
+      step();
+      expect_search("fence_stream, after the kill", 1, 8'h58);
+      put_complete(rob);
+      rob++;
+      step();
+    end
+    put_snapshot(3);
+    step();
+    put_search(3, LINE_4000);
+    step();
+    expect_search("fence_stream, every older fence complete", -1, 0);
+    put_commit(0, 8'h51);
+    put_commit(1, 8'h58);
+    step();
+  endtask
+
+  // Every slot of the thread's list in use: a fence in each of LK_SQ_CAP + 1 cycles from 0x61,
+  // then a load that all of them order, named until the last one completes.
+  task automatic case_fence_full();
+    bit [7:0] last = 8'h61 + 8'(LK_SQ_CAP);
+    case_start(1);
+    for (int k = 0; k <= LK_SQ_CAP; k++) begin
+      put_order(0, 8'h61 + 8'(k));
+      if (k == LK_SQ_CAP) put_alloc(1, 0, last + 8'd1);
+      step();
+    end
+    cover_order_full += m.orders[0].size() == LK_SQ_CAP + 1;
+    put_s2(0, 0, LINE_4000);
+    step();
+    step();
+    put_s4(0, 0, 1);
+    step();
+    for (int k = 0; k <= LK_SQ_CAP; k++) begin
+      put_snapshot(0);
+      step();
+      put_search(0, LINE_4000);
+      step();
+      expect_search("fence_full", 0, last + 8'd1);
+      put_complete(8'h61 + 8'(k));
+      step();
+    end
+    put_snapshot(0);
+    step();
+    put_search(0, LINE_4000);
+    step();
+    expect_search("fence_full, every fence complete", -1, 0);
+    put_commit(0, last + 8'd1);
     step();
   endtask
 
@@ -1491,6 +1700,7 @@ module tb;
   initial begin
     m = new(N, LK_LQ_CAP);
     fence_rate = 5;
+    order_rate = 20;
     apply_reset();
     @(negedge clk);
     idle_inputs();
@@ -1504,6 +1714,9 @@ module tb;
     case_probe_stage2();
     case_probe_other_line();
     case_stage3_read();
+    case_fence_between();
+    case_fence_stream();
+    case_fence_full();
 
     for (int cycle = 0; cycle < CYCLES; cycle++) begin
       int profile;
@@ -1518,6 +1731,7 @@ module tb;
     directed_forward_reuse();
     case_probe_commit();
     case_probe_other_line();
+    case_fence_stream();
 
     $display("scam %0d lcam %0d walk %0d rei %0d flush %0d lanes %0d r9 %0d commit3 %0d same %0d",
              cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush,
@@ -1526,11 +1740,14 @@ module tb;
              cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_order[0],
              cover_kill_order[1], cover_kill_commit_same);
     $display("line search cases: %0d named, %0d clear", cover_case_hit, cover_case_clear);
+    $display("fences and acquires: %0d completed (%0d in a snapshot cycle), %0d killed, %0d full lists",
+             cover_order_done, cover_order_snap, cover_order_kill, cover_order_full);
     if (cover_scam_hit == 0 || cover_lcam_hit == 0 || cover_walk == 0 || cover_rei == 0 ||
         cover_flush_lanes == 0 || cover_r9 < 2 || cover_commit3 == 0 || cover_park_wake_same == 0 ||
         cover_case_hit == 0 || cover_case_clear == 0 || cover_kill_both_commit == 0 ||
         cover_kill_both_alloc == 0 || cover_kill_order[0] == 0 || cover_kill_order[1] == 0 ||
-        cover_kill_commit_same == 0) begin
+        cover_kill_commit_same == 0 || cover_order_done == 0 || cover_order_kill == 0 ||
+        cover_order_snap == 0) begin
       fail("an interesting case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");
