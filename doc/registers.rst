@@ -161,7 +161,11 @@ dis_flt_mode          2                             in  STATUS.FLT_MODE, bit t f
 ===================== ============================= === ==========================================
 
 The event vector is registered on entry, because it gathers signals from
-every unit. Events presented in cycle c are added at the end of c+1, and a
+every unit. Each counter is held as a low byte and a high part, and the
+carry out of the low byte is registered and added to the high part in the
+next cycle, so the address decode of a write steers only a byte adder. A
+read adds the pending carry, so it returns the same value as a plain 32-bit
+counter would. Events presented in cycle c are added at the end of c+1, and a
 read in c+2 or later sees them. Events presented while the block is in reset
 are dropped.
 

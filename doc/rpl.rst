@@ -58,12 +58,19 @@ it, or parks it, in this order of rules:
 #. A load of a thread that is killed in this cycle (see `Flush`_) is dropped.
 #. A load with reason ``LK_RPL_MISS`` parks.
 #. A load with reason STDATA, PARTIAL or ATOMIC (a wait) parks when its
-   thread already holds ``LK_RPL_WAIT_MAX`` (4) wait entries. The count is
-   taken over the entries held at the start of the cycle, including one that
-   leaves in it, plus a wait inserted by pipe 0 in the same cycle. A wait
-   also parks while its thread is above its cap (see `Above the cap`_).
+   thread has ``LK_RPL_WAIT_MAX`` (4) waits counted. The count is the wait
+   entries held at the start of the cycle before, including those that left
+   in it, plus the waits given an entry by rule 4 in that cycle, plus a wait
+   of pipe 0 in the same cycle that rule 4 gives an entry. It is never below
+   the wait entries actually held. A wait also parks while its thread is
+   above its cap (see `Above the cap`_).
 #. Any other load takes the lowest-numbered free entry, pipe 0 before
    pipe 1.
+
+Rules 3 and 4 are applied as if no load were killed, and rule 1 then only
+leaves the dropped load's entry free. A killed wait of pipe 0 therefore
+still counts for pipe 1, and pipe 1 still takes the second free entry. This
+keeps the kill out of the entry writes and the age matrix.
 
 The park outputs drive the LQ's park port directly, with the load's entry,
 epoch, reason and event. An insert that finds no free entry is a breach of
@@ -124,9 +131,11 @@ Re-issue
 Woken entries run again ahead of new issue. Each pipe has a re-issue
 register (``rpl_rei_*``) that holds one load until the pipe takes it with
 ``agu_rei_ready``. A register that is empty, taken in this cycle or holding
-a load dropped in this cycle loads a new load at the end of the cycle from the ready entries (woken and
-not issuing). The taken entry leaves the queue at the end of the cycle of
-the transfer and the load is in stage 1 of that pipe in the next cycle.
+a load whose epoch is stale in this cycle loads a new load at the end of the
+cycle from the ready entries (woken and not issuing). A register whose load
+is killed in this cycle is cleared instead and loads again in the next
+cycle. The taken entry leaves the queue at the end of the cycle of the
+transfer and the load is in stage 1 of that pipe in the next cycle.
 
 Within a thread the oldest ready load goes first, by ROB age. The threads
 share the registers by round robin:
@@ -140,8 +149,8 @@ share the registers by round robin:
 
 The round-robin thread changes in every cycle in which both threads had
 ready loads and a register was free to load. A pick whose entry is dropped
-in that cycle leaves its register empty. A load woken in cycle c can be in a
-re-issue register in c+2 and in stage 1 in c+3 or later.
+(killed or stale) in that cycle leaves its register empty. A load woken in
+cycle c can be in a re-issue register in c+2 and in stage 1 in c+3 or later.
 
 Credits
 -------
@@ -170,8 +179,13 @@ end of cycle c is
 
 ``credit_t = max(0, 16 - O_t - B_s)``
 
-where ``O_t`` and ``O_s`` are the entries held at the end of the cycle and
-``B_s`` bounds every entry the sibling can still come to hold:
+where ``O_t`` and ``O_s`` count the entries of the thread at the start of
+the cycle, less its re-issues taken in the cycle, plus its stage 4 loads that
+insert or would insert but for the kill of the cycle. The kill and the
+epoch drops of the cycle are left out, so that the credits do not wait for
+the core flush. ``O_t`` is therefore never below the entries held at the
+end of the cycle, which only lowers a credit, and it is exact again one
+cycle later. ``B_s`` bounds every entry the sibling can still come to hold:
 
 - ``B_s = 0`` when ``s`` is inactive,
 - ``B_s = O_s + 10`` when ``t`` was inactive, so that ``s`` could take
@@ -198,8 +212,9 @@ Above the cap
 
 A thread can hold more than 8 entries when its sibling becomes active. We
 say it is above its cap in a cycle when, at the end of the cycle before, its
-sibling was active and its entries plus its re-issues in flight (``O_t +
-X_t``) were more than 8. This flag is a register. While it is set:
+sibling was active and its counted entries plus its re-issues in flight
+(``O_t + X_t``, with ``O_t`` as for the credits) were more than 8. This flag
+is a register. While it is set:
 
 - every wait that the thread would insert parks in its LQ entry,
 - every wait entry of the thread is woken, so that it runs again at once and
@@ -377,26 +392,35 @@ Timing
 ------
 
 ``rpl_rei_*`` and ``rpl_credit`` are registers. ``rpl_park_*`` are
-combinational from the stage 4 inputs, the wait counts, the flag above the
-cap and the kill, and the LQ writes them at the end of the cycle. ``kill_*`` and ``viol_*`` are
-combinational from ``flush_*`` and the disambiguation unit's S5 register
-through a thread compare and one ROB compare, because a violation must reach
-the port three cycles after the store resolves.
+combinational from the stage 4 inputs, the registered wait thresholds, the
+flag above the cap and the kill, and the LQ writes them at the end of the
+cycle. ``kill_*`` and ``viol_*`` are combinational from ``flush_*`` and the
+disambiguation unit's S5 register through a thread compare and one ROB
+compare, because a violation must reach the port three cycles after the
+store resolves.
 
-The long paths are the kill compare into the next state of the entries,
-followed by the occupancy count and the credit, the two-step oldest select
-(the second oldest is the oldest after the first is removed) into the
-re-issue registers, and the free-slot pick into the age matrix update. All
-run over 16 entries. The oldest selects are the common ``lk_age_oldest``
-without its index encoder, the same module that the load queue uses.
+The kill of the cycle reaches only short paths: the valid bits of the
+entries and of the re-issue registers, and the park outputs. Inserts, free
+entries, the age matrix, the oldest selects and the credits are decided
+without it, as described above. The age matrix compares each insert with
+every held entry and with the other insert before the free entry is known,
+and the free-entry pick then only steers the results. ``agu_rei_ready``
+arrives late from the pipe, so both re-issue candidates are read out ahead
+of it and it only picks which register loads which, and the credit is
+formed for every count of re-issues taken in the cycle before that count
+picks one. The held counts are adder trees. The oldest selects are the
+common ``lk_age_oldest`` without its index encoder, the same module that the
+load queue uses.
 
 We synthesized ``lk_rpl`` alone at 72 LQ entries with the slow-corner RVT
 libraries of the PDK and the block's constraints (``syn/lk_lsu.sdc``, inputs
-arriving 40 % into the cycle). It met 3.125 ns by the synthesis estimate of
-the layout with 2 ps to spare (13,514 cells, 1,781 of them flops). The
-longest paths run from ``flush_rob`` through the kill compare into the
-re-issue registers and the credits. The path from ``flush_rob`` to the park
-outputs has 52 ps of slack. The unit has not been placed and routed.
+arriving 40 % into the cycle, outputs due at 60 %). It has 11,530 cells,
+1,789 of them flops. The timing report has 42 ps to spare on its worst path,
+from ``flush_rob`` through the kill compare to ``rpl_park_valid``, which the
+port budget holds to a fifth of the period, and the estimate of the layout
+misses the clock by 4 ps. In the synthesis of the whole block no end point
+in the unit misses, and the worst has 89 ps to spare. The unit has not been
+placed and routed.
 
 Reset
 -----

@@ -121,21 +121,40 @@ module lk_regs #(
 
   // COUNTERS
   // A write and an event in the same cycle both take effect: the counter loads the written value
-  // plus the registered increment, so no event is lost.
+  // plus the registered increment, so no event is lost. Each counter is kept as a low byte and a
+  // high part, and the carry out of the low byte is registered and added to the high part in the
+  // next cycle. The late address decode then only steers a byte adder, and a read adds the
+  // pending carry from flops.
+  localparam LOW_W = 8;
+  localparam HIGH_W = LK_CNT_W - LOW_W;
+
   wire [COUNTERS*LK_CNT_W-1:0] counter_value;
 
   generate
     for (counter = 0; counter < COUNTERS; counter = counter + 1) begin : g_counter
-      reg [LK_CNT_W-1:0] count_q;
-      wire [LK_CNT_W-1:0] count_base = (write_access && counter_hit[counter]) ? reg_wdata : count_q;
+      reg [LOW_W-1:0] low_q;
+      reg [HIGH_W-1:0] high_q;
+      reg carry_q;
+      wire write_hit = write_access && counter_hit[counter];
       wire [LK_CNT_INC_W-1:0] count_inc = event_inc_q[counter*LK_CNT_INC_W+:LK_CNT_INC_W];
+      wire [LOW_W-1:0] low_base = write_hit ? reg_wdata[LOW_W-1:0] : low_q;
+      wire [LOW_W:0] low_sum = {1'b0, low_base} + {{LOW_W + 1 - LK_CNT_INC_W{1'b0}}, count_inc};
+      wire [HIGH_W-1:0] high_value = high_q + {{HIGH_W - 1{1'b0}}, carry_q};
 
       always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) count_q <= {LK_CNT_W{1'b0}};
-        else count_q <= count_base + {{LK_CNT_W - LK_CNT_INC_W{1'b0}}, count_inc};
+        if (!rst_n) begin
+          low_q   <= {LOW_W{1'b0}};
+          high_q  <= {HIGH_W{1'b0}};
+          carry_q <= 1'b0;
+        end else begin
+          low_q   <= low_sum[LOW_W-1:0];
+          carry_q <= low_sum[LOW_W];
+          if (write_hit) high_q <= reg_wdata[LK_CNT_W-1:LOW_W];
+          else high_q <= high_value;
+        end
       end
 
-      assign counter_value[counter*LK_CNT_W+:LK_CNT_W] = count_q;
+      assign counter_value[counter*LK_CNT_W+:LK_CNT_W] = {high_value, low_q};
     end
   endgenerate
 

@@ -101,6 +101,39 @@ module lk_rpl_chk #(
       reissued[thread] = takes[thread][0] + takes[thread][1] + takes[thread][2] + takes[thread][3];
   end
 
+  // OCCUPANCY COUNTED FOR CREDITS AND THE CAP FLAG
+  // The entries at the start of the cycle, less the re-issues taken, plus the
+  // stage 4 loads that insert or would insert but for the kill.
+  int counted[2];
+  int counted_q[2];
+
+  always_comb begin
+    int claimed_waits[2];
+    for (int thread = 0; thread < 2; thread++) begin
+      counted[thread] = occupancy[thread];
+      claimed_waits[thread] = waits[thread];
+    end
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      if (rpl_rei_valid[pipe] && agu_rei_ready[pipe]) counted[rpl_rei_thread[pipe]]--;
+    end
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      logic thread;
+      logic [2:0] reason;
+      thread = ins_thread_s4[pipe];
+      reason = ins_reason_s4[pipe*3+:3];
+      if (ins_valid_s4[pipe] && reason != LK_RPL_MISS &&
+          !(is_wait(reason) && (claimed_waits[thread] >= LK_RPL_WAIT_MAX || over_cap[thread]))) begin
+        counted[thread]++;
+        if (is_wait(reason)) claimed_waits[thread]++;
+      end
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) counted_q <= '{0, 0};
+    else counted_q <= counted;
+  end
+
   for (genvar thread = 0; thread < 2; thread++) begin : g_thread
     localparam int SIBLING = 1 - thread;
 
@@ -130,12 +163,18 @@ module lk_rpl_chk #(
       thr_active[SIBLING] |=> rpl_credit[thread*5+:5] <= LK_RPL_SHARED_MAX);
 
     // ABOVE THE CAP
-    // The flag follows the entries and re-issues in flight of the cycle before,
-    // and while it is set no wait is inserted.
+    // The flag follows the counted entries and re-issues in flight of the
+    // cycle before, and while it is set no wait is inserted. It is never
+    // below the exact count of the entries held.
     a_over_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
       over_cap[thread] == (active_history[SIBLING][0] &&
-                           occupancy[thread] + reissued[thread] > LK_RPL_SHARED_MAX));
+                           counted_q[thread] + reissued[thread] > LK_RPL_SHARED_MAX));
+
+    a_over_cap_exact :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      (active_history[SIBLING][0] && occupancy[thread] + reissued[thread] > LK_RPL_SHARED_MAX) |->
+      over_cap[thread]);
 
     for (genvar pipe = 0; pipe < 2; pipe++) begin : g_excess
       a_excess_parks :

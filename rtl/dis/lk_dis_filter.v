@@ -115,8 +115,7 @@ module lk_dis_filter #(
   end
 
   // NET COUNT
-  // net = count + increments - decrements, with the borrow out marking a
-  // count that would go below zero.
+  // net = count + increments - decrements
   reg [C-1:0] sum[0:NET_W-1];
   reg [C-1:0] net[0:NET_W-1];
   reg [C-1:0] sum_carry;
@@ -126,7 +125,11 @@ module lk_dis_filter #(
   reg [C-1:0] left;
   reg [C-1:0] right;
   reg [C-1:0] over;
+  // The borrow out marks a count that would go below zero. Only the bound
+  // checker reads it.
+  /* verilator lint_off UNUSEDSIGNAL */
   reg [C-1:0] under;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(*) begin
     sum_carry = {C{1'b0}};
@@ -148,11 +151,30 @@ module lk_dis_filter #(
       next_borrow = (~left & right) | (~(left ^ right) & borrow);
       borrow = next_borrow;
     end
-
     under = borrow;
-    over  = {C{1'b0}};
-    for (plane = CW; plane < NET_W; plane = plane + 1) over = over | net[plane];
-    over = over & ~under;
+  end
+
+  // SATURATION
+  // Taken from the sum and the decrement count side by side rather than from
+  // the net count, which keeps the subtraction off the path into the mode.
+  // The sum is at most 7 + 4, so a counter passes 7 only when the sum is 8 to
+  // 11 and the decrements number at most 3.
+  reg [C-1:0] dec_none;
+  reg [C-1:0] dec_one_max;
+  reg [C-1:0] dec_two_max;
+  reg [C-1:0] dec_three_max;
+
+  always @(*) begin
+    dec_three_max = {C{1'b1}};
+    for (plane = 2; plane < DEC_W; plane = plane + 1)
+    dec_three_max = dec_three_max & ~dec_sum[plane];
+    dec_two_max = dec_three_max & ~(dec_sum[1] & dec_sum[0]);
+    dec_one_max = dec_three_max & ~dec_sum[1];
+    dec_none = dec_one_max & ~dec_sum[0];
+    over = (sum[CW] & dec_none) |
+        (sum[CW] & (sum[2] | sum[1] | sum[0]) & dec_one_max) |
+        (sum[CW] & (sum[2] | sum[1]) & dec_two_max) |
+        (sum[CW] & (sum[2] | (sum[1] & sum[0])) & dec_three_max);
   end
 
   // RESIDENT HALVES

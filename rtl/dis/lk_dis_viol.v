@@ -114,12 +114,22 @@ module lk_dis_viol #(
 
   always @(posedge clk) kill_rob_q <= kill_rob;
 
-  wire store_ok = store_valid && scam_hit && !(kill_valid_q[store_thread] && covered(
-      scam_ld_rob, kill_rob_q[store_thread*RW+:RW]
-  ));
-  wire line_ok = result_valid && lcam_hit && !(kill_valid_q[result_thread] && covered(
-      lcam_ld_rob, kill_rob_q[result_thread*RW+:RW]
-  ));
+  // Both threads' kills are checked and the result's thread picks one after,
+  // which keeps the thread select out of the compares.
+  reg [T-1:0] store_covered;
+  reg [T-1:0] line_covered;
+
+  always @(*) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      store_covered[thread] = kill_valid_q[thread] &&
+          covered(scam_ld_rob, kill_rob_q[thread*RW+:RW]);
+      line_covered[thread] = kill_valid_q[thread] &&
+          covered(lcam_ld_rob, kill_rob_q[thread*RW+:RW]);
+    end
+  end
+
+  wire store_ok = store_valid && scam_hit && !store_covered[store_thread];
+  wire line_ok = result_valid && lcam_hit && !line_covered[result_thread];
 
   // HELD LINE VIOLATIONS
   reg [T-1:0] hold_valid_q;
@@ -140,8 +150,6 @@ module lk_dis_viol #(
   reg [Q-1:0] line_slots[0:T-1];
   reg [T-1:0] cand_valid;
   reg [T-1:0] cand_store;
-  reg [RW-1:0] cand_rob[0:T-1];
-  reg [LK_PC_W-1:0] cand_pc[0:T-1];
   reg [Q-1:0] result_hot;
   reg [T-1:0] result_mine;
   reg [T-1:0] store_mine;
@@ -169,8 +177,6 @@ module lk_dis_viol #(
       cand_store[thread] = store_mine[thread] && (!line_valid[thread] ||
           (line_new[thread] ? store_over_result : store_over_hold[thread]));
       cand_valid[thread] = line_valid[thread] || store_mine[thread];
-      cand_rob[thread] = cand_store[thread] ? scam_ld_rob : line_rob[thread];
-      cand_pc[thread] = cand_store[thread] ? scam_ld_pc : line_pc[thread];
     end
   end
 
@@ -192,10 +198,28 @@ module lk_dis_viol #(
   assign dis_viol_sq = dis_viol_store ? store_sq : {JW{1'b0}};
   assign dis_viol_store_rob = dis_viol_store ? store_rob : {RW{1'b0}};
 
+  // The report is one of four loads, each with its own select, so that the
+  // thread choice comes last.
+  reg [T-1:0] chosen_hot;
+  reg from_store;
+  reg from_line;
+  reg [T-1:0] from_hold;
+
   always @(*) begin
-    dis_viol_rob   = cand_rob[chosen];
-    dis_viol_pc    = cand_pc[chosen];
-    dis_viol_store = cand_store[chosen];
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      chosen_hot[thread] = (chosen == thread[LK_TID_W-1:0]);
+    end
+    from_store = |cand_store;
+    from_line = !from_store && (|(chosen_hot & line_new));
+    from_hold = {T{!from_store}} & chosen_hot & ~line_new;
+
+    dis_viol_rob = ({RW{from_store}} & scam_ld_rob) | ({RW{from_line}} & lcam_ld_rob);
+    dis_viol_pc = ({LK_PC_W{from_store}} & scam_ld_pc) | ({LK_PC_W{from_line}} & lcam_ld_pc);
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      dis_viol_rob = dis_viol_rob | ({RW{from_hold[thread]}} & hold_rob_q[thread]);
+      dis_viol_pc  = dis_viol_pc | ({LK_PC_W{from_hold[thread]}} & hold_pc_q[thread]);
+    end
+    dis_viol_store = from_store;
   end
 
   // HOLD UPDATE AND FINISHED SEARCHES

@@ -167,16 +167,17 @@ module lk_rpl #(
   // ENTRIES
   wire [N-1:0] load_mask;
   wire [N-1:0] take_mask;
-  // Entry state, lost inserts and register sources are read only by the bound checker.
+  // Wake state, lost inserts and register sources are read only by the bound checker.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [N-1:0] entry_valid;
   wire [N-1:0] entry_woken;
   wire [N*LK_REASON_W-1:0] entry_reason;
   wire [P-1:0] ins_lost;
   wire [P*LK_RPL_IDX_W-1:0] rei_entry;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire [N-1:0] entry_valid;
   wire [N-1:0] entry_ready;
   wire [N-1:0] entry_drop;
+  wire [N-1:0] entry_stale;
   wire [N*LK_TID_W-1:0] entry_thread;
   wire [N*RW-1:0] entry_rob;
   wire [N*IW-1:0] entry_lq;
@@ -186,8 +187,7 @@ module lk_rpl #(
   wire [N-1:0] entry_signed;
   wire [N-1:0] entry_split;
   wire [N*N-1:0] older;
-  wire [N-1:0] next_valid;
-  wire [N*LK_TID_W-1:0] next_thread;
+  wire [P-1:0] ins_claim;
   wire [T-1:0] over_cap;
 
   lk_rpl_entries #(
@@ -233,6 +233,7 @@ module lk_rpl #(
       .entry_woken         (entry_woken),
       .entry_ready         (entry_ready),
       .entry_drop          (entry_drop),
+      .entry_stale         (entry_stale),
       .entry_thread        (entry_thread),
       .entry_rob           (entry_rob),
       .entry_lq            (entry_lq),
@@ -243,8 +244,7 @@ module lk_rpl #(
       .entry_signed        (entry_signed),
       .entry_split         (entry_split),
       .older               (older),
-      .next_valid          (next_valid),
-      .next_thread         (next_thread),
+      .ins_claim           (ins_claim),
       .ins_lost            (ins_lost)
   );
 
@@ -258,6 +258,7 @@ module lk_rpl #(
       .rst_n         (rst_n),
       .entry_ready   (entry_ready),
       .entry_drop    (entry_drop),
+      .entry_stale   (entry_stale),
       .entry_thread  (entry_thread),
       .entry_rob     (entry_rob),
       .entry_lq      (entry_lq),
@@ -284,15 +285,17 @@ module lk_rpl #(
 
   // CREDITS
   lk_rpl_credit u_credit (
-      .clk        (clk),
-      .rst_n      (rst_n),
-      .thr_active (thr_active),
-      .rei_take   (rpl_rei_valid & agu_rei_ready),
-      .rei_thread (rpl_rei_thread),
-      .next_valid (next_valid),
-      .next_thread(next_thread),
-      .rpl_credit (rpl_credit),
-      .over_cap   (over_cap)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .thr_active  (thr_active),
+      .rei_take    (rpl_rei_valid & agu_rei_ready),
+      .rei_thread  (rpl_rei_thread),
+      .entry_valid (entry_valid),
+      .entry_thread(entry_thread),
+      .ins_claim   (ins_claim),
+      .ins_thread  (ins_thread_s4),
+      .rpl_credit  (rpl_credit),
+      .over_cap    (over_cap)
   );
 
 endmodule

@@ -1,4 +1,4 @@
-// Per-thread replay credits from the next-state occupancy and thread activity.
+// Per-thread replay credits from the held entries, this cycle's claims and thread activity.
 module lk_rpl_credit (
     clk,
     rst_n,
@@ -6,8 +6,10 @@ module lk_rpl_credit (
     thr_active,
     rei_take,
     rei_thread,
-    next_valid,
-    next_thread,
+    entry_valid,
+    entry_thread,
+    ins_claim,
+    ins_thread,
 
     rpl_credit,
     over_cap
@@ -37,8 +39,10 @@ module lk_rpl_credit (
   input wire [T-1:0] thr_active;
   input wire [P-1:0] rei_take;
   input wire [P*LK_TID_W-1:0] rei_thread;
-  input wire [N-1:0] next_valid;
-  input wire [N*LK_TID_W-1:0] next_thread;
+  input wire [N-1:0] entry_valid;
+  input wire [N*LK_TID_W-1:0] entry_thread;
+  input wire [P-1:0] ins_claim;
+  input wire [P*LK_TID_W-1:0] ins_thread;
 
   output reg [T*CW-1:0] rpl_credit;
   output reg [T-1:0] over_cap;  // above the shared cap while the sibling is active
@@ -50,10 +54,13 @@ module lk_rpl_credit (
 
   // RE-ISSUES IN FLIGHT
   // A re-issue needs no credit, so a thread above its cap can take its
-  // entries back out of the pipes. Count them as claims of the thread.
+  // entries back out of the pipes. Count them as claims of the thread. The
+  // re-issues of this cycle leave the queue as they enter the pipes, so they
+  // cancel out of every sum but the own occupancy and the wide bound, where
+  // they are added last because the pipe's ready comes late.
   reg [T*2-1:0] take_count;
   reg [T*TAKE_HISTORY*2-1:0] take_history_q;
-  reg [T*XW-1:0] reissued;
+  reg [T*XW-1:0] earlier_takes;
 
   always @(*) begin
     take_count = {T * 2{1'b0}};
@@ -64,9 +71,9 @@ module lk_rpl_credit (
       end
     end
     for (thread = 0; thread < T; thread = thread + 1) begin
-      reissued[thread*XW+:XW] = {{(XW - 2) {1'b0}}, take_count[thread*2+:2]};
+      earlier_takes[thread*XW+:XW] = {XW{1'b0}};
       for (age = 0; age < TAKE_HISTORY; age = age + 1) begin
-        reissued[thread*XW+:XW] = reissued[thread*XW+:XW] +
+        earlier_takes[thread*XW+:XW] = earlier_takes[thread*XW+:XW] +
             {{(XW - 2) {1'b0}}, take_history_q[(thread*TAKE_HISTORY+age)*2+:2]};
       end
     end
@@ -83,16 +90,46 @@ module lk_rpl_credit (
     end
   end
 
-  // NEXT OCCUPANCY
-  reg [T*CW-1:0] occupancy;
+  // HELD ENTRIES AND CLAIMS
+  // The occupancy at the end of the cycle is taken as the entries held now,
+  // less the re-issues taken, plus the claims. It leaves out the kill and the
+  // epoch drops of the cycle, which only lowers the credits for one cycle.
+  // The held count is an adder tree rather than a chain, because it starts
+  // the longest path into the credits.
+  reg [T*CW-1:0] held;
+  reg [T*2-1:0] claim_count;
+  reg [CW-1:0] tree[0:2*N-2];
+  integer node;
 
   always @(*) begin
-    occupancy = {T * CW{1'b0}};
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      if (next_valid[entry]) begin
-        if (next_thread[entry*LK_TID_W]) occupancy[CW+:CW] = occupancy[CW+:CW] + 1'b1;
-        else occupancy[0+:CW] = occupancy[0+:CW] + 1'b1;
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        tree[N-1+entry] = {
+          {(CW - 1) {1'b0}},
+          entry_valid[entry] && (entry_thread[entry*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0])
+        };
       end
+      for (node = N - 2; node >= 0; node = node - 1) begin
+        tree[node] = tree[2*node+1] + tree[2*node+2];
+      end
+      held[thread*CW+:CW] = tree[0];
+    end
+    claim_count = {T * 2{1'b0}};
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      if (ins_claim[pipe]) begin
+        if (ins_thread[pipe*LK_TID_W]) claim_count[2+:2] = claim_count[2+:2] + 1'b1;
+        else claim_count[0+:2] = claim_count[0+:2] + 1'b1;
+      end
+    end
+  end
+
+  // Occupancy before this cycle's re-issues leave
+  reg signed [SW-1:0] before_take[0:T-1];
+
+  always @(*) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      before_take[thread] = $signed({2'b00, held[thread*CW+:CW]}) +
+          $signed({{(SW - 2) {1'b0}}, claim_count[thread*2+:2]});
     end
   end
 
@@ -128,26 +165,41 @@ module lk_rpl_credit (
   // in flight, its entries plus what the pipes can still add bound it instead,
   // which is never less. Because the bound is at least 8, it also caps the
   // thread at 8 while the sibling is active.
-  reg signed [SW-1:0] own_occ;
-  reg signed [SW-1:0] sib_occ;
+  localparam LATE_MAX = 2 * P;  // re-issues of both threads in one cycle
+
   reg signed [SW-1:0] sib_claim;
   reg signed [SW-1:0] sib_bound;
+  reg signed [SW-1:0] room_base;
   reg signed [SW-1:0] room;
+  reg [2:0] late_takes;
+  reg [(LATE_MAX+1)*CW-1:0] credit_by_takes;
   reg [T*CW-1:0] credit_d;
+  integer takes;
 
   always @(*) begin
+    credit_d = {T * CW{1'b0}};
     for (thread = 0; thread < T; thread = thread + 1) begin
-      own_occ   = $signed({2'b00, occupancy[thread*CW+:CW]});
-      sib_occ   = $signed({2'b00, occupancy[(T-1-thread)*CW+:CW]});
-      sib_claim = sib_occ + $signed({{(SW - XW) {1'b0}}, reissued[(T-1-thread)*XW+:XW]});
+      sib_claim = before_take[T-1-thread] +
+          $signed({{(SW - XW) {1'b0}}, earlier_takes[(T-1-thread)*XW+:XW]});
       sib_bound = 0;
       if (thr_active[T-1-thread]) begin
-        if (wide[T-1-thread]) sib_bound = sib_occ + PIPE_CLAIMS;
+        if (wide[T-1-thread]) sib_bound = before_take[T-1-thread] + PIPE_CLAIMS;
         else if (sib_claim > LK_RPL_SHARED_MAX) sib_bound = sib_claim;
         else sib_bound = LK_RPL_SHARED_MAX;
       end
-      room = LK_RPL_ENTRIES - own_occ - sib_bound;
-      credit_d[thread*CW+:CW] = (room < 0) ? {CW{1'b0}} : room[CW-1:0];
+      room_base = LK_RPL_ENTRIES - before_take[thread] - sib_bound;
+
+      // Every count of late re-issues gets its credit ready, and the count picks one.
+      for (takes = 0; takes <= LATE_MAX; takes = takes + 1) begin
+        room = room_base + $signed({{(SW - 3) {1'b0}}, takes[2:0]});
+        credit_by_takes[takes*CW+:CW] = (room < 0) ? {CW{1'b0}} : room[CW-1:0];
+      end
+      late_takes = {1'b0, take_count[thread*2+:2]};
+      if (thr_active[T-1-thread] && wide[T-1-thread])
+        late_takes = late_takes + {1'b0, take_count[(T-1-thread)*2+:2]};
+      for (takes = 0; takes <= LATE_MAX; takes = takes + 1) begin
+        if (late_takes == takes[2:0]) credit_d[thread*CW+:CW] = credit_by_takes[takes*CW+:CW];
+      end
     end
   end
 
@@ -159,23 +211,19 @@ module lk_rpl_credit (
   // OVER THE CAP
   // Re-issues in flight count as held, so that a wait taken out of the queue
   // still parks when it comes back.
-  reg [T*OW-1:0] own_claim;
+  reg [OW-1:0] own_claim;
+  reg [ T-1:0] over_cap_d;
 
   always @(*) begin
     for (thread = 0; thread < T; thread = thread + 1) begin
-      own_claim[thread*OW+:OW] = {{(OW - CW) {1'b0}}, occupancy[thread*CW+:CW]} +
-          {{(OW - XW) {1'b0}}, reissued[thread*XW+:XW]};
+      own_claim = before_take[thread][OW-1:0] + {{(OW - XW) {1'b0}}, earlier_takes[thread*XW+:XW]};
+      over_cap_d[thread] = sibling_active[thread] && (own_claim > LK_RPL_SHARED_MAX[OW-1:0]);
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) over_cap <= {T{1'b0}};
-    else begin
-      for (thread = 0; thread < T; thread = thread + 1) begin
-        over_cap[thread] <= sibling_active[thread] &&
-            (own_claim[thread*OW+:OW] > LK_RPL_SHARED_MAX[OW-1:0]);
-      end
-    end
+    else over_cap <= over_cap_d;
   end
 
 endmodule

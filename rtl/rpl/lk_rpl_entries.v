@@ -48,6 +48,7 @@ module lk_rpl_entries #(
     entry_woken,
     entry_ready,
     entry_drop,
+    entry_stale,
     entry_thread,
     entry_rob,
     entry_lq,
@@ -58,8 +59,7 @@ module lk_rpl_entries #(
     entry_signed,
     entry_split,
     older,
-    next_valid,
-    next_thread,
+    ins_claim,
     ins_lost
 );
 
@@ -120,6 +120,7 @@ module lk_rpl_entries #(
   output reg [N-1:0] entry_woken;
   output wire [N-1:0] entry_ready;
   output reg [N-1:0] entry_drop;
+  output reg [N-1:0] entry_stale;  // the LQ entry has moved to a new epoch
   output reg [N*LK_TID_W-1:0] entry_thread;
   output reg [N*RW-1:0] entry_rob;
   output reg [N*IW-1:0] entry_lq;
@@ -130,8 +131,7 @@ module lk_rpl_entries #(
   output reg [N-1:0] entry_signed;
   output reg [N-1:0] entry_split;
   output reg [N*N-1:0] older;
-  output reg [N-1:0] next_valid;
-  output reg [N*LK_TID_W-1:0] next_thread;
+  output reg [P-1:0] ins_claim;  // the load inserts unless the kill of the cycle covers it
   output reg [P-1:0] ins_lost;
 
   reg [N-1:0] entry_issuing;
@@ -258,17 +258,23 @@ module lk_rpl_entries #(
   always @(*) begin
     for (entry = 0; entry < N; entry = entry + 1) begin
       owner = entry_thread[entry*LK_TID_W+:LK_TID_W];
-      entry_drop[entry] = entry_valid[entry] &&
-          ((kill_valid[owner] && at_or_after(entry_rob[entry*RW+:RW], kill_rob[owner*RW+:RW])) ||
-           (epoch_span[entry_lq[entry*IW+:IW]] != entry_epoch[entry]));
+      entry_stale[entry] = entry_valid[entry] &&
+          (epoch_span[entry_lq[entry*IW+:IW]] != entry_epoch[entry]);
+      entry_drop[entry] = entry_stale[entry] || (entry_valid[entry] && kill_valid[owner] &&
+          at_or_after(entry_rob[entry*RW+:RW], kill_rob[owner*RW+:RW]));
     end
   end
 
   assign entry_ready = entry_valid & entry_woken & ~entry_issuing;
 
   // WAIT COUNTS
-  // Counted over the entries held at the start of the cycle.
+  // The waits held at the start of the cycle plus the waits claimed in it,
+  // registered as two thresholds for the next cycle. Entries that leave or
+  // are dropped are counted for that one cycle more, which can only park a
+  // wait that would have found room.
   reg [T*CW-1:0] wait_count;
+  reg [T-1:0] waits_full_q;  // four or more
+  reg [T-1:0] waits_near_q;  // three or more
 
   always @(*) begin
     wait_count = {T * CW{1'b0}};
@@ -278,13 +284,60 @@ module lk_rpl_entries #(
         else wait_count[0+:CW] = wait_count[0+:CW] + 1'b1;
       end
     end
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      if (ins_claim[pipe] && is_wait(ins_reason_s4[pipe*LK_REASON_W+:LK_REASON_W])) begin
+        if (ins_thread_s4[pipe*LK_TID_W]) wait_count[CW+:CW] = wait_count[CW+:CW] + 1'b1;
+        else wait_count[0+:CW] = wait_count[0+:CW] + 1'b1;
+      end
+    end
   end
 
-  // INSERT OR PARK
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      waits_full_q <= {T{1'b0}};
+      waits_near_q <= {T{1'b0}};
+    end else begin
+      for (thread = 0; thread < T; thread = thread + 1) begin
+        waits_full_q[thread] <= (wait_count[thread*CW+:CW] >= LK_RPL_WAIT_MAX);
+        waits_near_q[thread] <= (wait_count[thread*CW+:CW] >= LK_RPL_WAIT_MAX - 1);
+      end
+    end
+  end
+
+  // CLAIMS
+  // The insert decision is taken without the kill of the cycle, which only
+  // clears the valid bit of the entry written. A killed load still counts
+  // in the wait cap and takes its free entry, so that the kill stays out of
+  // the entry writes, the age matrix and the credits. With two pipes at most
+  // one earlier wait of the cycle adds to the count.
+  reg earlier_wait;
+  reg [LK_TID_W-1:0] claim_thread;
+  reg [LK_REASON_W-1:0] claim_reason;
+
+  always @(*) begin
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      claim_thread = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
+      claim_reason = ins_reason_s4[pipe*LK_REASON_W+:LK_REASON_W];
+      earlier_wait = 1'b0;
+      for (other = 0; other < pipe; other = other + 1) begin
+        if (ins_claim[other] && (ins_thread_s4[other*LK_TID_W+:LK_TID_W] == claim_thread) && is_wait(
+                ins_reason_s4[other*LK_REASON_W+:LK_REASON_W]
+            ))
+          earlier_wait = 1'b1;
+      end
+      // A thread above its cap parks every wait, so that the sibling never
+      // waits on the core for the thread's excess entries.
+      ins_claim[pipe] = ins_valid_s4[pipe] && (claim_reason != LK_RPL_MISS) &&
+          !(is_wait(claim_reason) &&
+            (waits_full_q[claim_thread] || (waits_near_q[claim_thread] && earlier_wait) ||
+             over_cap[claim_thread]));
+    end
+  end
+
+  // KILL, PARK AND WAKE AT INSERT
   reg [P-1:0] ins_killed;
   reg [P-1:0] ins_take;
   reg [P-1:0] ins_woken;
-  reg [CW-1:0] waits_before;
   reg [LK_TID_W-1:0] thread_in;
   reg [RW-1:0] rob_in;
   reg [LK_REASON_W-1:0] reason_in;
@@ -298,6 +351,8 @@ module lk_rpl_entries #(
       event_in = ins_event_s4[pipe*RW+:RW];
 
       ins_killed[pipe] = kill_valid[thread_in] && at_or_after(rob_in, kill_rob[thread_in*RW+:RW]);
+      rpl_park_valid[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] && !ins_claim[pipe];
+      ins_take[pipe] = ins_claim[pipe] && !ins_killed[pipe];
 
       if (reason_in == LK_RPL_MSHR)
         ins_woken[pipe] = dc_mshr_free[thread_in] || mshr_free_q[thread_in] || mshr_none[thread_in];
@@ -327,21 +382,6 @@ module lk_rpl_entries #(
           drain_rob_q,
           probe_done_q
         );
-
-      waits_before = wait_count[thread_in*CW+:CW];
-      for (other = 0; other < pipe; other = other + 1) begin
-        if (ins_take[other] && (ins_thread_s4[other*LK_TID_W+:LK_TID_W] == thread_in) && is_wait(
-                ins_reason_s4[other*LK_REASON_W+:LK_REASON_W]
-            ))
-          waits_before = waits_before + 1'b1;
-      end
-
-      // A thread above its cap parks every wait, so that the sibling never
-      // waits on the core for the thread's excess entries.
-      rpl_park_valid[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] &&
-          ((reason_in == LK_RPL_MISS) ||
-           (is_wait(reason_in) && (waits_before >= LK_RPL_WAIT_MAX || over_cap[thread_in])));
-      ins_take[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] && !rpl_park_valid[pipe];
     end
   end
 
@@ -352,7 +392,7 @@ module lk_rpl_entries #(
 
   // FREE SLOTS
   // Pipe 0 takes the lowest free entry, pipe 1 the next one, or the lowest
-  // when pipe 0 inserts nothing.
+  // when pipe 0 claims none.
   reg [N-1:0] first_free;
   reg [N-1:0] second_free;
   reg found_first;
@@ -376,10 +416,10 @@ module lk_rpl_entries #(
       end
     end
 
-    slot_hot[0*N+:N] = ins_take[0] ? first_free : {N{1'b0}};
-    slot_hot[1*N+:N] = !ins_take[1] ? {N{1'b0}} : ins_take[0] ? second_free : first_free;
-    ins_lost[0] = ins_take[0] && !found_first;
-    ins_lost[1] = ins_take[1] && (ins_take[0] ? !found_second : !found_first);
+    slot_hot[0*N+:N] = ins_claim[0] ? first_free : {N{1'b0}};
+    slot_hot[1*N+:N] = !ins_claim[1] ? {N{1'b0}} : ins_claim[0] ? second_free : first_free;
+    ins_lost[0] = ins_claim[0] && !found_first;
+    ins_lost[1] = ins_claim[1] && (ins_claim[0] ? !found_second : !found_first);
   end
 
   // MSHR WAKE
@@ -439,11 +479,18 @@ module lk_rpl_entries #(
 
   // NEXT STATE
   reg [N-1:0] ins_hot_any;
+  reg [N-1:0] ins_live;
+  reg [N-1:0] next_valid;
+  reg [N*LK_TID_W-1:0] next_thread;
 
   always @(*) begin
     ins_hot_any = {N{1'b0}};
-    for (pipe = 0; pipe < P; pipe = pipe + 1) ins_hot_any = ins_hot_any | slot_hot[pipe*N+:N];
-    next_valid = (entry_valid & ~entry_drop & ~take_mask) | ins_hot_any;
+    ins_live = {N{1'b0}};
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      ins_hot_any = ins_hot_any | slot_hot[pipe*N+:N];
+      if (ins_take[pipe]) ins_live = ins_live | slot_hot[pipe*N+:N];
+    end
+    next_valid = (entry_valid & ~entry_drop & ~take_mask) | ins_live;
     for (entry = 0; entry < N; entry = entry + 1) begin
       next_thread[entry*LK_TID_W+:LK_TID_W] = entry_thread[entry*LK_TID_W+:LK_TID_W];
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin
@@ -454,34 +501,50 @@ module lk_rpl_entries #(
   end
 
   // AGE MATRIX UPDATE
+  // Every insert is compared with every held entry and with the other insert
+  // before the free-slot pick is known, and the pick only steers the results.
+  reg [P*N-1:0] held_older;  // held entry is older than the insert
+  reg [P*N-1:0] insert_older;  // insert is older than the held entry
+  reg [P*P-1:0] pair_older;  // insert of the first pipe is older than that of the second
   reg [N*N-1:0] older_d;
-  reg [RW-1:0] rob_j;
-  reg [RW-1:0] rob_i;
-  reg [LK_TID_W-1:0] thread_j;
-  reg [LK_TID_W-1:0] thread_i;
+  reg [LK_TID_W-1:0] thread_a;
+  reg [LK_TID_W-1:0] thread_b;
+  integer first;
 
+  always @(*) begin
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      thread_a = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        thread_b = entry_thread[entry*LK_TID_W+:LK_TID_W];
+        held_older[pipe*N+entry] = (thread_a == thread_b) &&
+            older_rob(entry_rob[entry*RW+:RW], ins_rob_s4[pipe*RW+:RW]);
+        insert_older[pipe*N+entry] = (thread_a == thread_b) &&
+            older_rob(ins_rob_s4[pipe*RW+:RW], entry_rob[entry*RW+:RW]);
+      end
+      for (first = 0; first < P; first = first + 1) begin
+        pair_older[first*P+pipe] = (ins_thread_s4[first*LK_TID_W+:LK_TID_W] == thread_a) &&
+            older_rob(ins_rob_s4[first*RW+:RW], ins_rob_s4[pipe*RW+:RW]);
+      end
+    end
+  end
+
+  // older[i*N+j] is set when entry j is older than entry i.
   always @(*) begin
     older_d = older;
     for (entry = 0; entry < N; entry = entry + 1) begin
       for (other = 0; other < N; other = other + 1) begin
-        rob_i = entry_rob[entry*RW+:RW];
-        rob_j = entry_rob[other*RW+:RW];
-        thread_i = entry_thread[entry*LK_TID_W+:LK_TID_W];
-        thread_j = entry_thread[other*LK_TID_W+:LK_TID_W];
         for (pipe = 0; pipe < P; pipe = pipe + 1) begin
-          if (slot_hot[pipe*N+other]) begin
-            rob_j = ins_rob_s4[pipe*RW+:RW];
-            thread_j = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
-          end
-          if (slot_hot[pipe*N+entry]) begin
-            rob_i = ins_rob_s4[pipe*RW+:RW];
-            thread_i = ins_thread_s4[pipe*LK_TID_W+:LK_TID_W];
+          if (slot_hot[pipe*N+other]) older_d[entry*N+other] = insert_older[pipe*N+entry];
+        end
+        for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+          if (slot_hot[pipe*N+entry]) older_d[entry*N+other] = held_older[pipe*N+other];
+        end
+        for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+          for (first = 0; first < P; first = first + 1) begin
+            if (slot_hot[pipe*N+entry] && slot_hot[first*N+other])
+              older_d[entry*N+other] = (entry != other) && pair_older[first*P+pipe];
           end
         end
-        if (ins_hot_any[entry] || ins_hot_any[other])
-          older_d[entry*N+other] = (entry != other) && (thread_i == thread_j) && older_rob(
-            rob_j, rob_i
-          );
       end
     end
   end

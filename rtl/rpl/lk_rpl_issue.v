@@ -9,6 +9,7 @@ module lk_rpl_issue #(
 
     entry_ready,
     entry_drop,
+    entry_stale,
     entry_thread,
     entry_rob,
     entry_lq,
@@ -51,6 +52,7 @@ module lk_rpl_issue #(
 
   input wire [N-1:0] entry_ready;
   input wire [N-1:0] entry_drop;
+  input wire [N-1:0] entry_stale;
   input wire [N*LK_TID_W-1:0] entry_thread;
   input wire [N*RW-1:0] entry_rob;
   input wire [N*IW-1:0] entry_lq;
@@ -127,7 +129,11 @@ module lk_rpl_issue #(
 
   // REGISTER STATE
   reg rr_q;  // thread that wins the next tie
+  // A register whose load is killed is cleared and loads again in the next
+  // cycle. Freeing it at once would put the kill compare in front of the
+  // oldest selects.
   reg [P-1:0] take;
+  reg [P-1:0] held_stale;
   reg [P-1:0] held_drop;
   reg [P-1:0] reg_free;
 
@@ -135,46 +141,73 @@ module lk_rpl_issue #(
     take_mask = {N{1'b0}};
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       take[pipe] = rpl_rei_valid[pipe] && agu_rei_ready[pipe];
+      held_stale[pipe] = rpl_rei_valid[pipe] && entry_stale[rei_entry[pipe*EW+:EW]];
       held_drop[pipe] = rpl_rei_valid[pipe] && entry_drop[rei_entry[pipe*EW+:EW]];
-      reg_free[pipe] = !rpl_rei_valid[pipe] || take[pipe] || held_drop[pipe];
+      reg_free[pipe] = !rpl_rei_valid[pipe] || take[pipe] || held_stale[pipe];
       if (take[pipe]) take_mask[rei_entry[pipe*EW+:EW]] = 1'b1;
     end
   end
 
   // ASSIGNMENT TO PIPES
   // With ready loads in both threads each gets one register, the round-robin
-  // thread first. A lone thread fills both with its two oldest.
+  // thread first. A lone thread fills both with its two oldest. The first
+  // candidate goes to register 0, or to register 1 when only that one loads,
+  // and the second goes to register 1 when both load. Both candidates are
+  // read out before the pipe's late ready decides which register loads
+  // which.
+  localparam CANDIDATES = 2;
+
   wire [N-1:0] win_first = rr_q ? first1 : first0;
   wire [N-1:0] lose_first = rr_q ? first0 : first1;
   wire [N-1:0] lone_first = has0 ? first0 : first1;
   wire [N-1:0] lone_second = has0 ? second0 : second1;
   wire both = has0 && has1;
-  reg [P*N-1:0] pick;
+  wire [CANDIDATES*N-1:0] cand_hot = {
+    both ? lose_first : lone_second, both ? win_first : lone_first
+  };
+
+  // A candidate that is dropped in this cycle leaves its register empty.
+  reg [CANDIDATES-1:0] cand_valid;
+  reg [CANDIDATES*EW-1:0] cand_entry;
+  reg [CANDIDATES*LK_TID_W-1:0] cand_thread;
+  reg [CANDIDATES*RW-1:0] cand_rob;
+  reg [CANDIDATES*IW-1:0] cand_lq;
+  reg [CANDIDATES-1:0] cand_epoch;
+  reg [CANDIDATES*LK_VA_W-1:0] cand_va;
+  reg [CANDIDATES*LK_SIZE_W-1:0] cand_size;
+  reg [CANDIDATES-1:0] cand_signed;
+  reg [CANDIDATES-1:0] cand_split;
+  integer cand;
 
   always @(*) begin
-    pick = {P * N{1'b0}};
-    if (reg_free[0] && reg_free[1]) begin
-      pick[0+:N] = both ? win_first : lone_first;
-      pick[N+:N] = both ? lose_first : lone_second;
-    end else if (reg_free[0]) begin
-      pick[0+:N] = both ? win_first : lone_first;
-    end else if (reg_free[1]) begin
-      pick[N+:N] = both ? win_first : lone_first;
+    for (cand = 0; cand < CANDIDATES; cand = cand + 1) begin
+      cand_valid[cand] = (|cand_hot[cand*N+:N]) && !(|(cand_hot[cand*N+:N] & entry_drop));
+      cand_entry[cand*EW+:EW] = {EW{1'b0}};
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (cand_hot[cand*N+entry])
+          cand_entry[cand*EW+:EW] = cand_entry[cand*EW+:EW] | entry[EW-1:0];
+      end
+      cand_thread[cand*LK_TID_W+:LK_TID_W] = entry_thread[cand_entry[cand*EW+:EW]*LK_TID_W+:LK_TID_W];
+      cand_rob[cand*RW+:RW] = entry_rob[cand_entry[cand*EW+:EW]*RW+:RW];
+      cand_lq[cand*IW+:IW] = entry_lq[cand_entry[cand*EW+:EW]*IW+:IW];
+      cand_epoch[cand] = entry_epoch[cand_entry[cand*EW+:EW]];
+      cand_va[cand*LK_VA_W+:LK_VA_W] = entry_va[cand_entry[cand*EW+:EW]*LK_VA_W+:LK_VA_W];
+      cand_size[cand*LK_SIZE_W+:LK_SIZE_W] =
+          entry_size[cand_entry[cand*EW+:EW]*LK_SIZE_W+:LK_SIZE_W];
+      cand_signed[cand] = entry_signed[cand_entry[cand*EW+:EW]];
+      cand_split[cand] = entry_split[cand_entry[cand*EW+:EW]];
     end
-    load_mask = pick[0+:N] | pick[N+:N];
   end
 
-  // A pick that is dropped in this cycle leaves its register empty.
-  reg [P-1:0] pick_valid;
-  reg [P*EW-1:0] pick_entry;
+  // Candidate that each register loads
+  reg [P-1:0] source;
 
   always @(*) begin
+    source[0] = 1'b0;
+    source[1] = reg_free[0];
+    load_mask = {N{1'b0}};
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
-      pick_valid[pipe] = (|pick[pipe*N+:N]) && !(|(pick[pipe*N+:N] & entry_drop));
-      pick_entry[pipe*EW+:EW] = {EW{1'b0}};
-      for (entry = 0; entry < N; entry = entry + 1) begin
-        if (pick[pipe*N+entry]) pick_entry[pipe*EW+:EW] = pick_entry[pipe*EW+:EW] | entry[EW-1:0];
-      end
+      if (reg_free[pipe]) load_mask = load_mask | cand_hot[source[pipe]*N+:N];
     end
   end
 
@@ -191,13 +224,14 @@ module lk_rpl_issue #(
       if (both && (reg_free != {P{1'b0}})) rr_q <= !rr_q;
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin
         if (reg_free[pipe]) begin
-          rpl_rei_valid[pipe] <= pick_valid[pipe];
-          rei_entry[pipe*EW+:EW] <= pick_entry[pipe*EW+:EW];
-          rpl_rei_thread[pipe*LK_TID_W+:LK_TID_W] <=
-              entry_thread[pick_entry[pipe*EW+:EW]*LK_TID_W+:LK_TID_W];
-          rpl_rei_rob[pipe*RW+:RW] <= entry_rob[pick_entry[pipe*EW+:EW]*RW+:RW];
-          rpl_rei_lq[pipe*IW+:IW] <= entry_lq[pick_entry[pipe*EW+:EW]*IW+:IW];
-          rpl_rei_epoch[pipe] <= entry_epoch[pick_entry[pipe*EW+:EW]];
+          rpl_rei_valid[pipe] <= cand_valid[source[pipe]];
+          rei_entry[pipe*EW+:EW] <= cand_entry[source[pipe]*EW+:EW];
+          rpl_rei_thread[pipe*LK_TID_W+:LK_TID_W] <= cand_thread[source[pipe]*LK_TID_W+:LK_TID_W];
+          rpl_rei_rob[pipe*RW+:RW] <= cand_rob[source[pipe]*RW+:RW];
+          rpl_rei_lq[pipe*IW+:IW] <= cand_lq[source[pipe]*IW+:IW];
+          rpl_rei_epoch[pipe] <= cand_epoch[source[pipe]];
+        end else if (held_drop[pipe]) begin
+          rpl_rei_valid[pipe] <= 1'b0;
         end
       end
     end
@@ -207,11 +241,10 @@ module lk_rpl_issue #(
   always @(posedge clk) begin
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       if (reg_free[pipe]) begin
-        rpl_rei_va[pipe*LK_VA_W+:LK_VA_W] <= entry_va[pick_entry[pipe*EW+:EW]*LK_VA_W+:LK_VA_W];
-        rpl_rei_size[pipe*LK_SIZE_W+:LK_SIZE_W] <=
-            entry_size[pick_entry[pipe*EW+:EW]*LK_SIZE_W+:LK_SIZE_W];
-        rpl_rei_signed[pipe] <= entry_signed[pick_entry[pipe*EW+:EW]];
-        rpl_rei_split[pipe] <= entry_split[pick_entry[pipe*EW+:EW]];
+        rpl_rei_va[pipe*LK_VA_W+:LK_VA_W] <= cand_va[source[pipe]*LK_VA_W+:LK_VA_W];
+        rpl_rei_size[pipe*LK_SIZE_W+:LK_SIZE_W] <= cand_size[source[pipe]*LK_SIZE_W+:LK_SIZE_W];
+        rpl_rei_signed[pipe] <= cand_signed[source[pipe]];
+        rpl_rei_split[pipe] <= cand_split[source[pipe]];
       end
     end
   end

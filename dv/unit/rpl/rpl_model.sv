@@ -94,6 +94,10 @@ package rpl_model_pkg;
     bit rr;
     int credit[2];
     bit over_cap[2];
+    // Waits held at the start of the last cycle plus the waits it claimed,
+    // against which this cycle's waits are capped.
+    int wait_counted[2];
+    int wait_counted_next[2];
     bit cap16_history[2][$];  // per thread, most recent last
     int take_history[2][$];  // re-issues taken per thread in earlier cycles
     int takes_now[2];
@@ -124,6 +128,7 @@ package rpl_model_pkg;
       rr = 0;
       credit = '{0, 0};
       over_cap = '{0, 0};
+      wait_counted = '{0, 0};
       prev = '{default: 0};
       prev.mshr_count = '{1, 1};
       for (int t = 0; t < 2; t++) begin
@@ -169,13 +174,16 @@ package rpl_model_pkg;
 
     function void evaluate(in_t x, bit [127:0] lq_epoch);
       bit drop[ENTRIES];
+      bit stale[ENTRIES];
       int waits[2];
+      int claims[2];
       int free_list[$];
       bit ready[ENTRIES];
       bit rest[ENTRIES];
       int first[2], second[2];
       bit reg_free[2];
       int pick[2];
+      int counted[2];
       bit both;
 
       // FLUSH MERGE
@@ -190,30 +198,44 @@ package rpl_model_pkg;
 
       // DROPS
       foreach (ent[i]) begin
-        drop[i] = ent[i].valid &&
-            (killed(ent[i].load.thread, ent[i].load.rob) || lq_epoch[ent[i].load.lq] != ent[i].load.epoch);
+        stale[i] = ent[i].valid && lq_epoch[ent[i].load.lq] != ent[i].load.epoch;
+        drop[i] = stale[i] || (ent[i].valid && killed(ent[i].load.thread, ent[i].load.rob));
       end
 
       // INSERT OR PARK
-      waits = '{0, 0};
-      foreach (ent[i]) if (ent[i].valid && is_wait(ent[i].load.reason)) waits[ent[i].load.thread]++;
+      // A load claims an entry by the rules without the kill. A killed claim
+      // still counts in the wait cap and uses up its free entry, which stays
+      // free.
+      claims = '{0, 0};
+      waits = wait_counted;
+      wait_counted_next = '{0, 0};
+      foreach (ent[i]) if (ent[i].valid && is_wait(ent[i].load.reason)) wait_counted_next[ent[i].load.thread]++;
       foreach (ent[i]) if (!ent[i].valid) free_list.push_back(i);
       ent_next = ent;
       park_valid = 0;
       for (int p = 0; p < 2; p++) begin
         load_t l = x.ins[p];
+        bit claim;
         ins_result[p] = INS_NONE;
         if (!l.valid) continue;
-        if (killed(l.thread, l.rob)) ins_result[p] = INS_DROP;
-        else if (l.reason == R_MISS) ins_result[p] = INS_PARK;
-        else if (is_wait(l.reason) && (waits[l.thread] >= WAIT_MAX || over_cap[l.thread]))
-          ins_result[p] = INS_PARK;
-        else if (free_list.size() == 0) ins_result[p] = INS_LOST;
+        claim = l.reason != R_MISS &&
+            !(is_wait(l.reason) && (waits[l.thread] >= WAIT_MAX || over_cap[l.thread]));
+        if (claim) begin
+          claims[l.thread]++;
+          if (is_wait(l.reason)) begin
+            waits[l.thread]++;
+            wait_counted_next[l.thread]++;
+          end
+        end
+        if (claim && free_list.size() == 0) ins_result[p] = INS_LOST;
+        else if (killed(l.thread, l.rob)) begin
+          ins_result[p] = INS_DROP;
+          if (claim) void'(free_list.pop_front());
+        end else if (!claim) ins_result[p] = INS_PARK;
         else begin
           int slot = free_list.pop_front();
           bit woken;
           ins_result[p] = INS_TAKEN;
-          if (is_wait(l.reason)) waits[l.thread]++;
           if (l.reason == R_MSHR)
             woken = x.mshr_free[l.thread] || prev.mshr_free[l.thread] || x.mshr_count[l.thread] == 0;
           else woken = event_match(l, x) || event_match(l, prev);
@@ -243,7 +265,7 @@ package rpl_model_pkg;
       for (int p = 0; p < 2; p++) begin
         take[p] = rei[p].valid && x.rei_ready[p];
         taken[p] = rei[p].load;
-        reg_free[p] = !rei[p].valid || take[p] || drop[rei[p].entry];
+        reg_free[p] = !rei[p].valid || take[p] || stale[rei[p].entry];
       end
       foreach (ent[i]) ready[i] = ent[i].valid && ent[i].woken && !ent[i].issuing;
       for (int t = 0; t < 2; t++) first[t] = oldest(t, ready);
@@ -269,7 +291,11 @@ package rpl_model_pkg;
       rr_next = (both && (reg_free[0] || reg_free[1])) ? !rr : rr;
       rei_next = rei;
       for (int p = 0; p < 2; p++) begin
-        if (!reg_free[p]) continue;
+        // A killed load leaves its register empty for one cycle.
+        if (!reg_free[p]) begin
+          if (drop[rei[p].entry]) rei_next[p] = '{default: 0};
+          continue;
+        end
         rei_next[p] = '{default: 0};
         if (pick[p] >= 0) begin
           ent_next[pick[p]].issuing = 1;
@@ -287,22 +313,25 @@ package rpl_model_pkg;
       takes_now = '{0, 0};
       for (int p = 0; p < 2; p++) if (take[p]) takes_now[rei[p].load.thread]++;
       for (int t = 0; t < 2; t++) cap16_now[t] = !x.active[1-t];
+      // The occupancy counted for the credits is the entries held at the start
+      // of the cycle, less the re-issues taken, plus the claims.
+      for (int t = 0; t < 2; t++) counted[t] = occupancy(t, ent) - takes_now[t] + claims[t];
       for (int t = 0; t < 2; t++) begin
         int s = 1 - t;
-        int own = occupancy(t, ent_next);
-        int claim = occupancy(s, ent_next) + takes_now[s];
+        int own = counted[t];
+        int claim = counted[s] + takes_now[s];
         int bound = 0;
         int room;
         bit sib_wide = cap16_now[s];
         for (int k = 0; k < cap16_history[s].size(); k++) sib_wide |= cap16_history[s][k];
         for (int k = 0; k < take_history[s].size(); k++) claim += take_history[s][k];
         if (x.active[s]) begin
-          if (sib_wide) bound = occupancy(s, ent_next) + PIPE_CLAIMS;
+          if (sib_wide) bound = counted[s] + PIPE_CLAIMS;
           else bound = claim > SHARED_MAX ? claim : SHARED_MAX;
         end
         room = ENTRIES - own - bound;
         credit_next[t] = room < 0 ? 0 : room;
-        over_cap_next[t] = x.active[s] && own + takes_now[t] + take_sum(t) > SHARED_MAX;
+        over_cap_next[t] = x.active[s] && counted[t] + takes_now[t] + take_sum(t) > SHARED_MAX;
       end
       prev_next = x;
     endfunction
@@ -315,6 +344,7 @@ package rpl_model_pkg;
       rr = rr_next;
       credit = credit_next;
       over_cap = over_cap_next;
+      wait_counted = wait_counted_next;
       prev = prev_next;
       for (int t = 0; t < 2; t++) begin
         cap16_history[t].push_back(cap16_now[t]);
