@@ -366,10 +366,15 @@ module lk_dis_queue #(
   end
 
   // PENDING SEARCHES
+  // An event of this cycle counts at once, because the store buffer decides a
+  // fence completion in the same cycle and would otherwise let a load that the
+  // fence ordered at the event commit before its search.
   always @(*) begin
     dis_probe_pending = {T{1'b0}};
-    for (slot = 0; slot < Q; slot = slot + 1)
-    if (valid_q[slot]) dis_probe_pending[thread_q[slot]] = 1'b1;
+    for (slot = 0; slot < Q; slot = slot + 1) begin
+      if (valid_q[slot]) dis_probe_pending[thread_q[slot]] = 1'b1;
+      if (lsnap_valid[slot]) dis_probe_pending[lsnap_thread[slot*LK_TID_W+:LK_TID_W]] = 1'b1;
+    end
   end
 
 endmodule

@@ -322,6 +322,8 @@ package dis_model_pkg;
         if (q_valid[s]) out.pending[q_thread[s]] = 1;
         out.done[s] = done_prev[s];
       end
+      // an event of this cycle is pending at once
+      foreach (arr_thread[k]) out.pending[arr_thread[k]] = 1;
       if (arr_thread.size() > free_slots.size())
         errors.push_back($sformatf("%0d line events find %0d free probe queue entries",
                                    arr_thread.size(), free_slots.size()));
