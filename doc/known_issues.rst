@@ -19,11 +19,19 @@ the run. A listed test that passes is reported so that its row can be removed.
      - A store buffer entry written over several cycles is one line event whose
        search stays pending until after its last word. The pipeline model drains
        one word per entry, so this rule is not model-checked.
-   * - Timing margins
-     - Unit synthesis estimates, run by hand outside the make targets with inputs
-       taken at or near the clock edge, met 3.125 ns with a few picoseconds to
-       spare for ``lk_lq``, ``lk_alloc``, ``lk_tlb`` and ``lk_sq``. The units
-       have not been timed together, placed or routed.
+   * - Timing at 320 MHz
+     - ``make synth`` of the whole block at the slow corner, with inputs
+       arriving at 40 % of the period and outputs due at 60 %, misses the
+       clock: worst slack -407 ps and total negative slack -29,570 ps over 259
+       end points on the synthesis path report (the layout estimate of the same
+       netlist meets with 2 ps to spare). The worst paths run from
+       ``alloc_thread`` into the LQ free-entry picks of ``lk_alloc``
+       (188 end points), from ``sfence_thread`` into the TLB replacement state
+       (49), and into the filter-mode registers of ``lk_dis`` (-87 ps). Two
+       rounds of fixes took the paths in allocation, the TLB victim search, the
+       SQ flush, the replay credits and the register counters from -292 ps to
+       the figures above, with the disambiguation unit and the larger probe
+       queue added in between. Nothing is placed or routed.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
@@ -62,20 +70,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        holds its commit the violation can name a committed load, which the
        port checker rejects (``top 6 +TEST=random +XLAT=1 +ATOMICS=5
        +FENCES=3``).
-   * - Fence completion in the cycle of a line event
-     - The store buffer decides a fence or acquire completion from
-       ``dis_probe_pending``, which rises only in the cycle after a line
-       event, and reports it one cycle later. A completion decided in the
-       event cycle is not held for that event's search, so a load that the op
-       ordered at the event can commit before the search names it. In ``top 6
-       +TEST=random +XLAT=1 +ATOMICS=5 +FENCES=3`` a sibling write of thread 0
-       lands in cycle 1186, fence rob 0x0c of thread 1 completes in 1187,
-       load rob 0x0e commits in 1188 and the violation names it in 1189. The
-       decision must also see the line events of its own cycle.
-   * - ``top_random_s6``
-     - ``top 6 +TEST=random +XLAT=1 +ATOMICS=5 +FENCES=3`` fails: a violation
-       names a load that the core has already committed (the port checker's
-       ``lsu_viol_target``), by the fence completion race in the row above.
    * - ``top_random_s8``
      - ``top 8 +TEST=random +XLAT=2 +ATOMICS=5 +FENCES=3`` fails the replay
        queue checker's ``a_cap`` in cycle 59,177: thread 0 holds more replay

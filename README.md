@@ -27,8 +27,9 @@ It is designed to carry two loads and one store per cycle with a 4-cycle load-to
 
 ## Status
 
-The top level `lk_lsu` has its final parameters and ports, the reset synchronizer and the register block.
-The units below are built and pass their own tests, but they are not yet wired into `lk_lsu`: until they are, its outputs are tied inactive and every ready is low, so the block does not yet carry loads and stores.
+Every unit is built and wired into `lk_lsu`, and the block carries loads, stores, fences and atomics from allocation to commit through the L1 and the store buffer.
+Ordering violations are found by the per-thread filters and the LQ searches and recovered by a partial flush of the offending thread, and the store-set predictor trains on them.
+The top-level testbench drives `lk_lsu` through its ports only and checks every committed load value against a transaction-level RVWMO model written from doc/interface.rst.
 
 | Unit | Module | Unit tests |
 |---|---|---|
@@ -37,15 +38,41 @@ The units below are built and pass their own tests, but they are not yet wired i
 | Load queue | `lk_lq` | `lq`, including the protocol-model line-search cases |
 | Store queue | `lk_sq` | `sq` at SQ 56, 24, 64 and 6 |
 | Forwarding network | `lk_fwd` | `fwd_directed`, and `fwd_ref` written independently from the unit note |
+| Disambiguation | `lk_dis` | `dis` at 512, 256 and 2,048 counters, against a reference filter model |
+| Memory dependence predictor | `lk_mdp` | `mdp`, against a reference model |
 | Replay queue and flush controller | `lk_rpl` | `rpl` |
 | Committed store buffer | `lk_sb` | `sb`, with an L1 ownership model |
 | Data TLB | `lk_tlb` | `tlb_directed`, and `tlb_ref` written independently from the unit note |
 | L1 data cache | `lk_dc` | `dc_smoke`, and `dc` written independently, with an L2 directory model |
-| RAM wrappers, reset synchronizer, filter hash, registers | `lk_ram_sp`, `lk_ram_1r1w`, `lk_reset_sync`, `lk_h3_hash`, `lk_regs` | `ram_sp`, `ram_1r1w`, `reset_sync`, `h3_hash`, `regs` |
+| RAM wrappers, reset synchronizer, filter hash, oldest select, registers | `lk_ram_sp`, `lk_ram_1r1w`, `lk_reset_sync`, `lk_h3_hash`, `lk_age_oldest`, `lk_regs` | `ram_sp`, `ram_1r1w`, `reset_sync`, `h3_hash`, `regs` |
 
-The disambiguation unit and the memory dependence predictor are not built.
-They, the wiring of the top, the top-level testbench, the measured targets, formal proofs, coverage and layout are listed in doc/known_issues.rst with the units' known weaknesses.
-No performance target has been measured yet.
+The top-level tests (`top` in dv/unit/tests.list, bench in dv/top/) are:
+
+| Test | What it runs |
+|---|---|
+| `top_smoke`, `top_random` | both threads with random delays, L2 back-pressure, snoops and outside writes, flushes, resets, Sv39 and Sv48 translation with every fault cause, fences and atomics, register reads, at the default sizes and at LQ 32 / SQ 24 and LQ 96 / SQ 64 |
+| `top_reset` | resets in mid-traffic and an access of every port in the first cycle after reset |
+| `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples and the design review cases |
+| `top_trace` | memory streams of RV64 programs run in QEMU user mode, reissued out of order on both threads |
+| `top_perf`, `top_isolation`, `top_filter` | the measured targets below |
+
+## Measured results
+
+Each figure comes from the make target named beside it, on the default build. The run-to-run figures are those of seeds 1 and 2 where two are given.
+
+| Target | Required | Measured | Make target |
+|---|---|---|---|
+| Both threads, random L1 hits free of bank conflicts, 20,000 cycles | at least 1.85 loads and 0.9 stores per cycle | 1.949 loads and 0.974 stores per cycle | `make perf` (`top_perf`) |
+| Load-to-use latency on an idle pipe | 4 cycles | 4 cycles | `make perf` (`top_perf`) |
+| Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 90.7 % and 90.9 % | `make perf` (`top_isolation`) |
+| Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 0.26 % and 0.13 % | `make perf` (`top_filter`) |
+| Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
+| Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | -407 ps (missed, see doc/known_issues.rst) | `make synth` |
+
+The needless-search figure is well below the 1.7 % that the filter theory gives for 36 random lines per thread, which doc/known_issues.rst lists as not yet explained.
+
+Formal proofs, line and branch coverage, place and route and the equivalence check are not yet in the flow.
+Every failing test, missed target and known weakness is listed in doc/known_issues.rst.
 
 ## Documents
 
@@ -56,7 +83,8 @@ No performance target has been measured yet.
 - doc/test_plan.rst: every planned and existing test.
 - One note per unit (doc/alloc.rst, doc/lq.rst and so on) and doc/memories.rst for the RAM wrappers.
 
-The independent instruction traces that the requirements ask of Spike will come from QEMU user mode (`qemu-riscv64`), because no package registry reachable here serves Spike.
+The independent instruction traces that the requirements ask of Spike come from QEMU user mode (`qemu-riscv64`), because no package registry reachable here serves Spike.
+The programs are compiled with `gcc-riscv64-unknown-elf` and picolibc, and `scripts/qemu_stream.py` turns QEMU's instruction and register log into the memory stream of each program.
 
 ## Build and test
 
@@ -75,11 +103,14 @@ make ci
 | `make test` | Every line of `dv/unit/tests.list` in the simulator, in parallel, each in its own folder under `build/test/`, ending with the line `N passed, N failed` |
 | `make mutants` | The rows of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/units.list`, each applied to a copy of the repository and run against its catching test |
 | `make ci` | `lint`, `test`, `elab` and `mutants` |
+| `make perf` | The `top_perf`, `top_isolation` and `top_filter` runs of the test list, and their measured figures |
+| `make synth` | Synthesis of the whole block (or of one unit with `SYNTH_TOP=<module>`) at the slow corner with `syn/lk_lsu.sdc`, reporting the worst slack, the total negative slack and the ten worst paths (not in CI) |
+| `make traces` | The trace programs of `dv/tests/cases` compiled and run in QEMU, and their memory streams under `build/traces/` (the `top_trace` runs make them first) |
 | `make model` | The Murphi models in `model/` through Rumur, at most five minutes each (not in CI) |
 
 A run passes only if the simulator exits 0 and its log holds the line `TEST PASSED` and no error line.
 A test listed in doc/known_issues.rst still runs and is reported, but its failure does not fail `make test`.
-`make test ONLY=<test>` runs the first line of one test.
+`make test ONLY=<test>` runs the first line of one test, where a top-level test is named by its `+TEST` and `+CASE` values (`top_random`, `top_case_dir_sta_ld_race`).
 
 The mutant table holds deliberate one-line test bugs, drawn once per unit with `dv/mutants/draw.sh UNIT COUNT` when the unit's own tests first pass.
 A mutant counts as killed only when its test fails; a build error or a time-out fails the target.
