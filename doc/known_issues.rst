@@ -28,10 +28,13 @@ the run. A listed test that passes is reported so that its row can be removed.
        ``alloc_thread`` into the LQ free-entry picks of ``lk_alloc``
        (188 end points), from ``sfence_thread`` into the TLB replacement state
        (49), and into the filter-mode registers of ``lk_dis`` (-87 ps). Two
-       rounds of fixes took the paths in allocation, the TLB victim search, the
-       SQ flush, the replay credits and the register counters from -292 ps to
-       the figures above, with the disambiguation unit and the larger probe
-       queue added in between. Nothing is placed or routed.
+       rounds of fixes were made. The first (allocation picks, TLB victim
+       search, SQ flush) took the block without the disambiguation unit from
+       -292 ps to -145 ps, the best figure so far. The second (replay credits
+       and claims, violation select, register counters) cleared those units,
+       but the latest run, with the disambiguation unit and the larger probe
+       queue in the block, shows the misses above, the largest in the next-pick
+       registers that the first round added. Nothing is placed or routed.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
@@ -62,14 +65,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        value. Under a sibling store buffer write, the older load later reads
        the new value and the younger keeps the old one, which the RVWMO
        reference model rejects.
-   * - Ordered mark of loads behind a stream of fences
-     - The LQ marks a load ordered while its thread's ``fence_busy`` is high and
-       clears the mark only when it falls. Younger fences and acquires keep it
-       high, so a load stays marked after the fence that ordered it has
-       completed. A line event on its line then names it, and because nothing
-       holds its commit the violation can name a committed load, which the
-       port checker rejects (``top 6 +TEST=random +XLAT=1 +ATOMICS=5
-       +FENCES=3``).
    * - ``top_random_s8``
      - ``top 8 +TEST=random +XLAT=2 +ATOMICS=5 +FENCES=3`` fails the replay
        queue checker's ``a_cap`` in cycle 59,177: thread 0 holds more replay
@@ -82,3 +77,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        loads and their lines at the time of each probe has not been checked
        against the filter's own counts, so the figure may come from fewer
        resident lines than the target states.
+   * - Predictions in random traffic
+     - The top-level core model reads ``pred_valid`` at the end of the cycle
+       after the alloc, so a load that it issues in that cycle ignores its
+       prediction. Random traffic with no issue delay therefore honours few
+       predictions. ``top_mdp_train`` issues its load two cycles after the
+       alloc and is not affected.

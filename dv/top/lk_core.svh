@@ -60,6 +60,8 @@ class lk_op;
   longint ord_cycle;
   bit pred_valid;
   lk_op pred_store;
+  bit violated;  // named by a violation
+  lk_op rerun;  // copy that runs again after a discard
 
   function bit is_store_kind();
     return kind != LK_KIND_LOAD;
@@ -892,6 +894,7 @@ class lk_core;
           fail($sformatf(
                "violation of %s carries pc 0x%0h, expected 0x%0h", op.describe(), vif.viol_pc, op.pc
                ));
+        op.violated = 1;
         discard(t, vif.viol_rob, 0);
       end else if (!(drv_flush && drv_flush_thread == t)) begin
         fail($sformatf(
@@ -911,7 +914,10 @@ class lk_core;
       lk_op op = live[t][i];
       op.discarded = 1;
       if (i == at && drop_first) continue;
-      if (script == null) again.push_back(op.again());
+      if (script == null) begin
+        again.push_back(op.again());
+        op.rerun = again[again.size()-1];
+      end
     end
     // Dependent loads follow their producer's new copy.
     foreach (again[i]) begin

@@ -42,6 +42,9 @@ class lk_env;
   longint max_cycles = 300000;
   int drain_cycles = 300;
   int perf_cycles = 20000;
+  int mdp_iterations = 40;
+  int mdp_store_delay = 24;  // cycles from the store's alloc to its sta
+  bit mdp_enable = 1;
 
   // STATE
   bit finished;
@@ -61,6 +64,8 @@ class lk_env;
   longint filter_needless;
   int filter_resident_min = -1;
   int violation_latency = -1;
+  bit mdp_violated[$];  // by iteration
+  bit mdp_predicted[$];
   bit drained;  // the run is over and only the final register reads remain
   // Requests offered in the first cycle after reset: SFENCE.VMA (bit 0), register
   // accesses around the release (bit 1) and a snoop (bit 2).
@@ -132,6 +137,10 @@ class lk_env;
         gen.ops_per_thread = 0;
         gen.max_delay = 0;
       end
+      "mdp_train": begin
+        gen.ops_per_thread = 0;
+        gen.max_delay = 0;
+      end
       "case": begin
         if (!$value$plusargs("CASE=%s", case_name)) fail("+TEST=case needs +CASE=<file stem>");
         script = new(case_name, mem, l2);
@@ -172,6 +181,9 @@ class lk_env;
     max_cycles = knob("MAX_CYCLES", int'(max_cycles));
     perf_cycles = knob("PERF_CYCLES", perf_cycles);
     gen.perf_store_every = knob("PERF_STORE_EVERY", gen.perf_store_every);
+    mdp_iterations = knob("ITERATIONS", mdp_iterations);
+    mdp_store_delay = knob("STORE_DELAY", mdp_store_delay);
+    mdp_enable = knob("MDP", 1) != 0;
     foreach (trace[t])
     if (trace[t] != null) begin
       trace[t].max_ops = knob("TRACE_OPS", 0);
@@ -286,6 +298,7 @@ class lk_env;
       "perf": perf();
       "isolation": isolation();
       "filter": filter();
+      "mdp_train": mdp_train();
       default: begin
         while (!drained && !finished) @(posedge core_vif.clk);
         if (!finished && regs.access_per_mille != 0) regs.final_check();
@@ -326,7 +339,7 @@ class lk_env;
   endfunction
 
   function bit measuring();
-    return test == "perf" || test == "isolation" || test == "filter";
+    return test == "perf" || test == "isolation" || test == "filter" || test == "mdp_train";
   endfunction
 
   function void pass_outside_writes();
@@ -525,6 +538,95 @@ class lk_env;
     finished = 1;
   endtask
 
+  // DEPENDENCE PREDICTOR TRAINING
+  // Thread 0 runs the loop body once per iteration, and each iteration drains
+  // before the next, so that every violation and prediction belongs to one.
+  task mdp_train();
+    lk_op warm;
+    bit [31:0] control;
+    while (!core.driving && !finished) @(posedge core_vif.clk);
+
+    regs.read(LK_REG_CONTROL, control);
+    if (!mdp_enable) begin
+      regs.write(LK_REG_CONTROL, control & ~(32'h1 << LK_CTRL_MDP_EN));
+      regs.read(LK_REG_CONTROL, control);
+    end
+    if (control[LK_CTRL_MDP_EN] != mdp_enable)
+      fail($sformatf("CONTROL reads 0x%08h with the predictor meant to be %s", control,
+                     mdp_enable ? "on" : "off"));
+
+    // Warm the line, so that a load ahead of its store hits rather than waiting
+    // on a fill, and start long after the SSIT sweep that follows reset.
+    warm = gen.fixed(0, LK_KIND_LOAD, gen.mdp_va(), 0);
+    gen.queued[0].push_back(warm);
+    wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
+
+    for (int i = 0; i < mdp_iterations && !finished; i++) begin
+      lk_op store;
+      lk_op load;
+      gen.mdp_iteration(0, mdp_store_delay, store, load);
+      wait_idle();
+      if (core.stalled) break;
+      mdp_record(i, store, load);
+    end
+    repeat (drain_cycles) @(posedge core_vif.clk);
+    finished = 1;
+  endtask
+
+  // Follows the load through the copies that ran again after a violation.
+  function void mdp_record(int i, lk_op store, lk_op load);
+    bit violated = 0;
+    int runs = 0;
+    for (lk_op run = load; run != null; run = run.rerun) begin
+      runs++;
+      violated |= run.violated;
+      if (run.pred_valid && run.pred_store != store)
+        fail($sformatf("iteration %0d: the load's prediction names SQ %0d, its store holds SQ %0d",
+                       i, run.pred_store == null ? -1 : run.pred_store.sq, store.sq));
+    end
+    if (!load.ld_done || !store.sta_done) fail($sformatf("iteration %0d did not issue", i));
+    else if (!load.pred_valid && load.ld_cycle >= store.sta_cycle)
+      fail($sformatf("iteration %0d: the unpredicted load issued after its store's address", i));
+    else if (load.pred_valid && core.follow_pred && load.ld_cycle <= store.sta_cycle)
+      fail($sformatf("iteration %0d: the predicted load issued before its store's address", i));
+    $display("MDP iteration %0d: violated=%0d predicted=%0d runs=%0d ld=%0d sta=%0d", i, violated,
+             load.pred_valid, runs, load.ld_cycle - load.alloc_cycle,
+             store.sta_cycle - store.alloc_cycle);
+    mdp_violated.push_back(violated);
+    mdp_predicted.push_back(load.pred_valid);
+  endfunction
+
+  // With the predictor on, the first iteration meets an empty SSIT and violates.
+  // One training then predicts every later iteration, whose load waits for the
+  // store's address and never violates. With the predictor off no iteration is
+  // predicted and every one violates.
+  function void mdp_report();
+    int half = mdp_iterations / 2;
+    int first_half = 0;
+    int second_half = 0;
+    int predicted = 0;
+    foreach (mdp_violated[i]) begin
+      if (i < half) first_half += mdp_violated[i];
+      else second_half += mdp_violated[i];
+      predicted += mdp_predicted[i];
+    end
+    $display("MDP violations_first_half=%0d violations_second_half=%0d predicted=%0d", first_half,
+             second_half, predicted);
+    if (mdp_iterations < 2) fail("the loop needs at least two iterations");
+    if (mdp_violated.size() != mdp_iterations)
+      fail($sformatf("%0d of %0d iterations ran", mdp_violated.size(), mdp_iterations));
+    foreach (mdp_violated[i]) begin
+      bit expect_predicted = mdp_enable && i != 0;
+      if (mdp_predicted[i] != expect_predicted)
+        fail($sformatf("iteration %0d: predicted=%0d, expected %0d", i, mdp_predicted[i],
+                       expect_predicted));
+      if (mdp_violated[i] == expect_predicted)
+        fail($sformatf("iteration %0d: violated=%0d, expected %0d", i, mdp_violated[i],
+                       !expect_predicted));
+    end
+  endfunction
+
   // END OF TEST
   function void finish();
     int total;
@@ -575,6 +677,7 @@ class lk_env;
         fail($sformatf("violation %0d cycles after the store address resolved, above 3",
                        violation_latency));
     end
+    if (test == "mdp_train") mdp_report();
     regs.report();
     if (first_ports)
       $display("reset: %0d first cycles with every port offered", first_cycles_checked);
