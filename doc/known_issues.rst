@@ -65,11 +65,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        value. Under a sibling store buffer write, the older load later reads
        the new value and the younger keeps the old one, which the RVWMO
        reference model rejects.
-   * - ``top_random_s8``
-     - ``top 8 +TEST=random +XLAT=2 +ATOMICS=5 +FENCES=3`` fails the replay
-       queue checker's ``a_cap`` in cycle 59,177: thread 0 holds more replay
-       entries than its cap allows after its sibling became active, under
-       heavy walk and fault replays. The cause is not yet found.
    * - Filter measurement below the theory
      - ``top_filter`` measures 0.26 % and 0.13 % needless searches (2 of 779
        probes on seed 1), where 36 random lines per thread in 512 counters
