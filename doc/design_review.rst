@@ -31,8 +31,8 @@ Plan review
      - high
      - The SQ takes the PA at the end of S2, and the race rules are
        restated for that.
-     - ``fwd_directed`` unit test (exists), ``dir_sta_ld_race`` at offsets
-       -3 to +3 (planned), pipeline model
+     - ``fwd_directed`` unit test (exists), ``dir_sta_ld_race`` and
+       ``dir_sta_ld_race_offsets`` at offsets -3 to +3 (exist), pipeline model
    * - R2
      - A line search judged at search time. A younger load read 0, a
        sibling drain wrote 1 while the probe waited, the older load then read
@@ -42,8 +42,9 @@ Plan review
      - The probe entry captures, in the event cycle, the loads that had read
        their data, those not yet performed and those ordered by a fence.
      - ``lq`` unit test with the snapshot cases at the LQ ports (exists),
-       ``dir_line_snapshot`` with the probe queue held busy, both cases,
-       ``dir_probe_commit_backward`` and ``dir_probe_stage2`` (planned),
+       ``dir_probe_commit_backward`` and ``dir_probe_stage2`` (exist),
+       ``dir_line_snapshot`` with the probe queue held busy, both cases
+       (planned),
        pipeline model
    * - R3
      - Split accesses lost their second half: a page-crossing load put only
@@ -55,7 +56,7 @@ Plan review
        into the filter, and each half has its own executed bit.
      - ``fwd_directed``, ``sq`` and ``sb`` unit tests (exist),
        ``dir_page_cross_fwd``, ``dir_page_cross_store``,
-       ``dir_split_between_halves`` (planned)
+       ``dir_split_between_halves`` (exist)
    * - R4
      - A fill evicted a line that had an UPGRADE pending. The L2 still
        counted a sharer and answered UPGRADEACK without data, so the drain
@@ -64,7 +65,7 @@ Plan review
      - Ways with a pending UPGRADE, an LR hold or a read-modify-write lock
        are never victims. The protocol model includes local evictions.
      - L1 protocol model and ``dc`` unit test (exist),
-       ``dir_fill_pinned_set`` at the top level (planned)
+       ``dir_fill_pinned_set`` at the top level (exists)
    * - R5
      - The isolation budget counted two load slots per miss where the rules
        gave three, leaving thread 0 about 80 % of its solo rate, and fill
@@ -73,7 +74,7 @@ Plan review
      - Issue is held at the MSHR quota while the sibling is active, a thread
        holds at most 8 replay entries, and fill waiters park in the LQ. The
        margin stays thin (87 % predicted against 85 %).
-     - ``perf_isolation`` under ``make perf`` (planned)
+     - ``top_isolation`` under ``make perf`` (exists, 90.7 %)
    * - R6
      - Twelve younger loads waiting for a store's data filled the thread's
        replay entries, the issue ready dropped, and the load producing that
@@ -82,7 +83,7 @@ Plan review
      - Waits on store data, partial overlap and atomics hold at most 4 of a
        thread's replay entries. Further ones park in the LQ.
      - ``rpl`` unit test at LQ 32 and the default (exists),
-       ``dir_replay_credit`` at the top level (planned)
+       ``dir_replay_credit`` at the top level (exists)
    * - R7
      - A fence committed at once, so a younger load could commit and escape a
        later snoop. Alloc carried no aq bit, so loads after an acquire AMO
@@ -110,8 +111,8 @@ Plan review
        raised no violation.
      - high
      - Forwarded-from names the store by ROB id, never by SQ index.
-     - ``lq`` unit test (exists), ``dir_fwd_reuse`` at SQ 24 and the
-       default (planned)
+     - ``lq`` unit test (exists), ``dir_fwd_reuse`` at the default (exists),
+       at SQ 24 (planned)
    * - R10
      - Three allocation lanes of at most 2 loads and 1 store pack two
        random streams at 1.80 loads and 0.88 stores per cycle, below the
@@ -119,7 +120,8 @@ Plan review
      - high
      - Four alloc and commit lanes of at most 3 loads and 1 store-kind op,
        and an SSIT that serves four lookups per cycle.
-     - ``perf_throughput`` under ``make perf`` (planned)
+     - ``top_perf`` under ``make perf`` (exists, 1.949 loads and 0.974
+       stores per cycle)
    * - R11
      - The filter update after the TLB in stage 2 needs about 3.5 ns against
        the 3.125 ns cycle.
@@ -127,7 +129,8 @@ Plan review
      - Hash and update from the registered PA in stage 3. The race rules
        still hold, because a store resolving at the end of cycle t probes in
        t+1.
-     - synthesis timing of the filter path under ``make synth`` (planned),
+     - synthesis timing of the filter path under ``make synth`` (run: the
+       filter-mode registers miss by 87 ps, see the known issues),
        pipeline model
 
 Second reading
@@ -151,7 +154,7 @@ Second reading
        and atomics treat a leaving line as not owned.
      - L1 protocol model, ``sb`` and ``dc`` unit tests (exist),
        ``dir_drain_leaving`` and ``dir_drain_leaving_snoop`` at the top
-       level (planned)
+       level (exist)
    * - S2
      - A load in stage 2 while an older store was in S2 did not see the
        store, whose PA arrived at the end of that cycle, and its own filter
@@ -161,7 +164,7 @@ Second reading
        the end of S2. Stage 2 selects by offset, stage 3 compares the PA and
        ignores a pending one.
      - ``fwd_directed`` unit test (exists), ``dir_sta_ld_race`` at offset 0
-       (planned), pipeline model
+       (exists), pipeline model
    * - S3
      - A load that forwarded from the store buffer recorded the store's ROB
        id, which had left the 128-op window and could be reused, so a later
@@ -171,7 +174,7 @@ Second reading
        forwarded from a store older than every store in the SQ.
      - ``lq`` unit test with flagged loads in the store CAM, ``sq`` and
        ``fwd_ref`` with committed stores whose ROB id was reused (exist),
-       ``dir_fwd_sb_age`` (planned), pipeline model
+       ``dir_fwd_sb_age`` (exists), pipeline model
    * - S4
      - A line search queued behind others reported its violation after the
        core had committed the stale load.
@@ -182,7 +185,7 @@ Second reading
        load on the same line makes a load stale, so a load held back on
        another line cannot let the stale one commit.
      - ``lq`` unit test with both cases at the LQ ports (exists),
-       ``dir_probe_commit`` and ``dir_probe_other_line`` (planned), pipeline
+       ``dir_probe_commit`` and ``dir_probe_other_line`` (exist), pipeline
        model
    * - S5
      - A core spinning on LR restarted the LR hold on every pass, and a
@@ -191,11 +194,11 @@ Second reading
      - A repeated LR never restarts a running hold, and a snoop waiting at
        its expiry is answered before any new LR to the line.
      - L1 protocol model, ``sb`` and ``dc`` unit tests (exist),
-       ``dir_lr_spin_snoop`` at the top level (planned)
+       ``dir_lr_spin_snoop`` at the top level (exists)
    * - S6
      - The asynchronous reset was released straight into the flops, so its
        release could violate recovery time.
      - medium
      - A two-flop synchronizer at the top with asynchronous assertion and
        release two edges after ``rst_n`` rises. Every flop uses its output.
-     - ``reset_sync`` unit test (exists), ``dir_reset`` (planned)
+     - ``reset_sync`` unit test (exists), ``top_reset`` (exists)
