@@ -554,8 +554,17 @@ class lk_case;
         continue;
       end
       void'(words.pop_front());
+      if (words.size() == 0) begin
+        fail($sformatf("line %0d: nothing after the cycle: %s", line_number, line));
+        continue;
+      end
       event_.verb  = words[0];
       event_.words = words;
+      if (!is_expect && !(event_.verb inside {"alloc", "issue", "commit", "flush", "snoop", "reg",
+                                               "l2", "write"})) begin
+        fail($sformatf("line %0d: unknown transaction: %s", line_number, line));
+        continue;
+      end
       if (is_expect) expects.push_back(event_);
       else events.push_back(event_);
       if (event_.mark == "" && event_.at > last_at) last_at = event_.at;
@@ -694,6 +703,15 @@ class lk_case;
           bit [39:0] pa = number(value);
           l2.directed_snoop({pa[39:6], 6'h0}, e.words[1] == "inv");
         end
+      end else if (e.verb == "write") begin
+        // An outside core writes a doubleword, after taking the line from the L1.
+        bit [63:0] data = 0;
+        bit [7:0] mask = 8'hff;
+        e.done = 1;
+        if (field(e.words, "data", value)) data = number(value);
+        if (field(e.words, "mask", value)) mask = number(value);
+        if (field(e.words, "pa", value)) l2.directed_write(40'(number(value)) & ~40'h7, mask, data);
+        else fail($sformatf("line %0d: a write needs pa=: %s", e.number, e.line));
       end else if (e.verb == "reg") begin
         lk_reg_access access = new();
         e.done = 1;
