@@ -54,6 +54,7 @@ The top-level tests (`top` in dv/unit/tests.list, bench in dv/top/) are:
 | `top_reset` | resets in mid-traffic and an access of every port in the first cycle after reset |
 | `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples and the design review cases |
 | `top_trace` | memory streams of RV64 programs run in QEMU user mode, reissued out of order on both threads |
+| `top_mdp_train` | a store-load pair that violates until the predictor has trained, and keeps violating with the predictor disabled |
 | `top_perf`, `top_isolation`, `top_filter` | the measured targets below |
 
 ## Measured results
