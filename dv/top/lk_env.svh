@@ -177,6 +177,9 @@ class lk_env;
     l2.snp_rsp_stall_pct = knob("SNP_STALL", l2.snp_rsp_stall_pct);
     l2.snoop_per_mille = knob("SNOOP", l2.snoop_per_mille);
     l2.write_per_mille = knob("OUTSIDE", l2.write_per_mille);
+    ptw.req_stall_pct = knob("PTW_STALL", ptw.req_stall_pct);
+    ptw.hold_pct = knob("PTW_FLUSH", 0);
+    ptw.hold_max = knob("PTW_HOLD_MAX", ptw.hold_max);
     resets = knob("RESETS", resets);
     max_cycles = knob("MAX_CYCLES", int'(max_cycles));
     perf_cycles = knob("PERF_CYCLES", perf_cycles);
@@ -205,6 +208,7 @@ class lk_env;
       gen.noncanonical_pct = knob("NONCANONICAL", 3);
       gen.misaligned_atomic_pct = knob("MISALIGNED_ATOMICS", 10);
       ptw.extra_delay_max = knob("WALK_DELAY", 30);
+      xlat.walk_error_pct = knob("PTW_ERR", 0);
       xlat.build();
     end else if (knob("XLAT", 0) != 0) begin
       lk_mapped_faults faults = new();
@@ -291,6 +295,7 @@ class lk_env;
           plan_first_ports();
         if (xlat != null) xlat.step();
         core.drive();
+        if (ptw.hold_pct != 0) release_held_walks();
         regs.drive();
       end
     join_none
@@ -336,6 +341,42 @@ class lk_env;
     if (first_ports[1] && core_vif.reg_valid !== 1'b1)
       fail("no register access in the first cycle after reset");
     if (core_vif.alloc_valid === '0) fail("no alloc offered in the first cycle after reset");
+  endfunction
+
+  // HELD WALKS
+  // A held walk is answered some cycles after a core flush discards ops waiting on
+  // its page, all of them or the younger ones, or once no op waits on it any
+  // more. The flush is the one the core drives in this cycle.
+  function void release_held_walks();
+    for (int t = 0; t < LK_THREADS; t++) begin
+      int oldest = -1;
+      int youngest = -1;
+      int at;
+      if (!ptw.walks[t].busy || !ptw.walks[t].held) continue;
+      foreach (core.live[t][i]) begin
+        if (!waits_on_page(core.live[t][i], ptw.walks[t].vpn)) continue;
+        if (oldest < 0) oldest = i;
+        youngest = i;
+      end
+      if (oldest < 0) begin
+        ptw.answer_held(t, $urandom_range(40), "WALK_RELEASED_UNWAITED");
+      end else if (core.drv_flush && core.drv_flush_thread == t) begin
+        at = core.index_of(t, core.drv_flush_rob);
+        if (at >= 0 && at <= oldest)
+          ptw.answer_held(t, $urandom_range(40), "WALK_RELEASED_ON_FLUSH");
+        else if (at >= 0 && at <= youngest)
+          ptw.answer_held(t, $urandom_range(40), "WALK_RELEASED_ON_PARTIAL_FLUSH");
+      end
+    end
+  endfunction
+
+  // An issued load or store address, not yet complete, with a byte in the page.
+  static function bit waits_on_page(lk_op op, bit [35:0] vpn);
+    bit [63:0] last = op.va + 64'(op.bytes() - 1);
+    bit issued;
+    if (op.kind == LK_KIND_LOAD) issued = op.ld_done && !op.final_wb;
+    else issued = op.needs_sta() && op.sta_done && !op.stc_done;
+    return issued && (op.va[47:12] == vpn || last[47:12] == vpn);
   endfunction
 
   function bit measuring();
@@ -688,6 +729,10 @@ class lk_env;
     foreach (trace[t]) if (trace[t] != null) trace[t].report();
     l2.report();
     ptw.report();
+    if (ptw.hold_pct != 0 && !ptw.count.exists("WALK_RELEASED_ON_FLUSH"))
+      fail("+PTW_FLUSH: no held walk was answered after a flush of every op waiting on it");
+    if (xlat != null && xlat.walk_error_pct != 0 && !ptw.count.exists("WALK_INJECTED_FAULT"))
+      fail("+PTW_ERR: the walker answered no walk with an injected fault");
     model.report();
     total = errors + core.errors + model.errors + regs.errors +
         (script != null ? script.errors : 0);

@@ -4,6 +4,8 @@ class lk_ptw_walk;
   bit [63:0] pte;
   int level;
   int fault;
+  bit [35:0] vpn;
+  bit held;  // answered once the env releases it, or at the hold limit
 endclass
 
 class lk_ptw_model;
@@ -26,6 +28,9 @@ class lk_ptw_model;
   // whose own leaf check must then raise the fault.
   bit check_leaf = 1;
   bit [39:0] refused_pages[$];  // 4 KiB pages whose PTE reads are refused
+  int pte_faults[bit [39:0]];  // PTE addresses whose read ends the walk with this fault
+  int hold_pct = 0;  // walks held until the env releases them
+  int hold_max = 1000;
 
   // STATE
   longint now;
@@ -35,6 +40,7 @@ class lk_ptw_model;
   int rsp_thread;  // thread answered in the current cycle, or -1
   int count[string];
   int errors;
+  bit injected;  // the last walk ended on an entry of pte_faults
 
   function new(virtual lk_ptw_if vif, lk_mem mem);
     this.vif = vif;
@@ -118,10 +124,15 @@ class lk_ptw_model;
     bit global_seen = 0;
     leaf  = '0;
     level = 0;
+    injected = 0;
     if (mode != LK_SATP_SV39 && mode != LK_SATP_SV48) return LK_PTW_PAGE_FAULT;
     for (int i = levels_of(mode) - 1; i >= 0; i--) begin
       addr = table_pa + 56'(vpn[i*9+:9]) * 8;
       if (refused(addr)) return LK_PTW_ACCESS_FAULT;
+      if (pte_faults.exists(addr[39:0])) begin
+        injected = 1;
+        return pte_faults[addr[39:0]];
+      end
       pte = mem.read_dword(addr[39:0]);
       global_seen |= pte[PTE_G];
       if (!pte[PTE_V] || (!pte[PTE_R] && pte[PTE_W])) return LK_PTW_PAGE_FAULT;
@@ -157,7 +168,10 @@ class lk_ptw_model;
 
   // PORT
   function void reset_state();
-    foreach (walks[t]) walks[t].busy = 0;
+    foreach (walks[t]) begin
+      walks[t].busy = 0;
+      walks[t].held = 0;
+    end
     req_ready_q = 0;
     rsp_thread  = -1;
   endfunction
@@ -192,7 +206,23 @@ class lk_ptw_model;
       bump(
           walks[t].fault == LK_PTW_OK ? "WALK_OK" :
            walks[t].fault == LK_PTW_PAGE_FAULT ? "WALK_PAGE_FAULT" : "WALK_ACCESS_FAULT");
+      if (injected) bump("WALK_INJECTED_FAULT");
+      walks[t].vpn  = vif.ptw_req_vpn;
+      walks[t].held = 0;
+      if (hold_pct != 0 && $urandom_range(99) < hold_pct) begin
+        walks[t].held = 1;
+        walks[t].due  = now + hold_max;
+        bump("WALK_HELD");
+      end
     end
+  endfunction
+
+  // Answers a held walk delay cycles after the current one.
+  function void answer_held(int t, int delay, string why);
+    if (!walks[t].busy || !walks[t].held) return;
+    walks[t].held = 0;
+    walks[t].due  = now + 1 + delay;
+    bump(why);
   endfunction
 
   function void drive();
@@ -203,6 +233,10 @@ class lk_ptw_model;
       end
     end
     vif.ptw_rsp_valid <= rsp_thread >= 0;
+    if (rsp_thread >= 0 && walks[rsp_thread].held) begin
+      walks[rsp_thread].held = 0;
+      bump("WALK_HELD_TO_LIMIT");
+    end
     if (rsp_thread >= 0) begin
       vif.ptw_rsp_thread <= LK_TID_W'(rsp_thread);
       vif.ptw_rsp_pte <= walks[rsp_thread].pte;

@@ -4,6 +4,7 @@ class lk_xlat_page;
   int level;
   bit [63:0] pte;
   bit own;  // a page of the thread's own pool, which may be remapped
+  int walk_fault;  // LK_PTW_* the walker answers for the leaf PTE read
 endclass
 
 // Each thread has four roots: Sv39 and Sv48, each twice, all mapping the same
@@ -37,6 +38,9 @@ class lk_xlat;
   int change_per_mille = 4;  // level changes and remaps at quiet points
   int satp_per_mille = 6;  // switches between the copies of a mode
   int sfence_per_mille = 6;
+  // Pages whose leaf PTE read the walker answers with an access or page fault,
+  // rolled for every page at build and again for a page at each remap.
+  int walk_error_pct = 0;
 
   // TABLES
   bit [43:0] roots[2][2][2];  // thread, Sv48, copy
@@ -92,15 +96,26 @@ class lk_xlat;
     page.level = level;
     page.own = own;
     page.pte = pick_pte(pa, level, misalign);
+    if (walk_error_pct != 0) pick_walk_fault(page);
     pages[t].push_back(page);
+  endfunction
+
+  function void pick_walk_fault(lk_xlat_page page);
+    page.walk_fault = LK_PTW_OK;
+    if ($urandom_range(99) < walk_error_pct)
+      page.walk_fault = $urandom_range(1) ? LK_PTW_ACCESS_FAULT : LK_PTW_PAGE_FAULT;
   endfunction
 
   function void write_page(int t, lk_xlat_page page);
     for (int s = 0; s < 2; s++) begin
       for (int c = 0; c < 2; c++) begin
         int mode = s ? LK_SATP_SV48 : LK_SATP_SV39;
+        bit [39:0] entry;
         if (page.level >= ptw.levels_of(mode) || !canonical(page.va, mode)) continue;
         ptw.map_pte(roots[t][s][c], mode, page.va[47:0], page.level, page.pte);
+        entry = ptw.entry_addr(roots[t][s][c], mode, page.va[47:0], page.level);
+        if (page.walk_fault != LK_PTW_OK) ptw.pte_faults[entry] = page.walk_fault;
+        else ptw.pte_faults.delete(entry);
       end
     end
   endfunction
@@ -221,6 +236,7 @@ class lk_xlat;
     page = candidates[$urandom_range(candidates.size()-1)];
     old = page.pte;
     page.pte = pick_pte(page.pa, page.level, 0);
+    if (walk_error_pct != 0) pick_walk_fault(page);
     write_page(t, page);
     remaps++;
     global_page = old[PTE_G] || page.pte[PTE_G];
