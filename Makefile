@@ -76,7 +76,8 @@ $(BUILD)/elab/%.log: FORCE | check-units
 
 # UNIT TESTS
 # A run is named TEST.SEED[.NAME-VALUE ...] after its line in the test list.
-TEST_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
+ALL_TEST_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
+TEST_IDS := $(ALL_TEST_IDS)
 KNOWN_TESTS := $(shell sed -n 's/^ *\* - `*\([A-Za-z0-9_]*\)`*.*/\1/p' $(KNOWN_ISSUES) 2>/dev/null)
 
 test_name = $(word 1,$(subst ., ,$1))
@@ -213,9 +214,9 @@ synth: | check-units
 	cat $$dir/summary.txt $$dir/estimate_notes.txt
 
 # PERFORMANCE
-# The top-level runs with +TEST=perf go through the test flow like every other line, and
-# their measured figures are printed after it.
-PERF_IDS := $(shell sed -e 's/$(HASH).*//' $(TEST_LIST) 2>/dev/null | awk 'NF && / \+TEST=(perf|isolation|filter)( |$$)/ {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
+# The top-level perf, isolation and filter runs go through the test flow like every other
+# line, and their measured figures are printed after it.
+PERF_IDS := $(foreach id,$(ALL_TEST_IDS),$(if $(filter +TEST-perf +TEST-isolation +TEST-filter,$(subst ., ,$(id))),$(id)))
 
 .PHONY: perf
 
