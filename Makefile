@@ -96,7 +96,7 @@ test_known = $(filter $(call test_key,$1) $(call test_key,$1)_s$(call test_seed,
 known_note = $(if $(call test_known,$1), (known issue))
 
 ifdef ONLY
-TEST_IDS := $(firstword $(filter $(ONLY).%,$(TEST_IDS)) $(foreach id,$(TEST_IDS),$(if $(filter $(ONLY),$(call test_key,$(id))),$(id))))
+TEST_IDS := $(firstword $(filter $(ONLY) $(ONLY).%,$(TEST_IDS)) $(foreach id,$(TEST_IDS),$(if $(filter $(ONLY),$(call test_key,$(id))),$(id))))
 endif
 TEST_STATUS := $(TEST_IDS:%=$(BUILD)/test/%/status)
 

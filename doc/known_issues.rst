@@ -38,9 +38,15 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
-   * - Replay queue reference model
-     - The ``rpl`` testbench model and the RTL follow one reading of the unit
-       note, so that test is not independent of the design.
+   * - rpl_s6
+     - The replay queue gives a thread credits while it is above its cap (seed
+       6, cycle 3656: credit 1 where the unit note's rule "no credit while
+       above the cap" gives 0). The credit formula counts the thread's entries
+       but not its re-issues in flight, so the note's bound on the sibling's
+       wait does not hold. The independent model checks this rule only with
+       ``+REF_STRICT=1``.
+   * - rpl_s7
+     - As ``rpl_s6`` (cycle 4253, credit 2 where 0 is expected).
    * - L1 snoops and fill installs
      - The snoop engine and the fill installer each handle one line at a time,
        and a fill install that must evict waits while the probe queue has no
@@ -53,9 +59,16 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
-   * - Disambiguation reference model
-     - The ``dis`` testbench model and the RTL follow one reading of the unit
-       note, so that test is not independent of the design.
+   * - dis_s5
+     - When a store check and a line search of one thread find violations in
+       the same cycle, the unit reports the line search's load (the older,
+       with the store flag low). The interface specification has the store
+       check go first and the line search follow while its load is live, so
+       the predictor trains on the store. Seen in the timing and priority
+       case, cycle 3143. The independent model checks this order only with
+       ``+REF_STRICT=1``.
+   * - dis_s6
+     - As ``dis_s5`` (same case on seed 6).
    * - Line search snapshot of replaying halves
      - The pipes name on ``lsnap_pipe_*`` every translated stage 3 half and
        every stage 4 half with a TLB hit, also those that replay (bank
