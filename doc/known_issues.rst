@@ -38,15 +38,6 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
-   * - rpl_s6
-     - The replay queue gives a thread credits while it is above its cap (seed
-       6, cycle 3656: credit 1 where the unit note's rule "no credit while
-       above the cap" gives 0). The credit formula counts the thread's entries
-       but not its re-issues in flight, so the note's bound on the sibling's
-       wait does not hold. The independent model checks this rule only with
-       ``+REF_STRICT=1``.
-   * - rpl_s7
-     - As ``rpl_s6`` (cycle 4253, credit 2 where 0 is expected).
    * - L1 snoops and fill installs
      - The snoop engine and the fill installer each handle one line at a time,
        and a fill install that must evict waits while the probe queue has no

@@ -158,6 +158,24 @@ module lk_rpl_credit (
     end
   end
 
+  // OVER THE CAP
+  // Re-issues in flight count as held, so that a wait taken out of the queue
+  // still parks when it comes back.
+  reg [OW-1:0] own_claim;
+  reg [ T-1:0] over_cap_d;
+
+  always @(*) begin
+    for (thread = 0; thread < T; thread = thread + 1) begin
+      own_claim = before_take[thread][OW-1:0] + {{(OW - XW) {1'b0}}, earlier_takes[thread*XW+:XW]};
+      over_cap_d[thread] = sibling_active[thread] && (own_claim > LK_RPL_SHARED_MAX[OW-1:0]);
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) over_cap <= {T{1'b0}};
+    else over_cap <= over_cap_d;
+  end
+
   // CREDIT
   // The sibling's bound covers every entry it can still come to hold. Within
   // its cap that is 8, or its entries plus its re-issues in flight when it is
@@ -200,30 +218,13 @@ module lk_rpl_credit (
       for (takes = 0; takes <= LATE_MAX; takes = takes + 1) begin
         if (late_takes == takes[2:0]) credit_d[thread*CW+:CW] = credit_by_takes[takes*CW+:CW];
       end
+      if (over_cap_d[thread]) credit_d[thread*CW+:CW] = {CW{1'b0}};
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rpl_credit <= {T * CW{1'b0}};
     else rpl_credit <= credit_d;
-  end
-
-  // OVER THE CAP
-  // Re-issues in flight count as held, so that a wait taken out of the queue
-  // still parks when it comes back.
-  reg [OW-1:0] own_claim;
-  reg [ T-1:0] over_cap_d;
-
-  always @(*) begin
-    for (thread = 0; thread < T; thread = thread + 1) begin
-      own_claim = before_take[thread][OW-1:0] + {{(OW - XW) {1'b0}}, earlier_takes[thread*XW+:XW]};
-      over_cap_d[thread] = sibling_active[thread] && (own_claim > LK_RPL_SHARED_MAX[OW-1:0]);
-    end
-  end
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) over_cap <= {T{1'b0}};
-    else over_cap <= over_cap_d;
   end
 
 endmodule

@@ -330,8 +330,8 @@ package rpl_model_pkg;
           else bound = claim > SHARED_MAX ? claim : SHARED_MAX;
         end
         room = ENTRIES - own - bound;
-        credit_next[t] = room < 0 ? 0 : room;
         over_cap_next[t] = x.active[s] && counted[t] + takes_now[t] + take_sum(t) > SHARED_MAX;
+        credit_next[t] = room < 0 || over_cap_next[t] ? 0 : room;
       end
       prev_next = x;
     endfunction

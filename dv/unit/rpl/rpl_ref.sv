@@ -177,7 +177,6 @@ module rpl_ref #(
   bit [7:0] drain_rob_q;
   bit [Q-1:0] probe_done_q;
 
-  int strict = 0;
   longint cycle = 0;
   int reports = 0;
   int mismatches = 0;
@@ -535,11 +534,9 @@ module rpl_ref #(
     drain_thread_q = sq_wake_drain_thread;
     drain_rob_q = sq_wake_drain_rob;
     probe_done_q = dis_probe_done;
-    // The note also says that a thread above its cap gets no credit, which
-    // the formula does not give while re-issues of the thread are in flight.
-    // That rule is checked only with +REF_STRICT=1.
+    // A thread above its cap gets no credit, whatever the formula gives.
     for (int t = 0; t < 2; t++) begin
-      credit[t] = above[t] && strict ? 0 : credit_next[t];
+      credit[t] = above[t] ? 0 : credit_next[t];
       credit_note[t] = $sformatf(
           "above %b, counted %0d/%0d, in flight %0d/%0d, active %b",
           above[t],
@@ -551,8 +548,6 @@ module rpl_ref #(
       );
     end
   endtask
-
-  initial if (!$value$plusargs("REF_STRICT=%d", strict)) strict = 0;
 
   always @(negedge clk) begin
     #1;
