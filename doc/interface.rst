@@ -494,13 +494,37 @@ Transaction                        Port activity
 ``ordered t0 rob= data=``          ordered completion of a fence, LR, SC or AMO
 ``wb t0 lq=3 hit data=``           a load writeback as seen on ``wb_*``, with
                                    ``hit``, ``fwd=sq9``, ``fwd=sb``,
-                                   ``replay=probe`` and so on
+                                   ``replay=probe`` and so on, or ``except``
+                                   with ``cause=`` and ``tval=``
 ``l2 getm id=0 pa=``               a request as seen on ``l2_req_*``
 ``l2 data id=0 pa= grant=e data=`` a response driven on ``l2_rsp_*``, two beats
                                    for DATA
 ``drain t1 rob= pa= data=``        a store buffer write into the L1, seen by
                                    the bound monitor (not a port)
+``stc t0 sq=40 except cause=15``   a store complete as seen on ``stc_*``, with
+                                   ``tval=``, or ``ok`` without an exception
+``level t0 priv=u sum=1 mxr=0``    ``xlat_*`` of the thread from c on. Levels
+                                   not named keep their value, and ``satp=bare``
+                                   or ``satp=table`` switches translation
 ================================== ============================================
+
+A case file may also set up translation before the run, with lines that have
+no cycle. The walker model then serves these tables:
+
+- ``table t0 sv39 asid=1`` gives the thread its root table and satp, and
+  translation is on from the first cycle at the default privilege S.
+- ``map t0 va= pa= flags=0xc7 level=2m`` writes a leaf (4 KiB unless
+  ``level=`` says otherwise), and ``pte=`` writes any 64-bit PTE instead,
+  malformed ones included.
+- ``walkfault t0 va= access`` (or ``page``) makes the walker end the walk of
+  that VA with the fault.
+- ``walker lenient`` has the walker hand back reserved-bit and misaligned
+  leaves as it finds them, so that the LSU's own leaf check raises the fault.
+
+An expect line led by ``any`` or ``none`` instead of a cycle holds for the
+whole run. For ``wb``, ``stc`` and ``except`` lines it names the final pass of
+the op, which must end exactly as written, or a replay that must occur at
+least once. A word that one of these lines does not take fails the run.
 
 The life of each kind of op, in port order:
 

@@ -182,11 +182,39 @@ dir_alloc_limits  planned full queue, cap, miss cap, and the reservation held ag
 dir_snoop         planned a snoop meets an UPGRADE, a writeback buffer, a
                           read-modify-write and an LR hold. Both snoop kinds on every
                           line state
-dir_exceptions    planned causes 4, 5, 6, 7, 13 and 15, the permission matrix,
-                          non-canonical and bare-mode addresses, tval of each split
-                          half, both halves faulting, held faults
+dir_exceptions    planned a walker fault held for the thread's other waiting ops
+                          (the other exception cases are the dir_xcpt_* tests below)
 dir_atomics       planned LR, SC and every AMO operation at both sizes, aq and rl
 ================= ======= ============================================================
+
+The exception paths of the TLB, each cause and tval worked out by hand from the
+exception table and its priority rules:
+
+==================== ======= =========================================================
+Test                 Status  Case
+==================== ======= =========================================================
+dir_xcpt_perm        exists  causes 13 and 15 from A clear, W clear and D clear, on a
+                             walk and on a TLB hit in the first pass
+dir_xcpt_access      exists  causes 5 and 7 from a walker access fault and a PPN
+                             above the PA, 13 and 15 from a walker page fault, under
+                             Sv48
+dir_xcpt_atomic      exists  every cause of LR, SC and AMO on the store complete, and
+                             a misaligned op over a page fault and over W clear
+dir_xcpt_priv        exists  U page from S with and without SUM, S page from U, MXR
+                             with execute-only S and U pages
+dir_xcpt_leaf        exists  2 MiB and 1 GiB leaves with a misaligned PPN, reserved
+                             PTE bits and W without R, checked by the LSU. A PPN
+                             above the PA against a failed permission check
+dir_xcpt_canonical   exists  non-canonical VAs under Sv39 and Sv48 that alias mapped
+                             pages, and VA[40] set without translation
+dir_xcpt_split       exists  plain splits without a fault, tval of a faulting lower
+                             or upper half, both halves faulting with either cause
+                             first, split stores on TLB hits
+dir_page_cross_fault exists  a page-crossing load whose other page faults, with the
+                             lower or upper half forwarded from an older store
+dir_page_cross_walk  exists  a page-crossing load whose other page walks while the
+                             first half hits or forwards
+==================== ======= =========================================================
 
 Each counterexample of the protocol models is a case file in
 ``dv/tests/cases/`` (these exist), replayed by the directed test of the same

@@ -336,6 +336,10 @@ endclass
 // One transaction per line, led by its cycle counted from the first cycle after
 // reset, in the transaction language of the interface specification. A cycle
 // may also be written NAME+N, counted from a mark that the run observes.
+typedef class lk_case_xlat;
+typedef class lk_reg_agent;
+typedef class lk_reg_access;
+
 class lk_case_event;
   longint at;
   string mark;  // mark the cycle counts from, or empty
@@ -365,6 +369,21 @@ class lk_case_mark;
   int number;
 endclass
 
+// The end of a pass that an expect line names, or that a port shows: a load
+// writeback, or a store complete as HIT or EXCEPT. Fields left at -1 or unset
+// are not judged.
+class lk_case_outcome;
+  int outcome = -1;
+  int reason = -1;
+  bit has_data;
+  bit [63:0] data;
+  int fwd_sq = -1;
+  bit has_cause;
+  int cause;
+  bit has_tval;
+  bit [63:0] tval;
+endclass
+
 class lk_case;
   localparam longint LATER = 64'h1 << 40;  // cycle of a line whose mark is not yet known
 
@@ -372,6 +391,7 @@ class lk_case;
   lk_l2_model l2;
   lk_mem mem;
   lk_reg_agent regs;
+  lk_case_xlat xlat;  // once a line names page tables or levels
   string name;
   lk_case_event events[$];
   lk_case_event expects[$];
@@ -526,6 +546,15 @@ class lk_case;
         continue;
       end
 
+      // Page tables and the walker are set up before the run.
+      if (words[0] inside {"table", "map", "walkfault", "walker"}) begin
+        string problem;
+        if (xlat == null) xlat = new(this);
+        problem = xlat.setup(words);
+        if (problem != "") fail($sformatf("line %0d: %s: %s", line_number, problem, line));
+        continue;
+      end
+
       // Expect lines led by "any" or "none" hold for the whole run. Other expect
       // lines without a cycle are notes for the reader and the reference model.
       is_expect = words[0] == "expect";
@@ -535,13 +564,15 @@ class lk_case;
           event_.at = -1;
           event_.verb = words[1];
           event_.words = words;
-          if (event_.verb != "violation" && event_.verb != "ordered") begin
-            fail(
-                $sformatf(
-                "line %0d: only violation and ordered lines hold for the run: %s", line_number, line
-                ));
+          if (!(event_.verb inside {"violation", "ordered", "wb", "stc", "except"})) begin
+            fail($sformatf(
+                 "line %0d: only violation, ordered, wb, stc and except lines hold for the run: %s",
+                 line_number,
+                 line
+                 ));
             continue;
           end
+          if (!expect_words_known(event_)) continue;
           expects.push_back(event_);
           continue;
         end
@@ -561,10 +592,12 @@ class lk_case;
       event_.verb  = words[0];
       event_.words = words;
       if (!is_expect && !(event_.verb inside {"alloc", "issue", "commit", "flush", "snoop", "reg",
-                                               "l2", "write"})) begin
+                                               "l2", "write", "level"})) begin
         fail($sformatf("line %0d: unknown transaction: %s", line_number, line));
         continue;
       end
+      if (event_.verb == "level" && xlat == null) xlat = new(this);
+      if (is_expect && !expect_words_known(event_)) continue;
       if (is_expect) expects.push_back(event_);
       else events.push_back(event_);
       if (event_.mark == "" && event_.at > last_at) last_at = event_.at;
@@ -638,6 +671,8 @@ class lk_case;
           if (field(e.words, "data", value)) data = number(value);
           for (int b = 0; b < 8; b++) mem.write_byte(pa + 40'(b), data[b*8+:8]);
         end
+      end else if (e.verb == "level" && e.mark == "" && e.at == 0) begin
+        apply_level(e);
       end
       time_event(e);
     end
@@ -680,7 +715,14 @@ class lk_case;
 
   // RUNNING
   function void start(longint now);
+    if (base < 0 && xlat != null) xlat.attach();
     if (base < 0) base = now;
+  endfunction
+
+  function void apply_level(lk_case_event e);
+    string problem = xlat.level(e.words);
+    e.done = 1;
+    if (problem != "") fail($sformatf("line %0d: %s: %s", e.number, problem, e.line));
   endfunction
 
   // Hands ops to the core in alloc order, and sends the snoops and register
@@ -690,6 +732,9 @@ class lk_case;
     foreach (events[i]) begin
       lk_case_event e = events[i];
       string value;
+      // The core drives the levels before this step, so a level line is taken
+      // one cycle early to be on the port in its own cycle.
+      if (e.verb == "level" && !e.done && e.at <= at + 1) apply_level(e);
       if (e.done || e.at > at) continue;
       if (e.verb == "alloc") begin
         e.done = 1;
@@ -906,7 +951,7 @@ class lk_case;
       if (e.at != at) continue;
       e.done = 1;
       case (e.verb)
-        "wb": check_wb(e);
+        "wb", "stc", "except": check_pass(e);
         "violation": check_violation(e);
         "l2": check_l2(e);
         "ordered": check_ordered(e);
@@ -937,73 +982,206 @@ class lk_case;
   endfunction
 
   function void count_run_event(lk_case_event e);
+    if (e.verb inside {"wb", "stc", "except"}) begin
+      watch_pass(e);
+      return;
+    end
     if (!run_event_matches(e)) return;
     e.hits++;
     if (e.words[0] == "none") fail($sformatf("line %0d: seen: %s", e.number, e.line));
   endfunction
 
-  function void check_wb(lk_case_event e);
-    lk_op op = by_index(1, e.words);
+  // PASSES
+  // A wb line names a load by its case LQ number, an stc line a store-kind op by
+  // its case SQ number, and an except line any op by its ROB id.
+  function lk_op op_of(lk_case_event e);
     string value;
-    string source = "";
-    int outcome = -1;
-    int reason = -1;
-    bit [63:0] data;
-    bit want_data = field(e.words, "data", value);
+    int t = thread_of(e.words);
+    if (e.verb == "wb") return by_index(1, e.words);
+    if (e.verb == "stc") return by_index(0, e.words);
+    if (!field(e.words, "rob", value) || !ops[t].exists(8'(number(value)))) return null;
+    return ops[t][8'(number(value))];
+  endfunction
+
+  function int reason_of(string name);
     string reasons[8] = '{"bank", "tlb", "mshr", "stdata", "partial", "atomic", "miss", "probe"};
-    if (want_data) data = number(value);
-    if (has_word(e.words, "hit")) outcome = LK_OUT_HIT;
+    foreach (reasons[r]) if (reasons[r] == name) return r;
+    return -1;
+  endfunction
+
+  function string outcome_name(int outcome);
+    string names[5] = '{"hit", "fwd=sq", "fwd=sb", "replay", "except"};
+    return outcome >= 0 && outcome < 5 ? names[outcome] : $sformatf("%0d", outcome);
+  endfunction
+
+  // Every word of a wb, stc or except expect line is known, up to a note in
+  // parentheses. Returns the first unknown word, or "".
+  function string unknown_word(string words[$], int from, string bare[$], string keys[$]);
+    for (int i = from; i < words.size(); i++) begin
+      string key = words[i];
+      bit known = 0;
+      if (words[i][0] == "(") break;
+      for (int j = 0; j < words[i].len(); j++) begin
+        if (words[i][j] == "=") begin
+          key = words[i].substr(0, j);
+          break;
+        end
+      end
+      foreach (bare[k]) if (words[i] == bare[k]) known = 1;
+      foreach (keys[k]) if (key == {keys[k], "="}) known = 1;
+      if (!known) return words[i];
+    end
+    return "";
+  endfunction
+
+  function bit expect_words_known(lk_case_event e);
+    string bare[$];
+    string keys[$];
+    string value;
+    string odd;
+    int from = e.words[0] == e.verb ? 1 : 2;
+    if (!(e.verb inside {"wb", "stc", "except"})) return 1;
+    bare = '{"t0", "t1"};
+    keys = '{"cause", "tval"};
+    if (e.verb == "wb") begin
+      bare = '{"t0", "t1", "hit", "except"};
+      keys = '{"lq", "fwd", "replay", "data", "cause", "tval"};
+    end else if (e.verb == "stc") begin
+      bare = '{"t0", "t1", "ok", "except"};
+      keys = '{"sq", "cause", "tval"};
+    end else begin
+      keys = '{"rob", "cause", "tval"};
+    end
+    odd = unknown_word(e.words, from, bare, keys);
+    if (odd == "" && field(e.words, "replay", value) && reason_of(value) < 0) odd = value;
+    if (odd == "" && field(e.words, "fwd", value) && value != "sb" && value.substr(0, 1) != "sq")
+      odd = value;
+    if (odd == "") return 1;
+    fail($sformatf("line %0d: unknown word %s: %s", e.number, odd, e.line));
+    return 0;
+  endfunction
+
+  // The outcome an expect line names. A store complete is HIT without an
+  // exception (ok) and EXCEPT with one, and a cause or tval implies EXCEPT.
+  function lk_case_outcome wanted(lk_case_event e);
+    lk_case_outcome want = new();
+    string value;
+    if (has_word(e.words, "hit") || has_word(e.words, "ok")) want.outcome = LK_OUT_HIT;
     if (field(e.words, "fwd", value)) begin
-      source  = value;
-      outcome = source == "sb" ? LK_OUT_FWD_SB : LK_OUT_FWD_SQ;
+      want.outcome = value == "sb" ? LK_OUT_FWD_SB : LK_OUT_FWD_SQ;
+      if (value.len() > 2 && value.substr(0, 1) == "sq") begin
+        int index = number(value.substr(2, value.len() - 1));
+        if (index < stores_by_case.size()) want.fwd_sq = stores_by_case[index].sq;
+        else fail($sformatf("line %0d: no store %s: %s", e.number, value, e.line));
+      end
     end
     if (field(e.words, "replay", value)) begin
-      outcome = LK_OUT_REPLAY;
-      foreach (reasons[r]) if (reasons[r] == value) reason = r;
+      want.outcome = LK_OUT_REPLAY;
+      want.reason  = reason_of(value);
     end
-    checked++;
-    if (op == null || !op.allocated) begin
-      fail($sformatf("line %0d: its load is not allocated: %s", e.number, e.line));
-      return;
+    want.has_data = field(e.words, "data", value);
+    if (want.has_data) want.data = number(value);
+    want.has_cause = field(e.words, "cause", value);
+    if (want.has_cause) want.cause = number(value);
+    want.has_tval = field(e.words, "tval", value);
+    if (want.has_tval) want.tval = number(value);
+    if (e.verb == "except" || has_word(e.words, "except") || want.has_cause || want.has_tval)
+      want.outcome = LK_OUT_EXCEPT;
+    return want;
+  endfunction
+
+  // The op's writeback or store complete in this cycle, or null.
+  function lk_case_outcome seen_pass(lk_op op);
+    virtual lk_core_if vif = core.vif;
+    lk_case_outcome seen;
+    if (op.kind != LK_KIND_LOAD) begin
+      if (vif.stc_valid !== 1'b1 || vif.stc_thread != op.thread || vif.stc_rob != op.rob)
+        return null;
+      seen = new();
+      seen.outcome = vif.stc_except ? LK_OUT_EXCEPT : LK_OUT_HIT;
+      seen.cause = vif.stc_cause;
+      seen.tval = vif.stc_tval;
+      return seen;
     end
     for (int p = 0; p < LK_LD_PIPES; p++) begin
-      virtual lk_core_if vif = core.vif;
       if (vif.wb_valid[p] !== 1'b1 || vif.wb_thread[p] != op.thread ||
           vif.wb_rob[p*LK_ROB_W+:LK_ROB_W] != op.rob)
         continue;
-      if (outcome >= 0 && vif.wb_outcome[p*LK_OUTCOME_W+:LK_OUTCOME_W] != outcome)
-        fail($sformatf(
-             "line %0d: outcome %0d, expected %0d: %s",
-             e.number,
-             vif.wb_outcome[p*LK_OUTCOME_W+:LK_OUTCOME_W],
-             outcome,
-             e.line
-             ));
-      else if (reason >= 0 && vif.wb_reason[p*LK_REASON_W+:LK_REASON_W] != reason)
-        fail($sformatf(
-             "line %0d: replay reason %0d, expected %0d: %s",
-             e.number,
-             vif.wb_reason[p*LK_REASON_W+:LK_REASON_W],
-             reason,
-             e.line
-             ));
-      else if (want_data && outcome != LK_OUT_REPLAY && vif.wb_data[p*LK_XLEN+:LK_XLEN] != data)
-        fail($sformatf("line %0d: data 0x%0h: %s", e.number, vif.wb_data[p*LK_XLEN+:LK_XLEN], e.line
-             ));
-      else if (outcome == LK_OUT_FWD_SQ && source.len() > 2 && source.substr(0, 1) == "sq") begin
-        lk_op store = stores_by_case[number(source.substr(2, source.len()-1))];
-        if (vif.wb_fwd_sq[p*8+:8] != store.sq)
-          fail($sformatf(
-               "line %0d: forwarded from SQ %0d, expected %0d: %s",
-               e.number,
-               vif.wb_fwd_sq[p*8+:8],
-               store.sq,
-               e.line
-               ));
-      end
+      seen = new();
+      seen.outcome = vif.wb_outcome[p*LK_OUTCOME_W+:LK_OUTCOME_W];
+      seen.reason = vif.wb_reason[p*LK_REASON_W+:LK_REASON_W];
+      seen.data = vif.wb_data[p*LK_XLEN+:LK_XLEN];
+      seen.fwd_sq = vif.wb_fwd_sq[p*8+:8];
+      seen.cause = vif.wb_cause[p*LK_CAUSE_W+:LK_CAUSE_W];
+      seen.tval = vif.wb_tval[p*LK_XLEN+:LK_XLEN];
+      return seen;
+    end
+    return null;
+  endfunction
+
+  // First difference between the named and the seen outcome, or "".
+  function string differs(lk_case_outcome want, lk_case_outcome seen);
+    if (want.outcome >= 0 && seen.outcome != want.outcome)
+      return $sformatf(
+          "outcome %s, expected %s", outcome_name(seen.outcome), outcome_name(want.outcome)
+      );
+    if (want.reason >= 0 && seen.reason != want.reason)
+      return $sformatf("replay reason %0d, expected %0d", seen.reason, want.reason);
+    if (want.has_data && want.outcome != LK_OUT_REPLAY && seen.data != want.data)
+      return $sformatf("data 0x%0h", seen.data);
+    if (want.fwd_sq >= 0 && seen.fwd_sq != want.fwd_sq)
+      return $sformatf("forwarded from SQ %0d, expected %0d", seen.fwd_sq, want.fwd_sq);
+    if (want.has_cause && seen.cause != want.cause)
+      return $sformatf("cause %0d, expected %0d", seen.cause, want.cause);
+    if (want.has_tval && seen.tval != want.tval)
+      return $sformatf("tval 0x%0h, expected 0x%0h", seen.tval, want.tval);
+    return "";
+  endfunction
+
+  // An exact line: the op's pass in this cycle ends as named.
+  function void check_pass(lk_case_event e);
+    lk_op op = op_of(e);
+    lk_case_outcome seen;
+    string difference;
+    checked++;
+    if (op == null || !op.allocated) begin
+      fail($sformatf("line %0d: its op is not allocated: %s", e.number, e.line));
       return;
     end
-    fail($sformatf("line %0d: no writeback of %s: %s", e.number, op.describe(), e.line));
+    seen = seen_pass(op);
+    if (seen == null) begin
+      fail($sformatf(
+           "line %0d: no %s of %s: %s",
+           e.number,
+           op.kind == LK_KIND_LOAD ? "writeback" : "store complete",
+           op.describe(),
+           e.line
+           ));
+      return;
+    end
+    difference = differs(wanted(e), seen);
+    if (difference != "") fail($sformatf("line %0d: %s: %s", e.number, difference, e.line));
+  endfunction
+
+  // A line over the whole run: a replay counts each time it is seen, and a final
+  // outcome is judged at the op's final pass, which must match it.
+  function void watch_pass(lk_case_event e);
+    lk_op op = op_of(e);
+    lk_case_outcome want;
+    lk_case_outcome seen;
+    string difference;
+    if (op == null || !op.allocated || op.discarded) return;
+    seen = seen_pass(op);
+    if (seen == null) return;
+    want = wanted(e);
+    if ((want.outcome == LK_OUT_REPLAY) != (seen.outcome == LK_OUT_REPLAY)) return;
+    difference = differs(want, seen);
+    if (difference == "") begin
+      e.hits++;
+      if (e.words[0] == "none") fail($sformatf("line %0d: seen: %s", e.number, e.line));
+    end else if (e.words[0] == "any" && want.outcome != LK_OUT_REPLAY) begin
+      fail($sformatf("line %0d: %s: %s", e.number, difference, e.line));
+    end
   endfunction
 
   function void check_violation(lk_case_event e);
@@ -1139,5 +1317,6 @@ class lk_case;
   function void report();
     $display("case %s: %0d expect lines checked, %0d left to the reference model, %0d errors",
              name, checked, skipped, errors);
+    if (xlat != null) xlat.report();
   endfunction
 endclass

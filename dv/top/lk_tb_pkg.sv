@@ -13,5 +13,6 @@ package lk_tb_pkg;
   `include "lk_trace.svh"
   `include "lk_reg_agent.svh"
   `include "lk_xlat.svh"
+  `include "lk_case_xlat.svh"
   `include "lk_env.svh"
 endpackage

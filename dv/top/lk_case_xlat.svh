@@ -1,0 +1,136 @@
+// Page tables and translation levels of a case file.
+class lk_case_xlat;
+  lk_case script;
+  lk_core core;
+  lk_ptw_model ptw;
+  lk_xlat_faults faults;
+  bit [63:0] table_satp[2];
+  bit has_table[2];
+
+  function new(lk_case script);
+    this.script = script;
+    core = script.core;
+    ptw = core.ptw;
+    core.xlat = 1;
+  endfunction
+
+  // The reference model predicts every fault from the same tables and levels.
+  // The hook goes in once the run starts, after the test has chosen its own.
+  function void attach();
+    faults = new(core, ptw);
+    core.model.fault_hook = faults;
+  endfunction
+
+  function void report();
+    if (faults != null) faults.report();
+  endfunction
+
+  static function int level_of(string name);
+    string names[4] = '{"4k", "2m", "1g", "512g"};
+    foreach (names[i]) if (names[i] == name) return i;
+    return -1;
+  endfunction
+
+  // SETUP LINES
+  // table tT sv39|sv48 asid=N
+  // map tT va=VA (pa=PA [flags=F] | pte=PTE) [level=4k|2m|1g|512g]
+  // walkfault tT va=VA access|page [level=...]
+  // walker lenient|strict
+  function string setup(string words[$]);
+    string value;
+    string odd;
+    int t = script.thread_of(words);
+    int level = LK_PG_4K;
+    bit [63:0] va;
+    if (words[0] == "walker") begin
+      if (words.size() != 2 || !(words[1] inside {"lenient", "strict"}))
+        return "a walker line is walker lenient or strict";
+      ptw.check_leaf = words[1] == "strict";
+      return "";
+    end
+
+    if (words[0] == "table") begin
+      int mode = -1;
+      bit [15:0] asid = 0;
+      odd = script.unknown_word(words, 0, '{"table", "t0", "t1", "sv39", "sv48"}, '{"asid"});
+      if (odd != "") return {"unknown word ", odd};
+      if (has_table[t]) return "the thread already has its table";
+      if (script.has_word(words, "sv39")) mode = LK_SATP_SV39;
+      if (script.has_word(words, "sv48")) mode = LK_SATP_SV48;
+      if (mode < 0) return "a table needs sv39 or sv48";
+      if (script.field(words, "asid", value)) asid = script.number(value);
+      core.root[t]  = ptw.new_table();
+      core.mode[t]  = mode;
+      table_satp[t] = ptw.satp(mode, asid, core.root[t]);
+      core.satp[t]  = table_satp[t];
+      has_table[t]  = 1;
+      return "";
+    end
+
+    if (!has_table[t]) return "no table line names the thread";
+    if (!script.field(words, "va", value)) return "the line needs va=";
+    va = script.number(value);
+    if (script.field(words, "level", value)) level = level_of(value);
+    if (level < 0 || level >= ptw.levels_of(core.mode[t])) return "no such level";
+
+    if (words[0] == "map") begin
+      bit [63:0] pte;
+      bit [ 7:0] flags = 8'hc7;
+      odd = script.unknown_word(words, 0, '{"map", "t0", "t1"},
+                                '{"va", "pa", "flags", "pte", "level"});
+      if (odd != "") return {"unknown word ", odd};
+      if (script.field(words, "flags", value)) flags = script.number(value);
+      if (script.field(words, "pte", value)) begin
+        pte = script.number(value);
+      end else if (script.field(words, "pa", value)) begin
+        bit [39:0] pa = script.number(value);
+        pte = {10'h0, 16'h0, pa[39:12], 2'b00, flags};
+      end else begin
+        return "a map line needs pa= or pte=";
+      end
+      ptw.map_pte(core.root[t], core.mode[t], va[47:0], level, pte);
+      return "";
+    end
+
+    odd = script.unknown_word(words, 0, '{"walkfault", "t0", "t1", "access", "page"},
+                              '{"va", "level"});
+    if (odd != "") return {"unknown word ", odd};
+    if (script.has_word(words, "access") == script.has_word(words, "page"))
+      return "a walk fault is access or page";
+    ptw.pte_faults[ptw.entry_addr(core.root[t], core.mode[t], va[47:0], level)] =
+        script.has_word(words, "access") ? LK_PTW_ACCESS_FAULT : LK_PTW_PAGE_FAULT;
+    return "";
+  endfunction
+
+  // LEVEL LINES
+  // level tT [priv=u|s|m] [sum=0|1] [mxr=0|1] [satp=bare|table], driven from
+  // the line's cycle on. Levels not named keep their value.
+  function string level(string words[$]);
+    string value;
+    string odd = script.unknown_word(
+        words, 0, '{"level", "t0", "t1"}, '{"priv", "sum", "mxr", "satp"}
+    );
+    int t = script.thread_of(words);
+    if (odd != "") return {"unknown word ", odd};
+    if (script.field(words, "priv", value)) begin
+      if (value == "u") core.priv[t] = LK_PRIV_U;
+      else if (value == "s") core.priv[t] = LK_PRIV_S;
+      else if (value == "m") core.priv[t] = LK_PRIV_M;
+      else return "priv is u, s or m";
+    end
+    if (script.field(words, "sum", value)) core.sum_enable[t] = script.number(value) != 0;
+    if (script.field(words, "mxr", value)) core.mxr_enable[t] = script.number(value) != 0;
+    if (script.field(words, "satp", value)) begin
+      if (value == "bare") begin
+        core.mode[t] = LK_SATP_BARE;
+        core.satp[t] = '0;
+      end else if (value == "table" && has_table[t]) begin
+        core.mode[t] = int'(table_satp[t][63:60]);
+        core.satp[t] = table_satp[t];
+      end else begin
+        return "satp is bare, or table once the thread has one";
+      end
+    end
+    return "";
+  endfunction
+endclass
