@@ -40,6 +40,7 @@ module lk_dis_viol #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam T = LK_THREADS;
   localparam Q = LK_PROBE_QUEUE;
@@ -79,28 +80,6 @@ module lk_dis_viol #(
 
   integer thread;
 
-  // ROB ORDER
-  // Ids of one thread lie within a 128-op window of the 256 ids.
-  function is_older;
-    input [RW-1:0] first;
-    input [RW-1:0] second;
-    reg [RW-1:0] gap;
-    begin
-      gap = first - second;
-      is_older = gap[RW-1];
-    end
-  endfunction
-
-  function covered;
-    input [RW-1:0] rob;
-    input [RW-1:0] from;
-    reg [RW-1:0] gap;
-    begin
-      gap = rob - from;
-      covered = !gap[RW-1];
-    end
-  endfunction
-
   // KILLS OF THE LAST CYCLE
   // The CAMs judged the LQ before the kill of their cycle took effect, so a
   // result naming a load that kill removed is dropped.
@@ -122,9 +101,9 @@ module lk_dis_viol #(
   always @(*) begin
     for (thread = 0; thread < T; thread = thread + 1) begin
       store_covered[thread] = kill_valid_q[thread] &&
-          covered(scam_ld_rob, kill_rob_q[thread*RW+:RW]);
+          lk_rob_at_or_after(scam_ld_rob, kill_rob_q[thread*RW+:RW]);
       line_covered[thread] = kill_valid_q[thread] &&
-          covered(lcam_ld_rob, kill_rob_q[thread*RW+:RW]);
+          lk_rob_at_or_after(lcam_ld_rob, kill_rob_q[thread*RW+:RW]);
     end
   end
 
@@ -160,12 +139,12 @@ module lk_dis_viol #(
   always @(*) begin
     result_hot = {Q{1'b0}};
     result_hot[result_slot] = 1'b1;
-    store_over_result = is_older(scam_ld_rob, lcam_ld_rob);
+    store_over_result = lk_rob_older(scam_ld_rob, lcam_ld_rob);
     for (thread = 0; thread < T; thread = thread + 1) begin
       result_mine[thread] = line_ok && result_thread == thread[LK_TID_W-1:0];
       store_mine[thread] = store_ok && store_thread == thread[LK_TID_W-1:0];
-      result_over_hold[thread] = is_older(lcam_ld_rob, hold_rob_q[thread]);
-      store_over_hold[thread] = is_older(scam_ld_rob, hold_rob_q[thread]);
+      result_over_hold[thread] = lk_rob_older(lcam_ld_rob, hold_rob_q[thread]);
+      store_over_hold[thread] = lk_rob_older(scam_ld_rob, hold_rob_q[thread]);
 
       line_new[thread] = result_mine[thread] && (!hold_valid_q[thread] || result_over_hold[thread]);
       line_valid[thread] = hold_valid_q[thread] || result_mine[thread];
@@ -232,7 +211,7 @@ module lk_dis_viol #(
     for (thread = 0; thread < T; thread = thread + 1) begin
       hold_keep[thread] = line_valid[thread] &&
           !(dis_viol_valid && chosen == thread[LK_TID_W-1:0]) &&
-          !(kill_valid[thread] && covered(line_rob[thread], kill_rob[thread*RW+:RW]));
+          !(kill_valid[thread] && lk_rob_at_or_after(line_rob[thread], kill_rob[thread*RW+:RW]));
       if (line_valid[thread] && !hold_keep[thread]) line_done = line_done | line_slots[thread];
     end
   end

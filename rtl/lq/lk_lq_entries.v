@@ -100,6 +100,7 @@ module lk_lq_entries #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = LQ_ENTRIES;
   localparam IW = LK_LQ_IDX_W;
@@ -214,7 +215,6 @@ module lk_lq_entries #(
   reg [LK_THREADS-1:0] order_push;
   reg [LK_THREADS*LK_ROB_W-1:0] order_push_rob;
   reg [LK_KIND_W-1:0] order_kind;
-  reg [LK_ROB_W-1:0] push_distance;
   integer push_lane;
   integer push_thread;
 
@@ -227,11 +227,11 @@ module lk_lq_entries #(
           (alloc_aq[push_lane] && (order_kind == LK_KIND_LR || order_kind == LK_KIND_SC ||
                                    order_kind == LK_KIND_AMO)));
       for (push_thread = 0; push_thread < LK_THREADS; push_thread = push_thread + 1) begin
-        push_distance = alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W] -
-            kill_rob[push_thread*LK_ROB_W+:LK_ROB_W];
         if (lane_orders[push_lane] &&
             alloc_thread[push_lane*LK_TID_W+:LK_TID_W] == push_thread[LK_TID_W-1:0] &&
-            !(kill_valid[push_thread] && !push_distance[LK_ROB_W-1])) begin
+            !(kill_valid[push_thread] && lk_rob_at_or_after(
+                alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W], kill_rob[push_thread*LK_ROB_W+:LK_ROB_W]
+            ))) begin
           order_push[push_thread] = 1'b1;
           order_push_rob[push_thread*LK_ROB_W+:LK_ROB_W] = alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W];
         end
@@ -272,7 +272,6 @@ module lk_lq_entries #(
       /* verilator lint_off UNUSEDSIGNAL */
       reg [ORDER_CW:0] wrapped;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [LK_ROB_W-1:0] slot_distance;
       reg [ORDER_IW-1:0] cut_slot;
       reg [ORDER_CW-1:0] cut_offset;
       reg cut;
@@ -285,9 +284,8 @@ module lk_lq_entries #(
           if (slot[ORDER_IW-1:0] >= head_q)
             wrapped = {1'b0, slot[ORDER_CW-1:0]} - {{(ORDER_CW + 1 - ORDER_IW) {1'b0}}, head_q};
           slot_offset[slot*ORDER_CW+:ORDER_CW] = wrapped[ORDER_CW-1:0];
-          slot_distance = op_rob_q[slot] - kill_rob[order_thread*LK_ROB_W+:LK_ROB_W];
           slot_killed[slot] = kill_valid[order_thread] && wrapped[ORDER_CW-1:0] < count_q &&
-              !slot_distance[LK_ROB_W-1];
+              lk_rob_at_or_after(op_rob_q[slot], kill_rob[order_thread*LK_ROB_W+:LK_ROB_W]);
         end
         cut = 1'b0;
         cut_slot = {ORDER_IW{1'b0}};
@@ -391,13 +389,11 @@ module lk_lq_entries #(
     input [LK_ROB_W-1:0] drain_rob;
     input fill_valid;
     input [LK_MSHR_IDX_W-1:0] fill_mshr;
-    reg [LK_ROB_W-1:0] distance;
     begin
-      distance = drain_rob - event_id;
       wakes = (data_valid && reason == LK_RPL_STDATA && data_thread == thread &&
                data_rob == event_id) ||
           (drain_valid && (reason == LK_RPL_PARTIAL || reason == LK_RPL_ATOMIC) &&
-           drain_thread == thread && !distance[LK_ROB_W-1]) ||
+           drain_thread == thread && lk_rob_at_or_after(drain_rob, event_id)) ||
           (fill_valid && reason == LK_RPL_MISS && fill_mshr == event_id[LK_MSHR_IDX_W-1:0]);
     end
   endfunction
@@ -487,9 +483,9 @@ module lk_lq_entries #(
 
       // Ordering after this cycle's completion
       // Once the list head completes, the load stays ordered only if the next op is older.
-      wire [LK_ROB_W-1:0] next_distance = rob_q + ~order_next_rob[thread_q*LK_ROB_W+:LK_ROB_W];
-      wire ordered_now = ordered_q && !(order_pop[thread_q] &&
-          !(order_next_valid[thread_q] && !next_distance[LK_ROB_W-1]));
+      wire next_older = lk_rob_older(order_next_rob[thread_q*LK_ROB_W+:LK_ROB_W], rob_q);
+      wire ordered_now = ordered_q &&
+          !(order_pop[thread_q] && !(order_next_valid[thread_q] && next_older));
 
       wire wake_now = parked_q && wakes(
           reason_q,

@@ -37,6 +37,7 @@ module lk_mdp #(
   `include "lk_sizes.vh"
   `include "lk_regmap.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam LANES = LK_ALLOC_LANES;
   localparam JW = LK_SQ_IDX_W;
@@ -72,27 +73,6 @@ module lk_mdp #(
   input wire reg_mdp_enable;
   input wire [LK_CTRL_SSIT_CLEAR_W-1:0] reg_ssit_clear_log2;
 
-  // ROB AGE
-  function rob_at_or_after;
-    input [LK_ROB_W-1:0] rob;
-    input [LK_ROB_W-1:0] from;
-    reg [LK_ROB_W-1:0] distance;
-    begin
-      distance = rob - from;
-      rob_at_or_after = ~distance[LK_ROB_W-1];
-    end
-  endfunction
-
-  function rob_older;
-    input [LK_ROB_W-1:0] rob;
-    input [LK_ROB_W-1:0] than;
-    reg [LK_ROB_W-1:0] distance;
-    begin
-      distance  = than - rob;
-      rob_older = (distance != {LK_ROB_W{1'b0}}) & ~distance[LK_ROB_W-1];
-    end
-  endfunction
-
   // ALLOC STAGE
   wire [LANES*LK_SSIT_IDX_W-1:0] alloc_index;
   reg [LANES-1:0] alloc_transfer;
@@ -122,7 +102,7 @@ module lk_mdp #(
       alloc_resolving[lane] = (lane_kind == LK_KIND_STORE) | (lane_kind == LK_KIND_LR) |
           (lane_kind == LK_KIND_SC) | (lane_kind == LK_KIND_AMO);
       // A violation can kill lanes of its thread in the cycle they transfer.
-      alloc_killed[lane] = kill_valid[lane_thread] & rob_at_or_after(
+      alloc_killed[lane] = kill_valid[lane_thread] & lk_rob_at_or_after(
           alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_rob[lane_thread*LK_ROB_W+:LK_ROB_W]);
     end
   end
@@ -268,7 +248,7 @@ module lk_mdp #(
       store_thread = thread_q[store_lane*LK_TID_W+:LK_TID_W];
       store_rob = rob_q[store_lane*LK_ROB_W+:LK_ROB_W];
       store_killed = kill_valid[store_thread] &
-          rob_at_or_after(store_rob, kill_rob[store_thread*LK_ROB_W+:LK_ROB_W]);
+          lk_rob_at_or_after(store_rob, kill_rob[store_thread*LK_ROB_W+:LK_ROB_W]);
       if (store_q[store_lane] && lane_in_set[store_lane] && !store_killed) begin
         lfst_wr_valid  = 1'b1;
         lfst_wr_ssid   = lane_ssid[store_lane*LK_SSID_W+:LK_SSID_W];
@@ -331,7 +311,7 @@ module lk_mdp #(
       end
       lfst_hit = lfst_valid[load_lane] &
           (lfst_thread[load_lane*LK_TID_W+:LK_TID_W] == load_thread) &
-          rob_older(lfst_rob[load_lane*LK_ROB_W+:LK_ROB_W], rob_q[load_lane*LK_ROB_W+:LK_ROB_W]);
+          lk_rob_older(lfst_rob[load_lane*LK_ROB_W+:LK_ROB_W], rob_q[load_lane*LK_ROB_W+:LK_ROB_W]);
       pred_valid[load_lane] = reg_mdp_enable & load_q[load_lane] & lane_in_set[load_lane] &
           (group_hit | lfst_hit);
       pred_sq[load_lane*JW+:JW] = group_hit ? group_sq : lfst_sq[load_lane*JW+:JW];

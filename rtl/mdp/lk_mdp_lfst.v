@@ -29,6 +29,7 @@ module lk_mdp_lfst #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam LANES = LK_ALLOC_LANES;
   localparam ENTRIES = LK_LFST_ENTRIES;
@@ -64,8 +65,6 @@ module lk_mdp_lfst #(
   wire [ENTRIES-1:0] wr_hot = {{(ENTRIES - 1) {1'b0}}, wr_valid} << wr_ssid;
   reg [ENTRIES-1:0] valid_d;
   reg [LK_TID_W-1:0] thread;
-  reg [LK_ROB_W-1:0] kill_from;
-  reg [LK_ROB_W-1:0] kill_distance;
   reg killed;
   reg resolved;
   integer entry;
@@ -73,9 +72,8 @@ module lk_mdp_lfst #(
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       thread = thread_q[entry*LK_TID_W+:LK_TID_W];
-      kill_from = kill_rob[thread*LK_ROB_W+:LK_ROB_W];
-      kill_distance = rob_q[entry*LK_ROB_W+:LK_ROB_W] - kill_from;
-      killed = kill_valid[thread] & ~kill_distance[LK_ROB_W-1];
+      killed = kill_valid[thread] &
+          lk_rob_at_or_after(rob_q[entry*LK_ROB_W+:LK_ROB_W], kill_rob[thread*LK_ROB_W+:LK_ROB_W]);
       // An SQ entry belongs to one thread at a time, so the index alone names the store.
       resolved = stc_valid & (stc_sq == sq_q[entry*JW+:JW]);
       // A new store replaces the entry whatever happens to the store it held.

@@ -67,6 +67,7 @@ module lk_rpl_entries #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = LK_RPL_ENTRIES;
   localparam P = LK_LD_PIPES;
@@ -142,28 +143,7 @@ module lk_rpl_entries #(
   integer pipe;
   integer thread;
 
-  // ROB AGE
-  // Wrap-aware: a is older than b when b lies less than half the ROB space after a.
-  function older_rob;
-    input [RW-1:0] a;
-    input [RW-1:0] b;
-    reg [RW-1:0] distance;
-    begin
-      distance  = b - a;
-      older_rob = (distance != {RW{1'b0}}) && !distance[RW-1];
-    end
-  endfunction
-
-  function at_or_after;
-    input [RW-1:0] rob;
-    input [RW-1:0] from;
-    reg [RW-1:0] distance;
-    begin
-      distance = rob - from;
-      at_or_after = !distance[RW-1];
-    end
-  endfunction
-
+  // REPLAY REASONS
   function is_wait;
     input [LK_REASON_W-1:0] reason;
     begin
@@ -236,7 +216,8 @@ module lk_rpl_entries #(
         LK_RPL_STDATA:
         event_hit = data_valid && (data_thread == thread_id) && (data_rob == event_id);
         LK_RPL_PARTIAL, LK_RPL_ATOMIC:
-        event_hit = drain_valid && (drain_thread == thread_id) && at_or_after(drain_rob, event_id);
+        event_hit = drain_valid && (drain_thread == thread_id) &&
+            lk_rob_at_or_after(drain_rob, event_id);
         LK_RPL_PROBE: event_hit = probe_done[event_id[PROBE_W-1:0]];
         default: event_hit = 1'b0;
       endcase
@@ -261,7 +242,7 @@ module lk_rpl_entries #(
       entry_stale[entry] = entry_valid[entry] &&
           (epoch_span[entry_lq[entry*IW+:IW]] != entry_epoch[entry]);
       entry_drop[entry] = entry_stale[entry] || (entry_valid[entry] && kill_valid[owner] &&
-          at_or_after(entry_rob[entry*RW+:RW], kill_rob[owner*RW+:RW]));
+          lk_rob_at_or_after(entry_rob[entry*RW+:RW], kill_rob[owner*RW+:RW]));
     end
   end
 
@@ -350,7 +331,8 @@ module lk_rpl_entries #(
       reason_in = ins_reason_s4[pipe*LK_REASON_W+:LK_REASON_W];
       event_in = ins_event_s4[pipe*RW+:RW];
 
-      ins_killed[pipe] = kill_valid[thread_in] && at_or_after(rob_in, kill_rob[thread_in*RW+:RW]);
+      ins_killed[pipe] = kill_valid[thread_in] &&
+          lk_rob_at_or_after(rob_in, kill_rob[thread_in*RW+:RW]);
       rpl_park_valid[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] && !ins_claim[pipe];
       ins_take[pipe] = ins_claim[pipe] && !ins_killed[pipe];
 
@@ -517,13 +499,13 @@ module lk_rpl_entries #(
       for (entry = 0; entry < N; entry = entry + 1) begin
         thread_b = entry_thread[entry*LK_TID_W+:LK_TID_W];
         held_older[pipe*N+entry] = (thread_a == thread_b) &&
-            older_rob(entry_rob[entry*RW+:RW], ins_rob_s4[pipe*RW+:RW]);
+            lk_rob_older(entry_rob[entry*RW+:RW], ins_rob_s4[pipe*RW+:RW]);
         insert_older[pipe*N+entry] = (thread_a == thread_b) &&
-            older_rob(ins_rob_s4[pipe*RW+:RW], entry_rob[entry*RW+:RW]);
+            lk_rob_older(ins_rob_s4[pipe*RW+:RW], entry_rob[entry*RW+:RW]);
       end
       for (first = 0; first < P; first = first + 1) begin
         pair_older[first*P+pipe] = (ins_thread_s4[first*LK_TID_W+:LK_TID_W] == thread_a) &&
-            older_rob(ins_rob_s4[first*RW+:RW], ins_rob_s4[pipe*RW+:RW]);
+            lk_rob_older(ins_rob_s4[first*RW+:RW], ins_rob_s4[pipe*RW+:RW]);
       end
     end
   end
