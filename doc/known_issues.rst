@@ -69,13 +69,31 @@ the run. A listed test that passes is reported so that its row can be removed.
        value. Under a sibling store buffer write, the older load later reads
        the new value and the younger keeps the old one, which the RVWMO
        reference model rejects.
-   * - Filter measurement below the theory
-     - ``top_filter`` measures 0.26 % and 0.13 % needless searches (2 of 779
-       probes on seed 1), where 36 random lines per thread in 512 counters
-       with two hashes give about 1.7 %. The test's count of filter-resident
-       loads and their lines at the time of each probe has not been checked
-       against the filter's own counts, so the figure may come from fewer
-       resident lines than the target states.
+   * - top_case_dir_snap_bank
+     - The line search snapshot problem above: the older load replays on a bank
+       conflict in the cycle the sibling's write lands, no violation names the
+       younger load, and the model rejects the two values.
+   * - top_case_dir_snap_partial
+     - As ``top_case_dir_snap_bank``, the older load replaying behind an older
+       byte store of its thread.
+   * - top_case_dir_snap_miss
+     - As ``top_case_dir_snap_bank``, the older load split across two lines
+       with its lower half missing.
+   * - top_random_s16
+     - Random traffic on two hot lines with repeated load addresses (``+HOT``,
+       ``+REPEAT``) breaks load-load order of one address, the pattern of the
+       line search snapshot problem above.
+   * - top_random_s17
+     - As ``top_random_s16``.
+   * - top_case_dir_fence_stream
+     - The fence completion problem above: a FENCE ready at cycle 120 completes
+       at 200, against the testbench's bound of 27 cycles, only when the
+       sibling's stream of writes ends.
+   * - top_case_dir_fence_acquire
+     - As ``top_case_dir_fence_stream`` for an AMO with aq (63 cycles).
+   * - top_random_s14
+     - The fence completion problem above in random traffic (36 cycles against
+       27).
    * - Predictions in random traffic
      - The top-level core model reads ``pred_valid`` at the end of the cycle
        after the alloc, so a load that it issues in that cycle ignores its

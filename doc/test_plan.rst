@@ -165,6 +165,30 @@ dir_reset                planned reset alone, in mid-traffic with every queue bu
                                  reset (S6)
 ======================== ======= ============================================================
 
+Line searches against loads that replay in the event cycle, and ordered
+completions under a stream of line events:
+
+================= ======= ============================================================
+Test              Status  Case
+================= ======= ============================================================
+dir_snap_bank     exists  an older load in stage 4 of a bank conflict replay when a
+                          sibling write lands, after a younger same-address load has
+                          read the old value. The search must name the younger load
+dir_snap_partial  exists  the same with the older load replaying PARTIAL behind an
+                          older byte store of its thread
+dir_snap_miss     exists  the same with the older load split across two lines, its
+                          upper half on the written line and its lower half missing
+dir_fence_stream  exists  a FENCE completes within the bound while the sibling writes
+                          into one of 16 lines every cycle
+dir_fence_acquire exists  the same for an AMO with aq
+================= ======= ============================================================
+
+The bound on ordered completions (``+FENCE_BOUND=1``) is checked by the
+reference model from the cycle a FENCE has its older stores written, or an
+LR, SC or AMO with aq has executed. It is derived in ``lk_rvwmo.svh`` from
+the probe queue depth and three cycles per search, which gives 27 cycles at
+``LK_PROBE_QUEUE`` 8.
+
 The remaining cases of the interface specification:
 
 ================= ======= ============================================================
@@ -283,7 +307,18 @@ pages               pages in the pool, to press the TLB
 xlat_changes        SFENCE.VMA and satp changes per thousand cycles
 registers           predictor enable, forced full search, SSIT clear interval
 random_start        random initial state of the design
+hot_lines           share of accesses to two lines of the shared pool, on their
+                    first two doublewords (``+HOT``)
+repeat_loads        share of loads that repeat the thread's previous load
+                    address (``+REPEAT``)
+fence_bound         check every FENCE and acquire completion against the bound
+                    (``+FENCE_BOUND``)
 =================== ============================================================
+
+The alloc port carries no predecessor or successor set for a FENCE, and
+none is needed, because the specification treats every FENCE as rw,rw and a
+FENCE shows at the ports only through its ordered completion and the loads
+it orders. The random runs with ``+FENCES`` issue FENCEs on both threads.
 
 Measured targets
 ----------------

@@ -15,6 +15,117 @@ class lk_mapped_faults extends lk_rvwmo_fault_hook;
   endfunction
 endclass
 
+// Follows every filter probe from the port events and the L1 write monitor, and
+// counts the probed thread's resident load lines at it. A load is in its filter from the cycle
+// after its first stage 3 until its commit. A store address probes its own
+// thread in S3, a store buffer write of one thread probes the other thread, and
+// a snoop invalidation probes both, from the cycle after the event. Evictions
+// are not seen at the ports and are not counted.
+class lk_filter_watch;
+  localparam int STORE_CHECK = 0;
+  localparam int SIBLING_WRITE = 1;
+  localparam int SNOOP = 2;
+
+  lk_core core;
+  virtual lk_core_if vif;
+  virtual lk_l2_if l2_vif;
+  int counters = 512;
+  bit counting;  // inside the measurement window
+
+  longint due[$];
+  int due_thread[$];
+  int due_source[$];
+
+  longint probes;
+  longint by_source[3];
+  longint resident_sum;
+  int resident_min = -1;
+  int resident_max = -1;
+  real predicted_sum;
+
+  function new(lk_core core, virtual lk_core_if vif, virtual lk_l2_if l2_vif);
+    this.core = core;
+    this.vif = vif;
+    this.l2_vif = l2_vif;
+    core.model.keep_write_events = 1;
+  endfunction
+
+  function int resident_lines(int t, longint now);
+    bit seen[bit [33:0]];
+    foreach (core.live[t][i]) begin
+      lk_op op = core.live[t][i];
+      bit [39:0] last;
+      if (op.kind != LK_KIND_LOAD || !op.ld_done || op.committed || op.discarded) continue;
+      if (op.ld_cycle + 2 >= now) continue;
+      last = op.pa + 40'(op.bytes() - 1);
+      seen[op.pa[39:6]] = 1;
+      seen[last[39:6]] = 1;
+    end
+    return seen.num();
+  endfunction
+
+  // Chance that a probe of a line outside the filter finds every counter of its
+  // hashes set, with n random lines resident.
+  function real false_hit(int n);
+    real empty = (1.0 - 1.0 / counters) ** (LK_FLT_HASHES * n);
+    return (1.0 - empty) ** LK_FLT_HASHES;
+  endfunction
+
+  function void schedule(int t, longint at, int source);
+    due.push_back(at);
+    due_thread.push_back(t);
+    due_source.push_back(source);
+  endfunction
+
+  function void take(int t, int source, longint now);
+    int n;
+    if (!counting) return;
+    n = resident_lines(t, now);
+    probes++;
+    by_source[source]++;
+    resident_sum += n;
+    if (resident_min < 0 || n < resident_min) resident_min = n;
+    if (n > resident_max) resident_max = n;
+    predicted_sum += false_hit(n);
+  endfunction
+
+  function void sample();
+    longint now = lk_cycle;
+    if (vif.sta_valid === 1'b1 && vif.sta_ready[vif.sta_thread] === 1'b1)
+      schedule(vif.sta_thread, now + 2, STORE_CHECK);
+    while (core.model.write_events.size() != 0) begin
+      bit [34:0] write = core.model.write_events.pop_front();
+      schedule(write[34] ? 0 : 1, now + 1, SIBLING_WRITE);
+    end
+    if (l2_vif.snp_valid === 1'b1 && l2_vif.snp_ready === 1'b1 && l2_vif.snp_opcode == LK_SNP_INV)
+      for (int t = 0; t < 2; t++) schedule(t, now + 1, SNOOP);
+    for (int i = due.size() - 1; i >= 0; i--) begin
+      if (due[i] > now) continue;
+      take(due_thread[i], due_source[i], now);
+      due.delete(i);
+      due_thread.delete(i);
+      due_source.delete(i);
+    end
+  endfunction
+
+  function real mean_resident();
+    return probes == 0 ? 0.0 : real'(resident_sum) / probes;
+  endfunction
+
+  function real predicted_pct();
+    return probes == 0 ? 0.0 : 100.0 * predicted_sum / probes;
+  endfunction
+
+  function void report();
+    $display(
+        "filter watch: %0d probes (%0d store checks, %0d sibling writes, %0d snoops), %0d to %0d resident lines in the probed thread, %0.1f on average",
+        probes, by_source[STORE_CHECK], by_source[SIBLING_WRITE], by_source[SNOOP], resident_min,
+        resident_max, mean_resident());
+    $display("filter watch: %0.2f %% needless searches expected for random lines at that occupancy",
+             predicted_pct());
+  endfunction
+endclass
+
 class lk_env;
   virtual lk_core_if core_vif;
   virtual lk_l2_if l2_vif;
@@ -30,6 +141,7 @@ class lk_env;
   lk_reg_agent regs;
   lk_xlat xlat;
   lk_xlat_faults xlat_faults;
+  lk_filter_watch filter_watch;
 
   // BUILD
   int lq_entries = 72;
@@ -62,7 +174,7 @@ class lk_env;
   real needless_pct = -1.0;
   longint filter_probes;
   longint filter_needless;
-  int filter_resident_min = -1;
+  localparam int FILTER_RESIDENT = 36;  // load lines per thread at each measured probe
   int violation_latency = -1;
   bit mdp_violated[$];  // by iteration
   bit mdp_predicted[$];
@@ -136,6 +248,8 @@ class lk_env;
       "filter": begin
         gen.ops_per_thread = 0;
         gen.max_delay = 0;
+        filter_watch = new(core, core_vif, l2_vif);
+        filter_watch.counters = flt_counters;
       end
       "mdp_train": begin
         gen.ops_per_thread = 0;
@@ -167,6 +281,9 @@ class lk_env;
     gen.shared_pct = knob("SHARED", gen.shared_pct);
     gen.atomic_pct = knob("ATOMICS", gen.atomic_pct);
     gen.fence_pct = knob("FENCES", gen.fence_pct);
+    gen.hot_pct = knob("HOT", gen.hot_pct);
+    gen.repeat_pct = knob("REPEAT", gen.repeat_pct);
+    if (knob("FENCE_BOUND", 0) != 0) model.order_bound = lk_rvwmo::spec_order_bound();
     gen.max_delay = knob("DELAY", gen.max_delay);
     core.dis = knob("DIS", 1);
     core.follow_pred = knob("PRED", 1);
@@ -274,6 +391,7 @@ class lk_env;
         @(posedge core_vif.clk);
         if (first_check && core.driving) check_first_ports();
         core.sample();
+        if (filter_watch != null) filter_watch.sample();
         foreach (trace[t]) if (trace[t] != null) trace[t].check(core);
         regs.sample();
         pass_outside_writes();
@@ -508,8 +626,14 @@ class lk_env;
 
   // Both threads hold their loads in the LQ while the older stores of both
   // threads resolve in random order. The two threads' 25 store-kind ops each fit
-  // the SQ together.
+  // the SQ together. The counters are read around the store addresses alone,
+  // because the drains that follow probe the other thread while its loads
+  // commit, below the stated occupancy.
   task filter_round(int loads, int stores_count);
+    longint probes_start;
+    longint needless_start;
+    longint probes_end;
+    longint needless_end;
     lk_op blocker[2];
     lk_op stores[$];
     lk_op load_ops[2][$];
@@ -521,19 +645,21 @@ class lk_env;
     end
     for (int t = 0; t < 2; t++) foreach (load_ops[t][i]) all_loads.push_back(load_ops[t][i]);
     wait_for(all_loads, 0, 1000);
-    for (int t = 0; t < 2; t++) begin
-      int resident = 0;
-      foreach (load_ops[t][i]) resident += load_ops[t][i].allocated && !load_ops[t][i].committed;
-      if (filter_resident_min < 0 || resident < filter_resident_min) filter_resident_min = resident;
-    end
+    read_filter_counts(probes_start, needless_start);
+    filter_watch.counting = 1;
     stores.shuffle();
     foreach (stores[i]) begin
       stores[i].delay = 0;
       repeat ($urandom_range(3)) @(posedge core_vif.clk);
     end
     wait_for(stores, 1, 1000);
+    filter_watch.counting = 0;
+    read_filter_counts(probes_end, needless_end);
+    filter_probes += probes_end - probes_start;
+    filter_needless += needless_end - needless_start;
     for (int t = 0; t < 2; t++) blocker[t].data_delay = 0;
     wait_idle();
+    repeat (drain_cycles) @(posedge core_vif.clk);
   endtask
 
   // A load runs ahead of an older store to its bytes, and the store's address
@@ -555,22 +681,13 @@ class lk_env;
   endtask
 
   task filter();
-    longint probes_start;
-    longint needless_start;
-    longint probes_end;
-    longint needless_end;
-    int rounds = knob("ROUNDS", 8);
+    int rounds = knob("ROUNDS", 32);
     while (!core.driving && !finished) @(posedge core_vif.clk);
     gen.filter_warm();
     wait_idle();
     repeat (drain_cycles) @(posedge core_vif.clk);
 
-    read_filter_counts(probes_start, needless_start);
-    for (int round = 0; round < rounds && !finished; round++) filter_round(36, 24);
-    repeat (drain_cycles) @(posedge core_vif.clk);
-    read_filter_counts(probes_end, needless_end);
-    filter_probes   = probes_end - probes_start;
-    filter_needless = needless_end - needless_start;
+    for (int round = 0; round < rounds && !finished; round++) filter_round(FILTER_RESIDENT, 24);
     if (filter_probes != 0) needless_pct = 100.0 * filter_needless / filter_probes;
 
     violation_measure();
@@ -706,11 +823,17 @@ class lk_env;
         fail($sformatf("thread 0 keeps %0.1f %% of its solo throughput, below 85 %%", ratio * 100));
     end
     if (test == "filter") begin
-      $display("filter: %0d probes, %0d needless searches, at least %0d loads resident per thread",
-               filter_probes, filter_needless, filter_resident_min);
+      $display("filter: %0d probes, %0d needless searches", filter_probes, filter_needless);
+      filter_watch.report();
       $display("PERF needless_search_pct=%0.2f", needless_pct);
       $display("PERF violation_latency=%0d", violation_latency);
       if (filter_probes == 0) fail("the register block counted no filter probe");
+      if (filter_watch.probes != filter_probes)
+        fail($sformatf("the register block counted %0d filter probes, the ports show %0d",
+                       filter_probes, filter_watch.probes));
+      if (filter_watch.resident_min != FILTER_RESIDENT || filter_watch.resident_max != FILTER_RESIDENT)
+        fail($sformatf("measured probes saw %0d to %0d resident lines, not %0d",
+                       filter_watch.resident_min, filter_watch.resident_max, FILTER_RESIDENT));
       else if (needless_pct > 4.0)
         fail($sformatf("%0.2f %% of filter probes searched needlessly, above 4 %%", needless_pct));
       if (violation_latency < 0) fail("the store-load violation was not reported");

@@ -14,6 +14,8 @@ class lk_gen;
   int extra_pct = 0;  // accesses to the extra pages of the thread
   int noncanonical_pct = 0;
   int misaligned_atomic_pct = 0;
+  int hot_pct = 0;  // accesses to the hot lines, which both threads share
+  int repeat_pct = 0;  // loads that repeat the thread's previous load
   bit [63:0] extra_pages[2][$];  // two-page windows outside the pools
 
   // POOLS
@@ -25,6 +27,14 @@ class lk_gen;
   localparam bit [39:0] POOL_PA = 40'h9_0000_0000;
   localparam int LINES_IN_PAGE = 5;
   int line_pick[LINES_IN_PAGE] = '{0, 1, 2, 3, 63};
+
+  // HOT LINES
+  // The first lines of the shared pool's first page, and only their first
+  // doublewords, so that both threads' loads and stores meet on one address.
+  localparam int HOT_LINES = 2;
+  localparam int HOT_WORDS = 2;
+  bit [63:0] last_load_va[2];
+  int last_load_size[2] = '{-1, -1};
 
   // PERF POOLS (bare)
   localparam bit [63:0] PERF_LOAD_VA = 64'h8_2000_0000;
@@ -48,10 +58,15 @@ class lk_gen;
   longint miss_lines;
 
   // FILTER POOLS (bare)
-  localparam bit [63:0] FILTER_LOAD_VA = 64'h8_6000_0000;
-  localparam bit [63:0] FILTER_STORE_VA = 64'h8_6008_0000;
+  // Line n of a pool sits in L1 set n, so that no pool line evicts another, and
+  // takes a random tag, so that the filter hashes see random line addresses.
+  // The hashes are linear, so consecutive lines set their counters in a pattern
+  // far from the random-line theory of the target.
+  localparam bit [63:0] FILTER_VA = 64'h8_6000_0000;
+  localparam int FILTER_TAG_BITS = 20;
   localparam int FILTER_LOAD_LINES = 256;
   localparam int FILTER_STORE_LINES = 64;
+  bit [FILTER_TAG_BITS-1:0] filter_tags[2][2][FILTER_LOAD_LINES];  // thread, store, line
 
   // PROGRAMS
   lk_op queued[2][$];  // directed ops, ahead of the random ones
@@ -133,12 +148,19 @@ class lk_gen;
     return page_va + 64'(line * 64 + word * 8 + 8 - $urandom_range(bytes - 1, 1));
   endfunction
 
+  function bit [63:0] hot_va(int size);
+    int bytes = 1 << size;
+    bit [63:0] line_va = pool_page_va(2, 0) + 64'(line_pick[$urandom_range(HOT_LINES - 1)] * 64);
+    return line_va + 64'($urandom_range(HOT_WORDS * 8 / bytes - 1) * bytes);
+  endfunction
+
   function lk_op access (int t, int kind, int size, bit allow_split);
     lk_op op = new();
     op.thread = t;
     op.kind = kind;
     op.size = size;
     op.va = pick_va(t, size, allow_split);
+    if (hot_pct != 0 && $urandom_range(99) < hot_pct) op.va = hot_va(size);
     op.offset = pick_offset();
     op.sign = $urandom_range(1);
     op.data = {$urandom, $urandom};
@@ -174,9 +196,21 @@ class lk_gen;
       end
       return op;
     end
-    return access (
-        t, roll < fence_pct + atomic_pct + load_pct ? LK_KIND_LOAD : LK_KIND_STORE, pick_size(), 1
-    );
+    if (roll < fence_pct + atomic_pct + load_pct) return random_load(t);
+    return access (t, LK_KIND_STORE, pick_size(), 1);
+  endfunction
+
+  // A repeated load takes the address and size of the thread's previous load,
+  // which makes same-address pairs that line events can split.
+  function lk_op random_load(int t);
+    lk_op op = access (t, LK_KIND_LOAD, pick_size(), 1);
+    if (repeat_pct != 0 && last_load_size[t] >= 0 && $urandom_range(99) < repeat_pct) begin
+      op.va   = last_load_va[t];
+      op.size = last_load_size[t];
+    end
+    last_load_va[t]   = op.va;
+    last_load_size[t] = op.size;
+    return op;
   endfunction
 
   // PERF PROGRAMS
@@ -242,10 +276,31 @@ class lk_gen;
 
   // FILTER PROGRAMS
   function bit [63:0] filter_line(int t, bit store, int line);
-    return (store ? FILTER_STORE_VA : FILTER_LOAD_VA) + 64'(t) * 64'h1_0000 + 64'(line * 64);
+    return FILTER_VA + 64'(filter_tags[t][store][line]) * 64'h4000 + 64'(line * 64);
+  endfunction
+
+  // Lines that share an L1 set take distinct tags.
+  function void filter_draw_tags();
+    for (int line = 0; line < FILTER_LOAD_LINES; line++) begin
+      bit [FILTER_TAG_BITS-1:0] taken[$];
+      for (int t = 0; t < 2; t++) begin
+        for (int store = 0; store < 2; store++) begin
+          bit [FILTER_TAG_BITS-1:0] tag;
+          bit fresh;
+          do begin
+            tag   = $urandom;
+            fresh = 1;
+            foreach (taken[k]) if (taken[k] == tag) fresh = 0;
+          end while (!fresh);
+          taken.push_back(tag);
+          filter_tags[t][store][line] = tag;
+        end
+      end
+    end
   endfunction
 
   function void filter_warm();
+    filter_draw_tags();
     for (int t = 0; t < 2; t++) begin
       for (int line = 0; line < FILTER_LOAD_LINES; line++)
         queued[t].push_back(fixed(t, LK_KIND_LOAD, filter_line(t, 0, line), 0));

@@ -58,6 +58,7 @@ class lk_rvwmo_op;
   bit [63:0] old_value;
   int old_index[8];
   bit [7:0] result[8];  // AMO bytes written
+  longint ready_cycle = -1;  // FENCE with its older stores written, or atomic executed
 
   function bit is_atomic();
     return kind == LK_KIND_LR || kind == LK_KIND_SC || kind == LK_KIND_AMO;
@@ -209,12 +210,15 @@ class lk_rvwmo;
   //    and a FENCE completes only once every older store is written.
   // 11. A violation can discard a load after its final writeback, so a load
   //    is checked at its commit, and a discarded load is never checked.
+  // 12. With the bound on, a FENCE or acquire completes within order_bound
+  //    cycles of being ready (see ORDERED COMPLETION BOUND).
 
   static lk_rvwmo inst;
 
   lk_mem mem;
   lk_rvwmo_fault_hook fault_hook;
   int slack = 0;  // cycles added on both sides of every read window
+  int order_bound = 0;  // cycles from ready to ordered completion, 0 for no check
   int max_messages = 40;
   bit messages_as_errors = 1;  // a self-test clears it and counts errors itself
 
@@ -233,6 +237,8 @@ class lk_rvwmo;
   int sc_failed;
   int amo_checked;
   int fences_checked;
+  int order_waits_checked;
+  int order_wait_max;
   int l1_writes;
   int outside_writes;
   int unknown_initial;
@@ -250,6 +256,8 @@ class lk_rvwmo;
   bit resv_valid[2];
   bit [33:0] resv_line[2];
   longint write_start[bit [34:0]];  // {thread, line}: cycle of dc_sbw
+  bit keep_write_events;
+  bit [34:0] write_events[$];  // {thread, line} of each dc_sbw, for the testbench to take
   bit rob_given;
   int rob_thread;
   bit [7:0] rob_named;
@@ -258,6 +266,42 @@ class lk_rvwmo;
   function new(lk_mem mem);
     this.mem = mem;
     inst = this;
+  endfunction
+
+  // ORDERED COMPLETION BOUND
+  // A FENCE or acquire waits only for the line searches of its thread that are
+  // pending when it is ready, which is once its older stores are written for a
+  // FENCE and once it has executed for an LR, SC or AMO. The probe queue holds at
+  // most LK_PROBE_QUEUE events, because the event source waits while it is full.
+  // A search starts at least one cycle after its event and takes three cycles
+  // (filter probe, LQ CAM, report), as the store check does from S3 to S5. Served
+  // in turn, the last pending search has reported LK_PROBE_QUEUE * 3 + 1 cycles
+  // after the op became ready. The completion comes in the next cycle, or one
+  // later when the other thread's completion of that cycle goes first.
+  localparam int ORDER_SEARCH_CYCLES = 3;
+
+  static function int spec_order_bound();
+    return LK_PROBE_QUEUE * ORDER_SEARCH_CYCLES + 3;
+  endfunction
+
+  function void check_order_wait(lk_rvwmo_op op);
+    longint waited;
+    if (order_bound == 0 || !(op.kind == LK_KIND_FENCE || op.aq) || op.ready_cycle < 0) return;
+    waited = lk_cycle - op.ready_cycle;
+    order_waits_checked++;
+    if (waited > order_wait_max) order_wait_max = int'(waited);
+    if (waited > order_bound)
+      fail($sformatf("%s completed %0d cycles after it was ready in cycle %0d, bound %0d",
+                     op.name(), waited, op.ready_cycle, order_bound));
+  endfunction
+
+  // Committed FENCEs of the thread become ready once no older store is pending.
+  function void fences_ready(int t);
+    if (pending[t].size() != 0) return;
+    foreach (ops[t][k])
+    if (ops[t][k].kind == LK_KIND_FENCE && ops[t][k].committed && !ops[t][k].ord_done &&
+        ops[t][k].ready_cycle < 0)
+      ops[t][k].ready_cycle = lk_cycle;
   endfunction
 
   // HELPERS
@@ -906,7 +950,7 @@ class lk_rvwmo;
     op.commit_cycle = lk_cycle;
     case (op.kind)
       LK_KIND_LOAD:  check_load(op);
-      LK_KIND_FENCE: ;
+      LK_KIND_FENCE: fences_ready(t);
       default: begin
         if (op.except || !op.has_addr)
           fail($sformatf("%s committed without its address or after an exception", op.name()));
@@ -929,6 +973,7 @@ class lk_rvwmo;
   // Cycle of dc_sbw, the first bank of a store buffer write into the L1.
   function void l1_write_start(int t, bit [39:0] line_pa);
     write_start[{t[0], line_pa[39:6]}] = lk_cycle;
+    if (keep_write_events) write_events.push_back({t[0], line_pa[39:6]});
   endfunction
 
   // ROB id of the store buffer entry whose write l1_write reports next.
@@ -995,8 +1040,9 @@ class lk_rvwmo;
       a.old_index[i] = b.history.size() - 1;
       old[8*i+:8] = b.history[b.history.size()-1].value;
     end
-    a.old_value = old;
-    a.executed  = 1;
+    a.old_value   = old;
+    a.executed    = 1;
+    a.ready_cycle = lk_cycle;
     case (a.kind)
       LK_KIND_LR: begin
         if (byte_mask != 0) fail($sformatf("%s wrote the L1", a.name()));
@@ -1058,6 +1104,7 @@ class lk_rvwmo;
       if (pending[t][k] != a) left.push_back(pending[t][k]);
       pending[t] = left;
     end
+    fences_ready(t);
   endfunction
 
   // A write carries the thread's pending stores to its line in commit order,
@@ -1182,6 +1229,7 @@ class lk_rvwmo;
       if (!pending[t][k].all_written()) left.push_back(pending[t][k]);
       pending[t] = left;
     end
+    fences_ready(t);
     retire(t);
   endfunction
 
@@ -1228,6 +1276,7 @@ class lk_rvwmo;
       return;
     end
     op.ord_done = 1;
+    check_order_wait(op);
     case (op.kind)
       LK_KIND_FENCE: begin
         fences_checked++;
@@ -1287,6 +1336,9 @@ class lk_rvwmo;
         checked, loads_hit, loads_fwd_sq, loads_fwd_sb, loads_discarded, replays);
     $display("rvwmo: %0d LR, %0d SC succeeded, %0d SC failed, %0d AMO, %0d fences", lr_checked,
              sc_success, sc_failed, amo_checked, fences_checked);
+    if (order_bound != 0)
+      $display("rvwmo: %0d fence and acquire completions within %0d cycles of ready, longest %0d",
+               order_waits_checked, order_bound, order_wait_max);
     $display("rvwmo: %0d L1 writes, %0d outside writes, %0d faults checked, %0d unchecked",
              l1_writes, outside_writes, faults_checked, faults_unchecked);
     if (!sq_known && loads_fwd_sq != 0)

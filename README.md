@@ -66,11 +66,11 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Both threads, random L1 hits free of bank conflicts, 20,000 cycles | at least 1.85 loads and 0.9 stores per cycle | 1.949 loads and 0.974 stores per cycle | `make perf` (`top_perf`) |
 | Load-to-use latency on an idle pipe | 4 cycles | 4 cycles | `make perf` (`top_perf`) |
 | Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 90.7 % and 90.9 % | `make perf` (`top_isolation`) |
-| Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 0.26 % and 0.13 % | `make perf` (`top_filter`) |
+| Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
 | Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | -407 ps (missed, see doc/known_issues.rst) | `make synth` |
 
-The needless-search figure is well below the 1.7 % that the filter theory gives for 36 random lines per thread, which doc/known_issues.rst lists as not yet explained.
+The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
 Formal proofs, line and branch coverage, place and route and the equivalence check are not yet in the flow.
 Every failing test, missed target and known weakness is listed in doc/known_issues.rst.
