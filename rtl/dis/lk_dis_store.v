@@ -37,6 +37,7 @@ module lk_dis_store #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam T = LK_THREADS;
   localparam RW = LK_ROB_W;
@@ -90,8 +91,7 @@ module lk_dis_store #(
   assign probe_idx = {index_b, index_a};
 
   wire [RW-1:0] kill_from = kill_rob[agu_sta_thread_s3*RW+:RW];
-  wire [RW-1:0] kill_gap = agu_sta_rob_s3 - kill_from;
-  wire killed_s3 = kill_valid[agu_sta_thread_s3] && !kill_gap[RW-1];
+  wire killed_s3 = kill_valid[agu_sta_thread_s3] && lk_rob_at_or_after(agu_sta_rob_s3, kill_from);
 
   // S4 STORE CAM
   // The half goes in its own place of the CAM port, and the other half's

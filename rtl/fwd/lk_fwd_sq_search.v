@@ -46,6 +46,7 @@ module lk_fwd_sq_search #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = SQ_ENTRIES;
   localparam IW = LK_SQ_IDX_W;
@@ -101,7 +102,7 @@ module lk_fwd_sq_search #(
 
   generate
     for (entry = 0; entry < N; entry = entry + 1) begin : g_stage2
-      wire [LK_ROB_W-1:0] age;
+      wire store_older;
       wire [LK_KIND_W-1:0] kind;
       wire [LK_WORD_BYTES-1:0] overlap0;
       wire [LK_WORD_BYTES-1:0] overlap1;
@@ -109,7 +110,7 @@ module lk_fwd_sq_search #(
       wire match1;
       wire memory_op;
 
-      assign age = sq_fwd_rob[entry*LK_ROB_W+:LK_ROB_W] - ld_rob_s2;
+      assign store_older = lk_rob_older(sq_fwd_rob[entry*LK_ROB_W+:LK_ROB_W], ld_rob_s2);
       assign kind = sq_fwd_kind[entry*LK_KIND_W+:LK_KIND_W];
       assign memory_op = (kind == LK_KIND_STORE) || (kind == LK_KIND_LR) ||
           (kind == LK_KIND_SC) || (kind == LK_KIND_AMO);
@@ -122,7 +123,7 @@ module lk_fwd_sq_search #(
       // already have reused.
       assign candidate[entry] = ld_valid_s2 && sq_fwd_valid[entry] && sq_fwd_offv[entry] &&
           (sq_fwd_thread[entry*LK_TID_W+:LK_TID_W] == ld_thread_s2) && memory_op &&
-          (sq_fwd_committed[entry] || age[LK_ROB_W-1]) && (match0 || match1);
+          (sq_fwd_committed[entry] || store_older) && (match0 || match1);
       assign half_match[entry] = match1;
       assign covers[entry] = match1 ? (overlap1 == ld_mask_s2) : (overlap0 == ld_mask_s2);
     end

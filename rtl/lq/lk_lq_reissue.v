@@ -38,6 +38,7 @@ module lk_lq_reissue #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = LQ_ENTRIES;
   localparam IW = LK_LQ_IDX_W;
@@ -93,7 +94,6 @@ module lk_lq_reissue #(
   // The held load is dropped when its thread's kill covers it. The register's own thread and ROB id
   // are compared, which keeps a read of the merged kill mask by entry index off the path.
   reg held_killed;
-  reg [LK_ROB_W-1:0] held_distance;
   reg [LK_TID_W-1:0] pick_thread;
   reg pick_epoch;
   reg [LK_ROB_W-1:0] pick_rob;
@@ -104,8 +104,8 @@ module lk_lq_reissue #(
   integer entry;
 
   always @(*) begin
-    held_distance = rei_rob - kill_rob[rei_thread*LK_ROB_W+:LK_ROB_W];
-    held_killed = kill_valid[rei_thread] && !held_distance[LK_ROB_W-1];
+    held_killed = kill_valid[rei_thread] &&
+        lk_rob_at_or_after(rei_rob, kill_rob[rei_thread*LK_ROB_W+:LK_ROB_W]);
     pick_thread = {LK_TID_W{1'b0}};
     pick_epoch = 1'b0;
     pick_rob = {LK_ROB_W{1'b0}};

@@ -52,6 +52,7 @@ module lk_lq_retire #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = LQ_ENTRIES;
   localparam IW = LK_LQ_IDX_W;
@@ -111,21 +112,20 @@ module lk_lq_retire #(
   // Each thread compares only its own entries and lanes against its own kill, so the kills of
   // both threads apply in one cycle.
   reg [LK_THREADS*N-1:0] thread_kill;
-  reg [LK_ROB_W-1:0] distance;
 
   always @(*) begin
     kill_mask  = {N{1'b0}};
     alloc_kill = {L{1'b0}};
     for (t = 0; t < LK_THREADS; t = t + 1) begin
       for (entry = 0; entry < N; entry = entry + 1) begin
-        distance = entry_rob[entry*LK_ROB_W+:LK_ROB_W] - kill_rob[t*LK_ROB_W+:LK_ROB_W];
         thread_kill[t*N+entry] = kill_valid[t] && entry_live[entry] &&
-            entry_thread[entry] == t[LK_TID_W-1:0] && !distance[LK_ROB_W-1];
+            entry_thread[entry] == t[LK_TID_W-1:0] &&
+            lk_rob_at_or_after(entry_rob[entry*LK_ROB_W+:LK_ROB_W], kill_rob[t*LK_ROB_W+:LK_ROB_W]);
       end
       for (lane = 0; lane < L; lane = lane + 1) begin
-        distance = alloc_rob[lane*LK_ROB_W+:LK_ROB_W] - kill_rob[t*LK_ROB_W+:LK_ROB_W];
         lane_kill[t*L+lane] = kill_valid[t] && alloc_we[lane] &&
-            alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] && !distance[LK_ROB_W-1];
+            alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] &&
+            lk_rob_at_or_after(alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_rob[t*LK_ROB_W+:LK_ROB_W]);
       end
       kill_mask  = kill_mask | thread_kill[t*N+:N];
       alloc_kill = alloc_kill | lane_kill[t*L+:L];

@@ -35,6 +35,7 @@ module lk_lq_scam #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = LQ_ENTRIES;
   localparam IW = LK_LQ_IDX_W;
@@ -68,9 +69,8 @@ module lk_lq_scam #(
 
   // MATCH PER ENTRY
   reg [N-1:0] stale;
-  reg [LK_ROB_W-1:0] load_distance;
-  reg [LK_ROB_W-1:0] fwd_distance;
   reg load_younger;
+  reg fwd_fresh;
   reg half_stale;
   reg overlap;
   integer entry;
@@ -79,9 +79,8 @@ module lk_lq_scam #(
 
   always @(*) begin
     for (entry = 0; entry < N; entry = entry + 1) begin
-      load_distance = entry_rob[entry*LK_ROB_W+:LK_ROB_W] - scam_rob;
-      load_younger = load_distance != {LK_ROB_W{1'b0}} && !load_distance[LK_ROB_W-1];
-      half_stale = 1'b0;
+      load_younger = lk_rob_older(scam_rob, entry_rob[entry*LK_ROB_W+:LK_ROB_W]);
+      half_stale   = 1'b0;
       for (half = 0; half < 2; half = half + 1) begin
         overlap = 1'b0;
         for (part = 0; part < 2; part = part + 1)
@@ -90,9 +89,9 @@ module lk_lq_scam #(
              |(entry_mask[(half*N+entry)*MW+:MW] & scam_mask[part*MW+:MW]));
 
         // A half that forwarded from this store or a younger one did not read stale bytes.
-        fwd_distance = entry_fwd_rob[(half*N+entry)*LK_ROB_W+:LK_ROB_W] - scam_rob;
-        half_stale = half_stale || (entry_exec[half*N+entry] && overlap &&
-                                    !(entry_fwd_sq[half*N+entry] && !fwd_distance[LK_ROB_W-1]));
+        fwd_fresh = entry_fwd_sq[half*N+entry] &&
+            lk_rob_at_or_after(entry_fwd_rob[(half*N+entry)*LK_ROB_W+:LK_ROB_W], scam_rob);
+        half_stale = half_stale || (entry_exec[half*N+entry] && overlap && !fwd_fresh);
       end
       stale[entry] = scam_valid && entry_live[entry] && entry_thread[entry] == scam_thread &&
           load_younger && half_stale;

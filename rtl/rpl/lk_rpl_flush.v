@@ -21,6 +21,7 @@ module lk_rpl_flush (
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   input wire flush_valid;
   input wire [LK_TID_W-1:0] flush_thread;
@@ -41,8 +42,7 @@ module lk_rpl_flush (
 
   // MERGE PER THREAD
   // The core flush wins the ROB id when it is at or before the violation.
-  wire [LK_ROB_W-1:0] distance = dis_viol_rob - flush_rob;
-  wire flush_first = !distance[LK_ROB_W-1];
+  wire flush_first = lk_rob_at_or_after(dis_viol_rob, flush_rob);
 
   integer thread;
   reg core_hit;

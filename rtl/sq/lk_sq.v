@@ -101,6 +101,7 @@ module lk_sq #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = SQ_ENTRIES;
   localparam IW = LK_SQ_IDX_W;
@@ -262,16 +263,6 @@ module lk_sq #(
   integer thread_index;
   genvar index;
 
-  function automatic at_or_after;
-    input [LK_ROB_W-1:0] rob_id;
-    input [LK_ROB_W-1:0] base;
-    reg [LK_ROB_W-1:0] distance;
-    begin
-      distance = rob_id - base;
-      at_or_after = ~distance[LK_ROB_W-1];
-    end
-  endfunction
-
   // ALLOCATION LANE
   reg alloc_any;
   reg [IW-1:0] alloc_index;
@@ -307,7 +298,7 @@ module lk_sq #(
     end
   end
 
-  assign alloc_killed = alloc_any && kill_valid[alloc_lane_thread] && at_or_after(
+  assign alloc_killed = alloc_any && kill_valid[alloc_lane_thread] && lk_rob_at_or_after(
       alloc_lane_rob, kill_rob[alloc_lane_thread*LK_ROB_W+:LK_ROB_W]
   );
   assign alloc_do = alloc_any && !alloc_killed;
@@ -335,7 +326,7 @@ module lk_sq #(
   generate
     for (index = 0; index < N; index = index + 1) begin : g_kill
       assign kill[index] = kill_valid[thread[index]] && valid[index] && !committed[index] &&
-          at_or_after(
+          lk_rob_at_or_after(
           rob[index], kill_rob[thread[index]*LK_ROB_W+:LK_ROB_W]
       );
     end

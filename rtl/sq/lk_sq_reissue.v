@@ -35,6 +35,7 @@ module lk_sq_reissue #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam N = SQ_ENTRIES;
   localparam IW = LK_SQ_IDX_W;
@@ -79,16 +80,6 @@ module lk_sq_reissue #(
       for (bit_index = 0; bit_index < N; bit_index = bit_index + 1) begin
         if (onehot[bit_index]) encode = encode | bit_index[IW-1:0];
       end
-    end
-  endfunction
-
-  function automatic at_or_after;
-    input [LK_ROB_W-1:0] rob_id;
-    input [LK_ROB_W-1:0] base;
-    reg [LK_ROB_W-1:0] distance;
-    begin
-      distance = rob_id - base;
-      at_or_after = ~distance[LK_ROB_W-1];
     end
   endfunction
 
@@ -166,7 +157,7 @@ module lk_sq_reissue #(
   assign rei_grant = live0 && !take1 ? pick_hot[0] : (take1 ? pick_hot[1] : {N{1'b0}});
 
   // RE-ISSUE REGISTER
-  assign rei_killed = kill_valid[sq_rei_thread] && at_or_after(
+  assign rei_killed = kill_valid[sq_rei_thread] && lk_rob_at_or_after(
       rei_rob_q, kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W]
   );
   assign rei_load = (live0 || live1) && (!sq_rei_valid || sq_rei_ready || rei_killed);

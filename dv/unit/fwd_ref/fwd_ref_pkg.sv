@@ -16,11 +16,11 @@ package fwd_ref_pkg;
   localparam int KIND_SC = 4;
   localparam int KIND_AMO = 5;
 
-  // A store is older than a load when the ROB distance from the load back to it is 1 to 128.
+  // A store is older than a load when the ROB distance from the load back to it is 1 to 127.
   function automatic bit rob_older(bit [7:0] store_rob, bit [7:0] load_rob);
     bit [7:0] distance;
-    distance = store_rob - load_rob;
-    return distance[7];
+    distance = load_rob - store_rob;
+    return distance != 8'd0 && !distance[7];
   endfunction
 
   // SQ ENTRY

@@ -198,7 +198,8 @@ module tb;
       e.committed = 0;
       e.seq = seq_next++;
       rob_next[t] += 8'(1 + $urandom_range(0, 2));
-      if ($urandom_range(0, 9) == 0) rob_next[t] += 8'($urandom_range(20, 60));
+      // Jumps stay within the core's window of 128 ids.
+      if ($urandom_range(0, 9) == 0 && span(t) < 60) rob_next[t] += 8'($urandom_range(20, 60));
       case ($urandom_range(
           0, 19
       ))
