@@ -11,7 +11,8 @@ no synonyms.
 The unit serves two load pipes, the store buffer's drain port, and the L2
 request, response, snoop and snoop response channels of the interface
 specification (section *L2 channels*). It has 12 MSHRs with 64-byte fill
-buffers, two writeback buffers and one snoop engine.
+buffers, two writeback buffers, a fill installer with two victim slots and
+a snoop engine that holds two snoops.
 
 Arrays
 ------
@@ -73,6 +74,9 @@ dc_ld_reason_s4         P x 3  out ``LK_RPL_BANK``, ``LK_RPL_MSHR`` or
 dc_ld_mshr_s4           P x 4  out the MSHR of a ``LK_RPL_MISS``, register
 dc_ld_word_s4           P x 64 out doubleword PA[39:3] when ``dc_ld_replay_s4``
                                    is low, register
+dc_ld_miss_s4           P      out the access had a translation and ends with
+                                   ``LK_RPL_MISS``, register
+dc_ld_thread_s4         P      out thread of the stage 4 access, register
 ======================= ====== === ===============================================
 
 The stage 4 outputs refer to the access that was in stage 2 with
@@ -90,6 +94,11 @@ count when the bit is high, so an access shown with a hit never takes or
 merges into an MSHR and never ends with ``LK_RPL_MISS`` or ``LK_RPL_MSHR``.
 Without a translation the bit reflects a compare with a meaningless PA, and
 the pipe control treats it like any other.
+
+``dc_ld_miss_s4`` and ``dc_ld_thread_s4`` carry the miss count of the
+register block (MISSES), so the block needs no copy of the pipe's thread.
+Unlike the other stage 4 outputs, ``dc_ld_miss_s4`` is low for an access
+without a translation.
 
 MSHRs, fills and threads
 ~~~~~~~~~~~~~~~~~~~~~~~~
@@ -319,8 +328,11 @@ id.
 Fill install
 ------------
 
-The installer takes one FILLED MSHR at a time, lowest index first, and runs
-these steps:
+The installer has two victim slots and one data writer. An empty slot takes
+the FILLED MSHR of lowest index whose set is not already in the other slot,
+so the two slots always work on different sets. A set that waits for a free
+way therefore holds one slot, and fills of other sets go on through the
+other. Each slot runs these steps:
 
 1. On the service port it reads the set and picks the victim: an invalid
    way if there is one, else the PLRU way, else the first way after it in
@@ -328,15 +340,18 @@ these steps:
    UPGRADE on a valid line, an installed line whose GRANTACK has not been
    taken, an LR hold (``sb_dc_hold_line``), a drain lock, an eviction or
    snoop copy, or another install. With every way pinned the
-   fill stays in its buffer, no GRANTACK is sent, and the installer tries
+   fill stays in its buffer, no GRANTACK is sent, and the slot tries
    again four cycles later.
 2. A clean or invalid victim is made invalid and the new tag is written in
-   the same cycle. A dirty victim needs a free writeback buffer, and none
-   holding the same line (else the installer tries again later). The way is
-   marked leaving, then copied into the buffer (eight reads in the bank
+   the same cycle. A dirty victim needs a free writeback buffer, none
+   holding the same line, and no other eviction copy under way, because the
+   buffers copy one line at a time (else the slot tries again later). The
+   way is marked leaving, then copied into the buffer (eight reads in the bank
    cycles that loads leave), and only then made invalid, with the new tag
    written in the same cycle.
-3. The eight doublewords are written from the fill buffer as banks allow.
+3. The slot hands the fill to the writer when it is free, slot 0 first,
+   and the eight doublewords are written from the fill buffer as
+   banks allow. The slot is then free for the next fill.
 4. In the cycle of the last write the state is set (the grant) and the way
    becomes the PLRU's most recent. The MSHR goes to ACK and
    ``dc_fill_done`` names it in the next cycle, which wakes its parked
@@ -345,9 +360,12 @@ these steps:
    line only in the cycles after the loads in stage 2 that hit the old line
    have read it.
 
-A victim that was valid gives a line event with ``inv`` high, in the cycle
-after it became invalid. An UPGRADEACK sets the line to M in the cycle it
-arrives and the MSHR goes to ACK.
+The way chosen by a slot stays pinned until its writer has set the state,
+so the victim choice of the other slot never takes it. A victim that was
+valid gives a line event with ``inv`` high, in the cycle after it became
+invalid, and like a snoop invalidation it waits while ``dis_lev_ready`` is
+low. Only the slot that needs the event waits. An UPGRADEACK sets the line
+to M in the cycle it arrives and the MSHR goes to ACK.
 
 Writeback buffers
 -----------------
@@ -407,10 +425,16 @@ banks ends its lock in the cycle after it is shown.
 Snoops
 ------
 
-``snp_ready`` is high while the snoop engine is idle. A snoop is looked up
-on the service port ahead of every other request. The answer is the table of
-the interface specification. The snoop waits and looks up again four cycles
-later while its line:
+The snoop engine has two slots, so a snoop that waits does not hold back
+the next one. ``snp_ready`` is high while a slot is free. Each slot looks
+its snoop up on the service port, ahead of every other request and the
+older snoop first, and changes the line and gives its line event on its
+own. The answers leave in the order the snoops were taken, so a younger
+snoop that is done waits for the older answer. A younger snoop of the same
+line as the older one is not looked up until the older one is answered.
+
+The answer is the table of the interface specification. The snoop waits and
+looks up again four cycles later while its line:
 
 - is marked leaving for an eviction copy,
 - is locked for a drain or an atomic,
@@ -419,19 +443,20 @@ later while its line:
   wait for it in the same way, so every event with ``inv`` high finds room
   in the probe queue.
 
-A dirty line (M) is marked leaving, copied into the snoop buffer with eight
+A dirty line (M) is marked leaving, copied into the slot's buffer with eight
 background reads, then set to S (SNPSHARED) or I (SNPINV), and ACKDATA is
-sent from the buffer. Other states change in the lookup cycle, and ACK is
-sent. A line that is absent but in a writeback buffer after its copy gets
+sent from the buffer. The slots share the copy reads, so a dirty snoop that
+finds the other slot copying waits and looks up again four cycles later.
+Other states change in the lookup cycle, and ACK is sent. A line that is absent but in a writeback buffer after its copy gets
 ACKDATA from that buffer, for every snoop until the PUTACK, also after an
 earlier snoop took the data. The L2 then drops the data of an L1 that is no
 longer owner, as it does for a PUTM. A snoop that finds an S line with a pending
 UPGRADE invalidates it like any S line.
 
-``dc_sb_hold_snoop`` of a thread is high in every cycle in which the snoop
-engine holds a snoop that is not yet answered or copying, the thread's hold
-is valid, and its hold line is the snoop's line. It is the one store buffer
-output that is not a register: it compares the snoop line with the hold
+``dc_sb_hold_snoop`` of a thread is high in every cycle in which a slot of
+the snoop engine holds a snoop that is not yet answered or copying, the
+thread's hold is valid, and its hold line is the snoop's line. It is the
+one store buffer output that is not a register: it compares the snoop line with the hold
 registers of the store buffer in the same cycle, so it falls in the cycle in
 which the hold ends or moves to another line.
 
@@ -455,8 +480,9 @@ Service port
 
 The service port reads the service tag copy in one cycle and decides in the
 next, one request per cycle, in this order: the snoop engine (a snoop, or
-the finish of its copy), the installer (a victim choice, or the finish of an
-eviction copy), a lock, an ownership request of either thread. Each source
+the finish of its copy, the older slot first), the installer (a victim
+choice, or the finish of an eviction copy, slot 0 first), a lock, an
+ownership request of either thread. Each source
 keeps its request until the decision is taken. Every change of MESI state, pins
 and tags made by the port happens at the end of its decision cycle, so the
 next decision sees it. A tag row written in one cycle and read for the next
@@ -500,7 +526,9 @@ phases are:
 - a lock of an S line (NOTOWN), its ownership by UPGRADE, and ownership of
   an absent line by GETM,
 - an LR hold that keeps a SNPINV of the held line waiting and raises
-  ``dc_sb_hold_snoop``,
+  ``dc_sb_hold_snoop``, while a SNPSHARED of an absent line is taken behind
+  it, gives its line event during the hold and is answered after the first
+  snoop (the single snoop engine this replaced failed all three checks),
 - the quota: with the sibling active the seventh miss of a thread replays
   with ``LK_RPL_MSHR``,
 - replacement order: four dirty lines fill one set, loads touch the ways in
@@ -563,6 +591,11 @@ and are written. Its store buffer model keeps one request per thread and
 shows a request only while its thread's ready is high, as the store buffer
 does.
 
+The class-based bench also checks ``dc_ld_thread_s4`` for every load and
+``dc_ld_miss_s4`` against the translation and outcome of every stage 4
+access. With the translation left out of ``dc_ld_miss_s4``, seed 1 failed
+at the first untranslated miss.
+
 Both benches compare ``dc_ld_hit_s3`` with the outcome of every translated
 load: a hit must not end with MISS or MSHR, and data must not come without a
 hit. The class-based bench also fails a hit shown with no load in stage 3.
@@ -573,6 +606,52 @@ raised the loads per cycle from 1.880 to 1.956 and the stores from 0.940
 to 0.978, and the cycles with ``dc_sb_wr_ready`` low fell from 30 % to
 25 %.
 
+We measured the two snoop slots and the two fill slots against the single
+snoop engine and installer they replaced, with the ``DC_OCC`` counts, on
+the same tree with nothing else changed:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run, seed 1 unless named
+     - Count
+     - One of each
+     - Two slots
+   * - ``top_random`` seed 6 with ``+PRED=0 +SHARED=60 +SNOOP=30
+       +OUTSIDE=20``
+     - cycles with a snoop waiting for ``snp_ready``
+     - 749
+     - 88
+   * -
+     - MSHR cycles waiting for the installer, about 140 fills
+     - 519
+     - 161
+   * -
+     - cycles of the run
+     - 3,704
+     - 3,659
+   * - ``top_filter``
+     - MSHR cycles waiting for the installer, 640 fills
+     - 5,495
+     - 949
+   * -
+     - cycles of the run
+     - 5,370
+     - 4,977
+   * - ``top_perf``
+     - loads and stores per cycle
+     - 1.949 and 0.974
+     - 1.952 and 0.976
+   * - ``top_isolation``
+     - isolation ratio
+     - 0.907
+     - 0.909
+
+In the snoop run two snoops were open in 434 of the 3,659 cycles. In the
+isolation run ``dis_lev_ready`` was low in 951 cycles while a fill was
+being installed, which the event rule of the probe queue makes the evicting
+fill wait for.
+
 The bound checker (``lk_dc_chk``) asserts one way per line at every service
 lookup, drain writes only into a locked way in M, one open request per line
 among the MSHRs, no line in an allocation register that is also in an MSHR
@@ -582,8 +661,14 @@ cycle before at every ownership request taken, GRANTACK only for a granted
 id whose line is installed, no snoop answer that starts while an eviction
 copy of its line is under way, stable requests and snoop responses until
 taken, PUTM and ACKDATA beats in pairs, one lock answer per lock and one
-write done per write, one snoop response per snoop, quiet outputs in reset
-and readies high after it.
+write done per write, one snoop response per snoop and at most two snoops
+open, the two fill slots on different sets, the two snoop slots on different
+lines once both are looked up, quiet outputs in reset and readies high
+after it. At the end of a run it prints two ``DC_OCC`` lines with the
+snoops taken, the cycles in which a snoop waited for ``snp_ready``, the
+cycles with one and with two snoops open, the fills, the cycles that filled
+MSHRs spent waiting for the installer (summed over MSHRs) and in it, and
+the service port retries of snoops and fills.
 
 The unit is clean under Verilator ``-Wall`` and slang, and under the
 elaboration check, when the macro models of ``dv/macros`` are given with
@@ -604,3 +689,11 @@ With ``dc_ld_hit_s3`` added, synthesis with the block's constraints
 (``syn/lk_lsu.sdc``) gave 90,199 cells (17,502 registers) and met the clock
 with 21 ps to spare by the estimate of the layout, with the path from
 ``dc_ld_valid_s2`` into the MESI flops still the latest.
+
+With the two snoop slots, the two fill slots and ``dc_ld_miss_s4``,
+``make synth SYNTH_TOP=lk_dc`` gave 92,524 cells (18,120 registers) and met
+the clock with 2 ps to spare by the estimate of the layout. Most of the 618
+new registers are the second snoop buffer. The latest path now runs from
+``thread_active`` through the quota into the MSHR line registers (3 ps on
+the synthesis path report), and the next from ``sb_dc_hold_line`` through
+the victim choice into the MESI flops (26 ps).

@@ -35,14 +35,20 @@ the run. A listed test that passes is reported so that its row can be removed.
        but the latest run, with the disambiguation unit and the larger probe
        queue in the block, shows the misses above, the largest in the next-pick
        registers that the first round added. Nothing is placed or routed.
+   * - top_random_s10
+     - The replay queue's cap check (``a_cap`` of its bound checker) fires for
+       thread 0 near cycle 64,600: the thread holds more entries than its cap
+       allows once the sibling has been active for eight cycles. The run passed
+       before the L1 took two snoops and two fill installs at a time, which
+       changed the timing. Cause not yet found.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
    * - L1 snoops and fill installs
-     - The snoop engine and the fill installer each handle one line at a time,
-       and a fill install that must evict waits while the probe queue has no
-       room for its line event. The throughput cost beside a store-heavy
-       sibling has not been measured.
+     - The snoop engine and the fill installer each hold two lines. A fill
+       install that must evict still waits while the probe queue has no room
+       for its line event, as the event rule requires. The Murphi model takes
+       one snoop at a time, so the overlap of two snoops is not model-checked.
    * - L1 replacement observed only by a directed test
      - The independent ``dc`` bench does not check the victim choice. The PLRU
        order is checked by the replacement phase of ``dc_smoke`` only.

@@ -210,6 +210,12 @@ What the model leaves out
 - One store buffer entry and one thread, so no write combining, no fence
   epochs, no sibling thread and no AMO. The sibling's write to a reserved
   line is not modelled.
+- The L1 serves only the snoop at the head of its channel. The RTL keeps
+  two snoops in flight and answers them in the order they were taken, and a
+  second snoop of the same line waits for the answer of the first. The
+  overlap of two snoops of different lines is not model-checked. It changes
+  no line's order of events, because the L2 serializes each line and the
+  two snoops touch different lines.
 - One data word per line, and a message moves in one step. The copy-out of
   eight words is two steps (first read, then done), which is enough to
   expose a write between them.

@@ -560,6 +560,8 @@ module lk_lsu #(
   wire [P*LK_REASON_W-1:0] dc_ld_reason_s4;
   wire [P*LK_MSHR_IDX_W-1:0] dc_ld_mshr_s4;
   wire [P*LK_XLEN-1:0] dc_ld_word_s4;
+  wire [P-1:0] dc_ld_miss_s4;
+  wire [P*LK_TID_W-1:0] dc_ld_thread_s4;
   wire [T*LK_MSHR_IDX_W-1:0] dc_mshr_count;
   wire [T-1:0] dc_mshr_free;
   wire dc_fill_done_valid;
@@ -1402,6 +1404,8 @@ module lk_lsu #(
       .dc_ld_reason_s4      (dc_ld_reason_s4),
       .dc_ld_mshr_s4        (dc_ld_mshr_s4),
       .dc_ld_word_s4        (dc_ld_word_s4),
+      .dc_ld_miss_s4        (dc_ld_miss_s4),
+      .dc_ld_thread_s4      (dc_ld_thread_s4),
       .thread_active        (alloc_thr_active),
       .dc_mshr_count        (dc_mshr_count),
       .dc_mshr_free         (dc_mshr_free),
@@ -1470,28 +1474,6 @@ module lk_lsu #(
   );
 
   // EVENT COUNTS
-  // The L1 reports a miss in stage 4 without its thread, so the stage 2
-  // thread and translation of each pipe ride along to meet it.
-  reg [P-1:0] miss_xlat_s3;
-  reg [P-1:0] miss_xlat_s4;
-  reg [P*LK_TID_W-1:0] miss_thread_s3;
-  reg [P*LK_TID_W-1:0] miss_thread_s4;
-
-  always @(posedge clk or negedge rst_sync_n) begin
-    if (!rst_sync_n) begin
-      miss_xlat_s3 <= {P{1'b0}};
-      miss_xlat_s4 <= {P{1'b0}};
-    end else begin
-      miss_xlat_s3 <= dc_ld_valid_s2 & dc_ld_xlat_s2;
-      miss_xlat_s4 <= miss_xlat_s3;
-    end
-  end
-
-  always @(posedge clk) begin
-    miss_thread_s3 <= dc_ld_thread_s2;
-    miss_thread_s4 <= miss_thread_s3;
-  end
-
   reg [REG_EVENT_W-1:0] event_inc;
   integer event_thread;
   integer event_pipe;
@@ -1511,10 +1493,8 @@ module lk_lsu #(
         event_wb = wb_valid[event_pipe] && wb_thread[event_pipe*LK_TID_W+:LK_TID_W] == event_tid;
         event_outcome = wb_outcome[event_pipe*LK_OUTCOME_W+:LK_OUTCOME_W];
         event_reason = wb_reason[event_pipe*LK_REASON_W+:LK_REASON_W];
-        event_miss = miss_xlat_s4[event_pipe]
-            && miss_thread_s4[event_pipe*LK_TID_W+:LK_TID_W] == event_tid
-            && dc_ld_replay_s4[event_pipe]
-            && dc_ld_reason_s4[event_pipe*LK_REASON_W+:LK_REASON_W] == LK_RPL_MISS;
+        event_miss = dc_ld_miss_s4[event_pipe]
+            && dc_ld_thread_s4[event_pipe*LK_TID_W+:LK_TID_W] == event_tid;
 
         if (event_wb && (event_outcome == LK_OUT_HIT || event_outcome == LK_OUT_FWD_SQ
                          || event_outcome == LK_OUT_FWD_SB)) begin

@@ -58,7 +58,15 @@ module lk_dc_chk (
     input logic l2_rsp_valid,
     input logic [1:0] l2_rsp_opcode,
     input logic [3:0] l2_rsp_id,
-    input logic l2_rsp_beat
+    input logic l2_rsp_beat,
+    input logic dis_lev_ready,
+    input logic fill_retry,
+    input logic snoop_retry,
+    input logic [1:0] fill_slot_busy,
+    input logic [2*34-1:0] fill_slot_line,
+    input logic [1:0] snoop_slot_busy,
+    input logic [2*34-1:0] snoop_slot_line,
+    input logic snoop_tail_looking
 );
   `include "lk_defs.vh"
 
@@ -190,6 +198,17 @@ module lk_dc_chk (
   a_snoop_not_during_copy :
   assert property (@(posedge clk) disable iff (!rst_n) response_start |-> !copy_of_snoop_line);
 
+  // INSTALLER AND SNOOP SLOTS
+  // The two fill slots work on different sets, and the two snoop slots on different lines
+  // unless the younger one has not been looked up yet.
+  a_fill_slots_sets :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      fill_slot_busy == 2'b11 |-> fill_slot_line[0+:8] != fill_slot_line[34+:8]);
+  a_snoop_slots_lines :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      snoop_slot_busy == 2'b11 && snoop_slot_line[0+:34] == snoop_slot_line[34+:34] |->
+      snoop_tail_looking);
+
   // HANDSHAKES
   a_req_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -274,8 +293,8 @@ module lk_dc_chk (
   a_snoop_response_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
       snp_rsp_valid && snp_rsp_opcode != LK_SNPRSP_GRANTACK |-> snoops_open_q != 0);
-  a_one_snoop_at_a_time :
-  assert property (@(posedge clk) disable iff (!rst_n) snoops_open_q <= 1);
+  a_two_snoops_at_most :
+  assert property (@(posedge clk) disable iff (!rst_n) snoops_open_q <= 2);
 
   // ONE GRANTACK PER GRANT
   logic [11:0] granted_q;
@@ -302,10 +321,90 @@ module lk_dc_chk (
   assert property (@(posedge clk)
       rst_n && !rst_n_q |=> snp_ready && dc_sb_lock_ready && dc_sb_wr_ready && dc_sb_own_ready == 2'b11);
 
+  // OCCUPANCY
+  // Counts of snoop and fill waits, printed at the end of the run for the measurement notes.
+  longint occ_cycles;
+  longint occ_snoops;
+  longint occ_snoop_stall;
+  longint occ_snoop_open;
+  longint occ_snoop_two;
+  longint occ_snoop_retry;
+  longint occ_fills;
+  longint occ_fill_wait;
+  longint occ_fill_install;
+  longint occ_fill_retry;
+  longint occ_fill_lev_wait;
+  logic [M-1:0] filled_q;
+  int filled_now;
+  int installing_now;
+  int fills_new;
+
+  always_comb begin
+    filled_now = 0;
+    installing_now = 0;
+    fills_new = 0;
+    for (int entry = 0; entry < M; entry++) begin
+      if (mshr_valid[entry] && mshr_state[entry*3+:3] == 3'd2) begin
+        filled_now++;
+        if (!filled_q[entry]) fills_new++;
+      end
+      if (mshr_valid[entry] && mshr_state[entry*3+:3] == 3'd3) installing_now++;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      filled_q <= '0;
+    end else begin
+      for (int entry = 0; entry < M; entry++) begin
+        filled_q[entry] <= mshr_valid[entry] && mshr_state[entry*3+:3] == 3'd2;
+      end
+    end
+  end
+
+  initial begin
+    occ_cycles = 0;
+    occ_snoops = 0;
+    occ_snoop_stall = 0;
+    occ_snoop_open = 0;
+    occ_snoop_two = 0;
+    occ_snoop_retry = 0;
+    occ_fills = 0;
+    occ_fill_wait = 0;
+    occ_fill_install = 0;
+    occ_fill_retry = 0;
+    occ_fill_lev_wait = 0;
+  end
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      occ_cycles++;
+      occ_snoops += snoop_taken;
+      occ_snoop_stall += snp_valid && !snp_ready;
+      occ_snoop_open += snoops_open_q != 0;
+      occ_snoop_two += snoops_open_q == 2;
+      occ_snoop_retry += snoop_retry;
+      occ_fills += fills_new;
+      occ_fill_wait += filled_now;
+      occ_fill_install += installing_now;
+      occ_fill_retry += fill_retry;
+      occ_fill_lev_wait += installing_now != 0 && !dis_lev_ready;
+    end
+  end
+
+  final begin
+    $display("DC_OCC cycles=%0d snoops=%0d snoop_stall=%0d snoop_open=%0d snoop_two=%0d snoop_retry=%0d",
+             occ_cycles, occ_snoops, occ_snoop_stall, occ_snoop_open, occ_snoop_two, occ_snoop_retry);
+    $display("DC_OCC fills=%0d fill_wait=%0d fill_install=%0d fill_retry=%0d fill_lev_wait=%0d",
+             occ_fills, occ_fill_wait, occ_fill_install, occ_fill_retry, occ_fill_lev_wait);
+  end
+
   // COVER
   c_putm :
   cover property (@(posedge clk) disable iff (!rst_n)
       l2_req_valid && l2_req_ready && l2_req_opcode == LK_L2_PUTM);
+  c_two_snoops :
+  cover property (@(posedge clk) disable iff (!rst_n) snoops_open_q == 2);
   c_ackdata :
   cover property (@(posedge clk) disable iff (!rst_n)
       snp_rsp_valid && snp_rsp_ready && snp_rsp_opcode == LK_SNPRSP_ACKDATA);
@@ -353,7 +452,7 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .snp_rsp_id(snp_rsp_id),
     .snp_rsp_beat(snp_rsp_beat),
     .snp_rsp_data(snp_rsp_data),
-    .snp_engine_line(u_snoop.line_q),
+    .snp_engine_line(u_snoop.line_q[u_snoop.head_q*34+:34]),
     .dc_sb_lock_ready(dc_sb_lock_ready),
     .dc_sb_wr_ready(dc_sb_wr_ready),
     .dc_sb_own_ready(dc_sb_own_ready),
@@ -371,5 +470,13 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .l2_rsp_valid(l2_rsp_valid),
     .l2_rsp_opcode(l2_rsp_opcode),
     .l2_rsp_id(l2_rsp_id),
-    .l2_rsp_beat(l2_rsp_beat)
+    .l2_rsp_beat(l2_rsp_beat),
+    .dis_lev_ready(dis_lev_ready),
+    .fill_retry(u_svc.fil_res_valid && u_svc.fil_res_retry),
+    .snoop_retry(u_svc.snp_res_valid && u_svc.snp_res_wait),
+    .fill_slot_busy(~u_fill.idle),
+    .fill_slot_line(u_fill.line_q),
+    .snoop_slot_busy(~u_snoop.idle),
+    .snoop_slot_line(u_snoop.line_q),
+    .snoop_tail_looking(u_snoop.looking[!u_snoop.head_q])
 );

@@ -20,6 +20,8 @@ module lk_dc #(
     dc_ld_reason_s4,
     dc_ld_mshr_s4,
     dc_ld_word_s4,
+    dc_ld_miss_s4,
+    dc_ld_thread_s4,
 
     thread_active,
     dc_mshr_count,
@@ -128,6 +130,8 @@ module lk_dc #(
   output wire [P*LK_REASON_W-1:0] dc_ld_reason_s4;
   output wire [P*IW-1:0] dc_ld_mshr_s4;
   output wire [P*LK_XLEN-1:0] dc_ld_word_s4;
+  output wire [P-1:0] dc_ld_miss_s4;
+  output wire [P*LK_TID_W-1:0] dc_ld_thread_s4;
 
   // MSHRS AND FILLS
   input wire [T-1:0] thread_active;
@@ -294,7 +298,9 @@ module lk_dc #(
           .dc_ld_replay_s4(dc_ld_replay_s4[pipe]),
           .dc_ld_reason_s4(dc_ld_reason_s4[pipe*LK_REASON_W+:LK_REASON_W]),
           .dc_ld_mshr_s4(dc_ld_mshr_s4[pipe*IW+:IW]),
-          .dc_ld_word_s4(dc_ld_word_s4[pipe*LK_XLEN+:LK_XLEN])
+          .dc_ld_word_s4(dc_ld_word_s4[pipe*LK_XLEN+:LK_XLEN]),
+          .dc_ld_miss_s4(dc_ld_miss_s4[pipe]),
+          .dc_ld_thread_s4(dc_ld_thread_s4[pipe*LK_TID_W+:LK_TID_W])
       );
       assign touch_valid[pipe] = s3_valid[pipe] && s3_hit[pipe] && s3_served[pipe];
       assign dc_ld_hit_s3[pipe] = s3_valid[pipe] && s3_hit[pipe];
@@ -493,9 +499,9 @@ module lk_dc #(
   wire fil_res_clean;
   wire fil_res_dirty;
   wire [LK_DC_WAY_W-1:0] fil_res_way;
-  wire [1:0] fil_pin_valid;
-  wire [2*LK_DC_SET_W-1:0] fil_pin_set;
-  wire [2*LK_DC_WAY_W-1:0] fil_pin_way;
+  wire [2:0] fil_pin_valid;
+  wire [3*LK_DC_SET_W-1:0] fil_pin_set;
+  wire [3*LK_DC_WAY_W-1:0] fil_pin_way;
   wire wb_copy_done;
 
   lk_dc_fill u_fill (
@@ -557,7 +563,7 @@ module lk_dc #(
       .rst_n(rst_n),
       .alloc_valid(wb_alloc_valid),
       .alloc_line(wb_alloc_line),
-      .alloc_set(fil_svc_line[LK_DC_SET_W-1:0]),
+      .alloc_set(svc_state_set),
       .alloc_way(fil_res_way),
       .free_any(wb_free_any),
       .finish_valid(wb_finish_valid),
@@ -590,7 +596,6 @@ module lk_dc #(
   wire snp_svc_finish;
   wire [LW-1:0] snp_svc_line;
   wire [LK_SNP_W-1:0] snp_svc_opcode;
-  wire [LK_DC_SET_W-1:0] snp_svc_set;
   wire [LK_DC_WAY_W-1:0] snp_svc_way;
   wire snp_svc_take;
   wire snp_res_valid;
@@ -600,9 +605,11 @@ module lk_dc #(
   wire snp_res_wb_index;
   wire snp_res_done;
   wire [LK_DC_WAY_W-1:0] snp_res_way;
-  wire snp_wait_valid;
-  wire [LW-1:0] snp_wait_line;
+  wire [1:0] snp_wait_valid;
+  wire [2*LW-1:0] snp_wait_line;
   wire snp_copy_valid;
+  wire [LK_DC_SET_W-1:0] snp_copy_set;
+  wire [LK_DC_WAY_W-1:0] snp_copy_way;
 
   lk_dc_snoop u_snoop (
       .clk(clk),
@@ -626,7 +633,6 @@ module lk_dc #(
       .svc_finish(snp_svc_finish),
       .svc_line(snp_svc_line),
       .svc_opcode(snp_svc_opcode),
-      .svc_set(snp_svc_set),
       .svc_way(snp_svc_way),
       .svc_take(snp_svc_take),
       .res_valid(snp_res_valid),
@@ -648,6 +654,8 @@ module lk_dc #(
       .wait_valid(snp_wait_valid),
       .wait_line(snp_wait_line),
       .copy_valid(snp_copy_valid),
+      .copy_set(snp_copy_set),
+      .copy_way(snp_copy_way),
       .hold_snoop(dc_sb_hold_snoop)
   );
 
@@ -734,8 +742,8 @@ module lk_dc #(
       .snp_wait_valid(snp_wait_valid),
       .snp_wait_line(snp_wait_line),
       .snp_copy_valid(snp_copy_valid),
-      .snp_copy_set(snp_svc_set),
-      .snp_copy_way(snp_svc_way),
+      .snp_copy_set(snp_copy_set),
+      .snp_copy_way(snp_copy_way),
       .fil_svc_valid(fil_svc_valid),
       .fil_svc_finish(fil_svc_finish),
       .fil_svc_line(fil_svc_line),

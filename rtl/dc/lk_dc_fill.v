@@ -1,4 +1,4 @@
-// Fill installer of the L1: victim choice, eviction hand-off, data writes and state set.
+// Fill installer of the L1: two victim slots for different sets, one data writer.
 module lk_dc_fill (
     clk,
     rst_n,
@@ -44,6 +44,8 @@ module lk_dc_fill (
   localparam IW = LK_MSHR_IDX_W;
   localparam LW = LK_LINE_W;
   localparam RETRY_W = 2;
+  localparam SLOTS = 2;
+  localparam PINS = SLOTS + 1;
 
   localparam ST_W = 3;
   localparam [ST_W-1:0] ST_IDLE = 3'd0;
@@ -85,17 +87,18 @@ module lk_dc_fill (
   output wire [LK_DC_SET_W-1:0] state_set;
   output wire [LK_DC_WAY_W-1:0] state_way;
   output wire [LK_MESI_W-1:0] state_value;
-  output wire [1:0] pin_valid;
-  output wire [2*LK_DC_SET_W-1:0] pin_set;
-  output wire [2*LK_DC_WAY_W-1:0] pin_way;
+  output reg [PINS-1:0] pin_valid;
+  output reg [PINS*LK_DC_SET_W-1:0] pin_set;
+  output reg [PINS*LK_DC_WAY_W-1:0] pin_way;
 
-  // VICTIM STAGE
-  reg [ST_W-1:0] state_q;
-  reg finish_q;  // the lookup in flight is the eviction finish
-  reg [IW-1:0] id_q;
-  reg [LW-1:0] line_q;
-  reg [LK_DC_WAY_W-1:0] way_q;
-  reg [RETRY_W-1:0] retry_q;
+  // VICTIM SLOTS
+  reg [SLOTS*ST_W-1:0] state_q;
+  reg [SLOTS-1:0] finish_q;  // the lookup in flight is the eviction finish
+  reg [SLOTS*IW-1:0] id_q;
+  reg [SLOTS*LW-1:0] line_q;
+  reg [SLOTS*LK_DC_WAY_W-1:0] way_q;
+  reg [SLOTS*RETRY_W-1:0] retry_q;
+  reg svc_slot_q;  // slot whose lookup is in flight
 
   // WRITER
   reg writer_valid_q;
@@ -105,86 +108,121 @@ module lk_dc_fill (
   reg [LK_BANKS-1:0] writer_pend_q;
 
   integer entry;
+  integer slot;
+
+  reg [SLOTS-1:0] idle;
+  reg [SLOTS-1:0] wants_svc;
+  reg [SLOTS-1:0] ready;
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      idle[slot] = state_q[slot*ST_W+:ST_W] == ST_IDLE;
+      wants_svc[slot] = state_q[slot*ST_W+:ST_W] == ST_LOOK ||
+          state_q[slot*ST_W+:ST_W] == ST_FINISH;
+      ready[slot] = state_q[slot*ST_W+:ST_W] == ST_READY;
+    end
+  end
 
   // NEXT FILL
+  // A fill whose set is already in a slot stays FILLED, so a set that waits for a free way
+  // holds one slot and the fills of other sets go through the other.
   reg pick_found;
   reg [IW-1:0] pick_id;
   reg [LW-1:0] pick_line;
+  reg [M-1:0] set_busy;
+  wire pick_slot = !idle[0];
 
   always @(*) begin
     pick_found = 1'b0;
     pick_id = {IW{1'b0}};
     pick_line = {LW{1'b0}};
     for (entry = M - 1; entry >= 0; entry = entry - 1) begin
-      if (filled[entry]) begin
+      set_busy[entry] = 1'b0;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        if (!idle[slot] && line_q[slot*LW+:LK_DC_SET_W] == mshr_line[entry*LW+:LK_DC_SET_W]) begin
+          set_busy[entry] = 1'b1;
+        end
+      end
+      if (filled[entry] && !set_busy[entry]) begin
         pick_found = 1'b1;
         pick_id = entry[IW-1:0];
         pick_line = mshr_line[entry*LW+:LW];
       end
     end
-    inst_start_valid = state_q == ST_IDLE && pick_found;
+    inst_start_valid = |idle && pick_found;
     inst_start_id = pick_id;
   end
 
-  assign svc_valid = state_q == ST_LOOK || state_q == ST_FINISH;
-  assign svc_finish = state_q == ST_FINISH;
-  assign svc_line = line_q;
-  assign svc_way = way_q;
+  // SERVICE PORT REQUEST
+  wire svc_slot = !wants_svc[0];
 
-  wire writer_load = state_q == ST_READY && !writer_valid_q;
+  assign svc_valid = |wants_svc;
+  assign svc_finish = state_q[svc_slot*ST_W+:ST_W] == ST_FINISH;
+  assign svc_line = line_q[svc_slot*LW+:LW];
+  assign svc_way = way_q[svc_slot*LK_DC_WAY_W+:LK_DC_WAY_W];
+
+  wire writer_slot = !ready[0];
+  wire writer_load = |ready && !writer_valid_q;
   wire writer_done = writer_valid_q && (writer_pend_q & ~bg_grant) == {LK_BANKS{1'b0}};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      state_q <= ST_IDLE;
-      finish_q <= 1'b0;
-      id_q <= {IW{1'b0}};
-      line_q <= {LW{1'b0}};
-      way_q <= {LK_DC_WAY_W{1'b0}};
-      retry_q <= {RETRY_W{1'b0}};
+      state_q <= {SLOTS * ST_W{1'b0}};
+      finish_q <= {SLOTS{1'b0}};
+      id_q <= {SLOTS * IW{1'b0}};
+      line_q <= {SLOTS * LW{1'b0}};
+      way_q <= {SLOTS * LK_DC_WAY_W{1'b0}};
+      retry_q <= {SLOTS * RETRY_W{1'b0}};
+      svc_slot_q <= 1'b0;
     end else begin
-      case (state_q)
-        ST_IDLE: begin
-          if (pick_found) begin
-            state_q <= ST_LOOK;
-            id_q <= pick_id;
-            line_q <= pick_line;
-          end
-        end
-        ST_LOOK, ST_FINISH: begin
-          if (svc_take) begin
-            finish_q <= state_q == ST_FINISH;
-            state_q  <= ST_INFLIGHT;
-          end
-        end
-        ST_INFLIGHT: begin
-          if (res_valid) begin
-            if (res_retry) begin
-              state_q <= finish_q ? ST_FINISH : ST_RETRY;
-              retry_q <= {RETRY_W{1'b1}};
-            end else if (res_dirty) begin
-              state_q <= ST_COPY;
-              way_q   <= res_way;
-            end else if (res_clean) begin
-              state_q <= ST_READY;
-              way_q   <= res_way;
-            end else begin
-              state_q <= ST_READY;
+      if (svc_take) svc_slot_q <= svc_slot;
+      for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+        case (state_q[slot*ST_W+:ST_W])
+          ST_IDLE: begin
+            if (pick_found && pick_slot == slot[0]) begin
+              state_q[slot*ST_W+:ST_W] <= ST_LOOK;
+              id_q[slot*IW+:IW] <= pick_id;
+              line_q[slot*LW+:LW] <= pick_line;
             end
           end
-        end
-        ST_RETRY: begin
-          retry_q <= retry_q - 1'b1;
-          if (retry_q == {RETRY_W{1'b0}}) state_q <= ST_LOOK;
-        end
-        ST_COPY: begin
-          if (wb_copy_done) state_q <= ST_FINISH;
-        end
-        ST_READY: begin
-          if (writer_load) state_q <= ST_IDLE;
-        end
-        default: state_q <= ST_IDLE;
-      endcase
+          ST_LOOK, ST_FINISH: begin
+            if (svc_take && svc_slot == slot[0]) begin
+              finish_q[slot] <= state_q[slot*ST_W+:ST_W] == ST_FINISH;
+              state_q[slot*ST_W+:ST_W] <= ST_INFLIGHT;
+            end
+          end
+          ST_INFLIGHT: begin
+            if (res_valid && svc_slot_q == slot[0]) begin
+              if (res_retry) begin
+                state_q[slot*ST_W+:ST_W] <= finish_q[slot] ? ST_FINISH : ST_RETRY;
+                retry_q[slot*RETRY_W+:RETRY_W] <= {RETRY_W{1'b1}};
+              end else if (res_dirty) begin
+                state_q[slot*ST_W+:ST_W] <= ST_COPY;
+                way_q[slot*LK_DC_WAY_W+:LK_DC_WAY_W] <= res_way;
+              end else if (res_clean) begin
+                state_q[slot*ST_W+:ST_W] <= ST_READY;
+                way_q[slot*LK_DC_WAY_W+:LK_DC_WAY_W] <= res_way;
+              end else begin
+                state_q[slot*ST_W+:ST_W] <= ST_READY;
+              end
+            end
+          end
+          ST_RETRY: begin
+            retry_q[slot*RETRY_W+:RETRY_W] <= retry_q[slot*RETRY_W+:RETRY_W] - 1'b1;
+            if (retry_q[slot*RETRY_W+:RETRY_W] == {RETRY_W{1'b0}}) begin
+              state_q[slot*ST_W+:ST_W] <= ST_LOOK;
+            end
+          end
+          ST_COPY: begin
+            // The writeback buffers copy one line at a time, so the done is this slot's.
+            if (wb_copy_done) state_q[slot*ST_W+:ST_W] <= ST_FINISH;
+          end
+          ST_READY: begin
+            if (writer_load && writer_slot == slot[0]) state_q[slot*ST_W+:ST_W] <= ST_IDLE;
+          end
+          default: state_q[slot*ST_W+:ST_W] <= ST_IDLE;
+        endcase
+      end
     end
   end
 
@@ -201,9 +239,9 @@ module lk_dc_fill (
       if (writer_done) writer_valid_q <= 1'b0;
       if (writer_load) begin
         writer_valid_q <= 1'b1;
-        writer_id_q <= id_q;
-        writer_set_q <= line_q[LK_DC_SET_W-1:0];
-        writer_way_q <= way_q;
+        writer_id_q <= id_q[writer_slot*IW+:IW];
+        writer_set_q <= line_q[writer_slot*LW+:LK_DC_SET_W];
+        writer_way_q <= way_q[writer_slot*LK_DC_WAY_W+:LK_DC_WAY_W];
         writer_pend_q <= {LK_BANKS{1'b1}};
       end
     end
@@ -224,13 +262,18 @@ module lk_dc_fill (
   assign inst_done_set = writer_set_q;
   assign inst_done_way = writer_way_q;
 
-  // WAYS RESERVED BY THE INSTALL
-  assign pin_valid[0] = state_q == ST_COPY || state_q == ST_FINISH || state_q == ST_READY ||
-      (state_q == ST_INFLIGHT && finish_q);
-  assign pin_set[0+:LK_DC_SET_W] = line_q[LK_DC_SET_W-1:0];
-  assign pin_way[0+:LK_DC_WAY_W] = way_q;
-  assign pin_valid[1] = writer_valid_q;
-  assign pin_set[LK_DC_SET_W+:LK_DC_SET_W] = writer_set_q;
-  assign pin_way[LK_DC_WAY_W+:LK_DC_WAY_W] = writer_way_q;
+  // WAYS RESERVED BY THE INSTALLS
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      pin_valid[slot] = state_q[slot*ST_W+:ST_W] == ST_COPY ||
+          state_q[slot*ST_W+:ST_W] == ST_FINISH || ready[slot] ||
+          (state_q[slot*ST_W+:ST_W] == ST_INFLIGHT && finish_q[slot]);
+      pin_set[slot*LK_DC_SET_W+:LK_DC_SET_W] = line_q[slot*LW+:LK_DC_SET_W];
+      pin_way[slot*LK_DC_WAY_W+:LK_DC_WAY_W] = way_q[slot*LK_DC_WAY_W+:LK_DC_WAY_W];
+    end
+    pin_valid[SLOTS] = writer_valid_q;
+    pin_set[SLOTS*LK_DC_SET_W+:LK_DC_SET_W] = writer_set_q;
+    pin_way[SLOTS*LK_DC_WAY_W+:LK_DC_WAY_W] = writer_way_q;
+  end
 
 endmodule

@@ -31,7 +31,9 @@ module lk_dc_lookup (
     dc_ld_replay_s4,
     dc_ld_reason_s4,
     dc_ld_mshr_s4,
-    dc_ld_word_s4
+    dc_ld_word_s4,
+    dc_ld_miss_s4,
+    dc_ld_thread_s4
 );
   // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
@@ -80,6 +82,8 @@ module lk_dc_lookup (
   output reg [LK_REASON_W-1:0] dc_ld_reason_s4;
   output reg [LK_MSHR_IDX_W-1:0] dc_ld_mshr_s4;
   output reg [LK_XLEN-1:0] dc_ld_word_s4;
+  output reg dc_ld_miss_s4;
+  output reg [LK_TID_W-1:0] dc_ld_thread_s4;
 
   reg [INDEX_W-1:0] s2_index_q;
   reg [LK_BANK_W-1:0] s3_bank_q;
@@ -147,16 +151,22 @@ module lk_dc_lookup (
       dc_ld_replay_s4 <= 1'b0;
       dc_ld_reason_s4 <= LK_RPL_BANK;
       dc_ld_mshr_s4   <= {LK_MSHR_IDX_W{1'b0}};
+      dc_ld_miss_s4   <= 1'b0;
     end else begin
       dc_ld_replay_s4 <= !(s3_valid && s3_hit && s3_served);
       dc_ld_reason_s4 <= s3_rpl_bank ? LK_RPL_BANK : s3_rpl_mshr ? LK_RPL_MSHR :
           s3_miss ? LK_RPL_MISS : LK_RPL_BANK;
       dc_ld_mshr_s4 <= s3_mshr;
+      dc_ld_miss_s4 <= s3_valid && s3_xlat && !(s3_hit && s3_served) && !s3_rpl_bank &&
+          !s3_rpl_mshr && s3_miss;
     end
   end
 
   always @(posedge clk) begin
-    if (s3_valid) dc_ld_word_s4 <= bank_rdata[{s3_bank_q, s3_way}*LK_XLEN+:LK_XLEN];
+    if (s3_valid) begin
+      dc_ld_word_s4   <= bank_rdata[{s3_bank_q, s3_way}*LK_XLEN+:LK_XLEN];
+      dc_ld_thread_s4 <= s3_thread;
+    end
   end
 
 endmodule

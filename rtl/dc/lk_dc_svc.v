@@ -115,6 +115,8 @@ module lk_dc_svc (
   localparam TAG_ROW_W = 4 * WAYS * TAG_FIELD_W;
   localparam SET_STATE_W = WAYS * LK_MESI_W;
   localparam MSHR_PINS = M + T;
+  localparam FILL_PINS = 3;
+  localparam SNOOPS = 2;
   localparam RETRY_W = 2;
 
   localparam RSP_W = 2;
@@ -145,8 +147,8 @@ module lk_dc_svc (
   output reg snp_res_wb_index;
   output reg snp_res_done;
   output reg [LK_DC_WAY_W-1:0] snp_res_way;
-  input wire snp_wait_valid;
-  input wire [LW-1:0] snp_wait_line;
+  input wire [SNOOPS-1:0] snp_wait_valid;
+  input wire [SNOOPS*LW-1:0] snp_wait_line;
   input wire snp_copy_valid;
   input wire [LK_DC_SET_W-1:0] snp_copy_set;
   input wire [LK_DC_WAY_W-1:0] snp_copy_way;
@@ -160,9 +162,9 @@ module lk_dc_svc (
   output reg fil_res_clean;
   output reg fil_res_dirty;
   output reg [LK_DC_WAY_W-1:0] fil_res_way;
-  input wire [1:0] fil_pin_valid;
-  input wire [2*LK_DC_SET_W-1:0] fil_pin_set;
-  input wire [2*LK_DC_WAY_W-1:0] fil_pin_way;
+  input wire [FILL_PINS-1:0] fil_pin_valid;
+  input wire [FILL_PINS*LK_DC_SET_W-1:0] fil_pin_set;
+  input wire [FILL_PINS*LK_DC_WAY_W-1:0] fil_pin_way;
   input wire lck_svc_valid;
   input wire [LW-1:0] lck_svc_line;
   output reg lck_svc_take;
@@ -378,7 +380,7 @@ module lk_dc_svc (
         end
       end
       installing[way] = 1'b0;
-      for (entry = 0; entry < 2; entry = entry + 1) begin
+      for (entry = 0; entry < FILL_PINS; entry = entry + 1) begin
         if (fil_pin_valid[entry] && fil_pin_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == state_set &&
             fil_pin_way[entry*LK_DC_WAY_W+:LK_DC_WAY_W] == way[LK_DC_WAY_W-1:0]) begin
           installing[way] = 1'b1;
@@ -467,7 +469,10 @@ module lk_dc_svc (
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       if (s3_miss[pipe] && s3_line[pipe*LW+:LW] == line_q) pipe_miss_same = 1'b1;
     end
-    snoop_waits_here = snp_wait_valid && snp_wait_line == line_q;
+    snoop_waits_here = 1'b0;
+    for (entry = 0; entry < SNOOPS; entry = entry + 1) begin
+      if (snp_wait_valid[entry] && snp_wait_line[entry*LW+:LW] == line_q) snoop_waits_here = 1'b1;
+    end
   end
 
   // STAGE 1 DECISION
@@ -540,7 +545,9 @@ module lk_dc_svc (
           if (snoop_blocked) begin
             snp_res_wait = 1'b1;
           end else if (hit && hit_state == LK_MESI_M) begin
-            snp_res_copy = 1'b1;
+            // The other snoop's copy holds the copy reads, so this one looks up again later.
+            snp_res_copy = !snp_copy_valid;
+            snp_res_wait = snp_copy_valid;
           end else if (opcode_q == LK_SNP_INV && !dis_lev_ready) begin
             snp_res_wait = 1'b1;
           end else begin
@@ -575,7 +582,7 @@ module lk_dc_svc (
         end else if (!victim_found) begin
           fil_res_retry = 1'b1;
         end else if (victim_state == LK_MESI_M) begin
-          if (!wb_free_any || wb_same_line) begin
+          if (!wb_free_any || wb_same_line || |wb_copy_valid) begin
             fil_res_retry = 1'b1;
           end else begin
             fil_res_dirty  = 1'b1;

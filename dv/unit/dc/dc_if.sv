@@ -15,6 +15,8 @@ interface dc_if (
   logic [5:0] dc_ld_reason_s4;
   logic [7:0] dc_ld_mshr_s4;
   logic [127:0] dc_ld_word_s4;
+  logic [1:0] dc_ld_miss_s4;
+  logic [1:0] dc_ld_thread_s4;
 
   // MSHRS AND FILLS
   logic [1:0] thread_active;

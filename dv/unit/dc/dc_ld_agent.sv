@@ -155,6 +155,14 @@ class dc_ld_agent;
       bit replay = vif.dc_ld_replay_s4[p];
       bit [2:0] reason = vif.dc_ld_reason_s4[p*3+:3];
       int id = vif.dc_ld_mshr_s4[p*4+:4];
+      bit miss_expected = load != null && load.xlat && replay && reason == LK_RPL_MISS;
+      if (vif.dc_ld_miss_s4[p] !== miss_expected)
+        dc_log::error($sformatf("pipe %0d: dc_ld_miss_s4 %b for %s", p, vif.dc_ld_miss_s4[p],
+                                load == null ? "no load" : $sformatf("load %0d xlat %0d replay %0d reason %0d",
+                                                                     load.serial, load.xlat, replay, reason)));
+      if (load != null && vif.dc_ld_thread_s4[p] !== load.thread[0])
+        dc_log::error($sformatf("pipe %0d load %0d: dc_ld_thread_s4 %0d, load of thread %0d", p, load.serial,
+                                vif.dc_ld_thread_s4[p], load.thread));
       if (load == null) continue;
 
       // Without a translation the outcome is don't care and the pipe runs it again.

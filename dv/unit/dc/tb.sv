@@ -31,6 +31,8 @@ module tb;
       .dc_ld_reason_s4(bus.dc_ld_reason_s4),
       .dc_ld_mshr_s4(bus.dc_ld_mshr_s4),
       .dc_ld_word_s4(bus.dc_ld_word_s4),
+      .dc_ld_miss_s4(bus.dc_ld_miss_s4),
+      .dc_ld_thread_s4(bus.dc_ld_thread_s4),
       .thread_active(bus.thread_active),
       .dc_mshr_count(bus.dc_mshr_count),
       .dc_mshr_free(bus.dc_mshr_free),

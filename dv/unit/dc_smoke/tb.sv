@@ -38,6 +38,8 @@ module tb;
   wire [5:0] dc_ld_reason_s4;
   wire [7:0] dc_ld_mshr_s4;
   wire [127:0] dc_ld_word_s4;
+  wire [1:0] dc_ld_miss_s4;
+  wire [1:0] dc_ld_thread_s4;
   logic [1:0] thread_active;
   wire [7:0] dc_mshr_count;
   wire [1:0] dc_mshr_free;
@@ -1072,16 +1074,44 @@ module tb;
     store_line(34'h0_0777_0020, 4'd8);
     load_until_hit({34'h0_0777_0020, 6'h28}, misses);
 
-    // an LR hold keeps a snoop of the held line waiting
+    // an LR hold keeps a snoop of the held line waiting, and a second snoop of an absent line
+    // is taken and looked up behind it, but answered after it
     sb_dc_hold_valid = 2'b10;
     sb_dc_hold_line  = {34'h0_0777_0020, 34'h0};
     fork
       snoop(LK_SNP_INV, 34'h0_0777_0020, 1'b1);
       begin
-        repeat (30) @(posedge clk);
+        bit second_event = 1'b0;
+        int answers = 0;
+        int waited = 0;
+        repeat (10) @(posedge clk);
+        @(negedge clk);
+        snp_valid  = 1'b1;
+        snp_opcode = LK_SNP_SHARED;
+        snp_line   = 34'h0_0777_0030;
+        @(posedge clk);
+        if (!snp_ready) `DC_ERROR(("second snoop not taken while the first waits for the LR hold"))
+        @(negedge clk);
+        snp_valid = 1'b0;
+        repeat (20) begin
+          @(posedge clk);
+          if (dc_sb_lev_valid && dc_sb_lev_line == 34'h0_0777_0030 && !dc_sb_lev_inv)
+            second_event = 1'b1;
+        end
+        if (!second_event) `DC_ERROR(("no line event for the second snoop during the LR hold"))
         if (!dc_sb_hold_snoop[1]) `DC_ERROR(("no hold flag while a snoop waits for the held line"))
         if (snoop_answered) `DC_ERROR(("snoop answered during the LR hold"))
         sb_dc_hold_valid = 2'b00;
+        while (answers < 3 && waited < 500) begin
+          @(posedge clk);
+          waited++;
+          if (snp_rsp_valid && snp_rsp_ready && snp_rsp_opcode != LK_SNPRSP_GRANTACK) begin
+            if (snp_rsp_opcode != (answers < 2 ? LK_SNPRSP_ACKDATA : LK_SNPRSP_ACK))
+              `DC_ERROR(("answer %0d of the two snoops: opcode %0d", answers, snp_rsp_opcode))
+            answers++;
+          end
+        end
+        if (answers < 3) `DC_ERROR(("%0d answers to the two snoops", answers))
       end
     join
 
