@@ -41,6 +41,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        allows once the sibling has been active for eight cycles. The run passed
        before the L1 took two snoops and two fill installs at a time, which
        changed the timing. Cause not yet found.
+   * - Replay queue lost insert
+     - The replay queue's bound checker (``a_no_lost_insert``, a load that
+       found no free entry on insert) fired on ``top 22`` and once on
+       ``top 8`` with design changes in progress. Neither fires on this
+       commit, and the cause has not been found.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
@@ -100,9 +105,3 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - top_random_s14
      - The fence completion problem above in random traffic (36 cycles against
        27).
-   * - Predictions in random traffic
-     - The top-level core model reads ``pred_valid`` at the end of the cycle
-       after the alloc, so a load that it issues in that cycle ignores its
-       prediction. Random traffic with no issue delay therefore honours few
-       predictions. ``top_mdp_train`` issues its load two cycles after the
-       alloc and is not affected.

@@ -283,6 +283,9 @@ rnd_isa      exists  per-thread programs over disjoint data, compiled with the
                      replayed out of order with random delays, checked against
                      the traced values
 rnd_reset    exists  ``rnd_mix`` with resets at random points
+rnd_xlat     exists  ``rnd_mix`` under Sv39 and Sv48 with superpages, every
+                     fault cause, walker faults and back-pressure, remaps,
+                     SFENCE.VMA and level changes (``+XLAT=2``)
 ============ ======= ============================================================
 
 Knobs of ``rnd_mix``:
@@ -304,7 +307,15 @@ l2_backpressure     share of cycles with ``l2_req_ready`` or ``snp_rsp_ready``
 snoop_rate          SNPINV and SNPSHARED and outside writes per thousand cycles
 walk_latency        walker latency range, and walker fault share
 pages               pages in the pool, to press the TLB
-xlat_changes        SFENCE.VMA and satp changes per thousand cycles
+xlat_changes        per thousand cycles, level changes and remaps made while the
+                    thread has no access in flight, and switches between two
+                    satp values of the same mappings and SFENCE.VMA at any time
+xlat_live           level changes per thousand cycles made with accesses in
+                    flight (``+XLAT_LIVE``). Half of them flush the thread's
+                    uncommitted ops in the cycle of the change, while its
+                    committed stores drain and its walks are open. The others
+                    keep translation on, and each half of an access in flight
+                    may then take its outcome under the old or the new levels
 registers           predictor enable, forced full search, SSIT clear interval
 random_start        random initial state of the design
 hot_lines           share of accesses to two lines of the shared pool, on their

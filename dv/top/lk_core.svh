@@ -1,6 +1,32 @@
 typedef class lk_gen;
 typedef class lk_case;
 
+// A thread's translation levels as driven on the xlat ports, first in cycle from.
+class lk_levels;
+  longint from;
+  bit translating;
+  int priv;
+  bit sum_enable;
+  bit mxr_enable;
+  int mode;
+  bit [43:0] root;
+  bit [63:0] satp;
+
+  function bit same(lk_levels other);
+    return translating == other.translating && priv == other.priv &&
+        sum_enable == other.sum_enable && mxr_enable == other.mxr_enable && mode == other.mode &&
+        root == other.root && satp == other.satp;
+  endfunction
+
+  function string describe();
+    string privs[4] = '{"u", "s", "?", "m"};
+    if (!translating) return $sformatf("bare priv=%s", privs[priv]);
+    return $sformatf(
+        "priv=%s sum=%0d mxr=%0d satp=0x%016h", privs[priv], sum_enable, mxr_enable, satp
+    );
+  endfunction
+endclass
+
 class lk_op;
   // PROGRAM
   int thread;
@@ -62,6 +88,9 @@ class lk_op;
   lk_op pred_store;
   bit violated;  // named by a violation
   lk_op rerun;  // copy that runs again after a discard
+  // Levels driven from the issue cycle until the access completed, oldest first.
+  // A lookup may have used any of them, each half on its own.
+  lk_levels levels[$];
 
   function bit is_store_kind();
     return kind != LK_KIND_LOAD;
@@ -158,6 +187,7 @@ class lk_core;
   bit sum_enable[2];
   bit mxr_enable[2];
   bit hold_issue[2];  // no load or sta issue, while the levels change
+  bit serialize[2];  // flush the thread's uncommitted ops in this cycle
   int window = 120;  // uncommitted ops per thread
   int pending_depth = 8;
   longint watchdog = 5000;
@@ -180,6 +210,8 @@ class lk_core;
   int drv_flush_thread;
   bit [7:0] drv_flush_rob;
   lk_op last_alloc[4];
+  lk_levels presented[2];  // levels driven in the current cycle
+  lk_op reporting;  // op whose completion the model is judging
   bit driving;
   lk_sfence sfences[$];  // to drive, one per cycle
 
@@ -201,6 +233,10 @@ class lk_core;
   longint replays;
   longint exceptions;
   longint ordered_done;
+  longint predictions;  // loads told of a producer store
+  longint predictions_honoured;  // issued after that store's sta
+  longint predictions_late;  // issued before the prediction arrived
+  longint predictions_ignored;  // issued before the store's sta, prediction known
   int errors;
   bit stalled;
 
@@ -272,16 +308,80 @@ class lk_core;
     return 0;
   endfunction
 
+  // An issued load or store address whose completion has not arrived, so that
+  // it may still look up the TLB.
+  static function bit translation_open(lk_op op);
+    if (op.kind == LK_KIND_LOAD) return op.ld_done && !op.final_wb;
+    return op.needs_sta() && op.sta_done && !op.stc_done;
+  endfunction
+
+  // PA of the access and of the page after it, under the levels it issued with.
+  // A page that does not translate gets PA 0.
   function void translate(lk_op op);
     bit [63:0] next_page = (op.va & ~64'hfff) + 64'h1000;
-    if (!translating(op.thread)) begin
+    lk_levels issued = presented[op.thread] != null ? presented[op.thread] : levels_now(op.thread);
+    op.levels.delete();
+    op.levels.push_back(issued);
+    if (!issued.translating) begin
       op.pa = op.va[39:0];
       op.pa_next_page = next_page[39:0];
       return;
     end
-    if (!ptw.translate(root[op.thread], mode[op.thread], op.va[47:0], op.pa)) op.pa = 0;
-    if (!ptw.translate(root[op.thread], mode[op.thread], next_page[47:0], op.pa_next_page))
+    if (!ptw.translate(issued.root, issued.mode, op.va[47:0], op.pa)) op.pa = 0;
+    if (!ptw.translate(issued.root, issued.mode, next_page[47:0], op.pa_next_page))
       op.pa_next_page = 0;
+  endfunction
+
+  // LEVEL TRACKING
+  function lk_levels levels_now(int t);
+    lk_levels levels = new();
+    levels.from = lk_cycle;
+    levels.translating = translating(t);
+    levels.priv = priv[t];
+    levels.sum_enable = sum_enable[t];
+    levels.mxr_enable = mxr_enable[t];
+    levels.mode = mode[t];
+    levels.root = root[t];
+    levels.satp = satp[t];
+    return levels;
+  endfunction
+
+  // Called once the levels of the cycle are driven. A new set is added to every
+  // access of the thread that may still look up.
+  function void track_levels();
+    for (int t = 0; t < 2; t++) begin
+      lk_levels levels = levels_now(t);
+      if (presented[t] != null && presented[t].same(levels)) continue;
+      presented[t] = levels;
+      foreach (live[t][i]) if (translation_open(live[t][i])) add_levels(live[t][i], levels);
+    end
+  endfunction
+
+  // Every translating set maps a page to the same frame, so the PA can only
+  // change from a page that did not translate to one that does. The model then
+  // learns the address again.
+  function void add_levels(lk_op op, lk_levels levels);
+    bit [63:0] next_page = (op.va & ~64'hfff) + 64'h1000;
+    bit [39:0] pa;
+    bit changed = 0;
+    op.levels.push_back(levels);
+    if (!levels.translating || !op.levels[0].translating) return;
+    if (op.pa == 0 && ptw.translate(levels.root, levels.mode, op.va[47:0], pa)) begin
+      op.pa   = pa;
+      changed = 1;
+    end
+    if (op.pa_next_page == 0 && ptw.translate(levels.root, levels.mode, next_page[47:0], pa)) begin
+      op.pa_next_page = pa;
+      changed = 1;
+    end
+    if (!changed) return;
+    if (op.kind == LK_KIND_LOAD)
+      model.load_addr(op.thread, op.rob, op.va, op.pa, op.pa_next_page, op.size, op.sign);
+    else model.store_addr(op.thread, op.rob, op.va, op.pa, op.pa_next_page, op.size);
+  endfunction
+
+  function bit violation_now(int t);
+    return vif.viol_valid === 1'b1 && vif.viol_thread == t;
   endfunction
 
   // RESET
@@ -294,6 +394,7 @@ class lk_core;
       ord_release[t] = 0;
     end
     foreach (last_alloc[i]) last_alloc[i] = null;
+    foreach (serialize[t]) serialize[t] = 0;
     edges_high = 0;
     first_cycle_checked = 0;
     driving = 0;
@@ -380,6 +481,7 @@ class lk_core;
     longint now = lk_cycle;
     bit blocked[2];
     drive_idle();
+    track_levels();
     driving = active() && vif.rst_n === 1'b1;
     if (!driving) return;
     if (!first_cycle_checked) begin
@@ -389,6 +491,10 @@ class lk_core;
     end
     if (script != null) script.step(now);
     for (int t = 0; t < 2; t++) top_up(t);
+
+    // A load allocated in the previous cycle learns its prediction in this one,
+    // before it may issue.
+    take_predictions(0);
 
     // A thread with a violation in this cycle gets no transfers, so that none
     // names an op that the violation discards.
@@ -439,6 +545,18 @@ class lk_core;
   // flushed and dropped, and its younger ops run again.
   function void choose_flush(longint now, bit blocked[2]);
     int first = $urandom_range(1);
+
+    // A serializing change of the levels flushes every uncommitted op of its
+    // thread in the cycle of the change, ahead of any other flush.
+    for (int t = 0; t < 2; t++) begin
+      lk_op oldest = oldest_uncommitted(t);
+      if (!serialize[t]) continue;
+      serialize[t] = 0;
+      if (blocked[t] || drv_flush)
+        fail($sformatf("serializing flush of t%0d refused by another flush or a violation", t));
+      else if (oldest != null) flush_at(t, oldest);
+    end
+
     for (int k = 0; k < 2 && !drv_flush; k++) begin
       int   t = first ^ k;
       lk_op oldest;
@@ -720,6 +838,7 @@ class lk_core;
       if (op == null || vif.ld_ready[p*2+op.thread] !== 1'b1) continue;
       op.ld_done  = 1;
       op.ld_cycle = now;
+      count_prediction(op);
       if (script != null) script.note("ld issue", op, op.ld_at, now);
       translate(op);
       model.load_addr(op.thread, op.rob, op.va, op.pa, op.pa_next_page, op.size, op.sign);
@@ -755,19 +874,39 @@ class lk_core;
       while (live[t].size() != 0 && live[t][0].committed && live[t][0].ord_done)
       void'(live[t].pop_front());
     end
-    // Predictions arrive one cycle after the alloc of their lane.
+    take_predictions(1);
+    last_alloc = lanes;
+  endfunction
+
+  // Predictions arrive in the cycle after the alloc of their lane.
+  function void take_predictions(bit check);
     for (int i = 0; i < LK_ALLOC_LANES; i++) begin
       lk_op op = last_alloc[i];
       if (vif.pred_valid[i] !== 1'b1) continue;
       if (op == null || op.kind != LK_KIND_LOAD) begin
-        fail($sformatf("pred_valid on lane %0d, which allocated no load in the previous cycle", i));
+        if (check)
+          fail($sformatf("pred_valid on lane %0d, which allocated no load in the previous cycle", i
+               ));
         continue;
       end
-      if (op.discarded) continue;
+      if (op.discarded || op.pred_valid) continue;
       op.pred_valid = 1;
       op.pred_store = find_sq(op.thread, vif.pred_sq[i*8+:8]);
+      predictions++;
+      if (op.ld_done) predictions_late++;
     end
-    last_alloc = lanes;
+  endfunction
+
+  function void count_prediction(lk_op op);
+    if (!op.pred_valid) return;
+    if (op.pred_store == null || op.pred_store.sta_done) predictions_honoured++;
+    else predictions_ignored++;
+  endfunction
+
+  function void report();
+    $display(
+        "core: %0d predictions, %0d honoured, %0d issued before the prediction, %0d issued before their store's sta",
+        predictions, predictions_honoured, predictions_late, predictions_ignored);
   endfunction
 
   function void take_responses(longint now);
@@ -816,7 +955,9 @@ class lk_core;
         loads_done++;
         loads_by[t]++;
       end
+      reporting = op;
       model.load_wb(t, rob, outcome, op.result, vif.wb_fwd_sq[p*8+:8], op.cause, op.tval);
+      reporting = null;
     end
 
     if (vif.stc_valid === 1'b1) begin
@@ -842,7 +983,9 @@ class lk_core;
           stores_done++;
           stores_by[t]++;
         end
+        reporting = op;
         model.store_complete(t, op.rob, op.except, op.cause, op.tval);
+        reporting = null;
       end
     end
 

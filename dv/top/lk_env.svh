@@ -792,6 +792,7 @@ class lk_env;
         "core: %0d cycles, %0d committed, %0d loads and %0d stores complete, %0d replays, %0d flushes, %0d violations, %0d exceptions, %0d ordered, %0d resets",
         lk_cycle, core.ops_committed, core.loads_done, core.stores_done, core.replays,
         core.flushes, core.violations, core.exceptions, core.ordered_done, core.resets_seen);
+    core.report();
     if (!core.idle())
       fail($sformatf(
            "the run ends with %0d ops allocated and %0d waiting for alloc",

@@ -6,6 +6,7 @@ class lk_ptw_walk;
   int fault;
   bit [35:0] vpn;
   bit held;  // answered once the env releases it, or at the hold limit
+  bit outlived;  // the thread's levels changed while the walk was open
 endclass
 
 class lk_ptw_model;
@@ -122,7 +123,7 @@ class lk_ptw_model;
     bit [55:0] addr;
     bit [63:0] pte;
     bit global_seen = 0;
-    leaf  = '0;
+    leaf = '0;
     level = 0;
     injected = 0;
     if (mode != LK_SATP_SV39 && mode != LK_SATP_SV48) return LK_PTW_PAGE_FAULT;
@@ -207,14 +208,21 @@ class lk_ptw_model;
           walks[t].fault == LK_PTW_OK ? "WALK_OK" :
            walks[t].fault == LK_PTW_PAGE_FAULT ? "WALK_PAGE_FAULT" : "WALK_ACCESS_FAULT");
       if (injected) bump("WALK_INJECTED_FAULT");
-      walks[t].vpn  = vif.ptw_req_vpn;
+      walks[t].vpn = vif.ptw_req_vpn;
       walks[t].held = 0;
+      walks[t].outlived = 0;
       if (hold_pct != 0 && $urandom_range(99) < hold_pct) begin
         walks[t].held = 1;
         walks[t].due  = now + hold_max;
         bump("WALK_HELD");
       end
     end
+  endfunction
+
+  // The testbench changed the thread's levels, so an open walk is of an older
+  // generation.
+  function void level_changed(int t);
+    if (walks[t].busy) walks[t].outlived = 1;
   endfunction
 
   // Answers a held walk delay cycles after the current one.
@@ -238,6 +246,7 @@ class lk_ptw_model;
       bump("WALK_HELD_TO_LIMIT");
     end
     if (rsp_thread >= 0) begin
+      if (walks[rsp_thread].outlived) bump("WALK_AFTER_LEVEL_CHANGE");
       vif.ptw_rsp_thread <= LK_TID_W'(rsp_thread);
       vif.ptw_rsp_pte <= walks[rsp_thread].pte;
       vif.ptw_rsp_level <= LK_PTW_LEVEL_W'(walks[rsp_thread].level);

@@ -7,6 +7,8 @@ class lk_xlat_page;
   int walk_fault;  // LK_PTW_* the walker answers for the leaf PTE read
 endclass
 
+typedef class lk_xlat_faults;
+
 // Each thread has four roots: Sv39 and Sv48, each twice, all mapping the same
 // pages. Switching between the two copies of a mode changes satp without
 // changing any translation, so it can happen while walks are in flight.
@@ -41,6 +43,8 @@ class lk_xlat;
   // Pages whose leaf PTE read the walker answers with an access or page fault,
   // rolled for every page at build and again for a page at each remap.
   int walk_error_pct = 0;
+  // Changes while accesses are in flight (+XLAT_LIVE), half of them serializing.
+  int live_per_mille = 0;
 
   // TABLES
   bit [43:0] roots[2][2][2];  // thread, Sv48, copy
@@ -51,15 +55,26 @@ class lk_xlat;
   // CHANGE IN PROGRESS
   bit holding[2];
   longint release_at[2];
+  bit remap_due[2];  // a serializing change remaps a page in the next cycle
   int changes;
   int remaps;
   int satp_switches;
   int sfences;
 
+  // CHANGES WITH ACCESSES IN FLIGHT
+  int live_changes;
+  int live_in_flight;  // with issued accesses of the thread not yet complete
+  int serial_changes;
+  int serial_flushed;  // flushing issued accesses
+  int serial_undrained;  // with committed stores not yet written into the L1
+  int serial_walking;  // with a walk of the thread open
+  int serial_remaps;
+
   function new(lk_core core, lk_gen gen, lk_ptw_model ptw);
     this.core = core;
     this.gen  = gen;
     this.ptw  = ptw;
+    void'($value$plusargs("XLAT_LIVE=%d", live_per_mille));
   endfunction
 
   static function bit [15:0] asid_of(int t, int copy_index);
@@ -181,11 +196,17 @@ class lk_xlat;
 
   // CHANGES, at the falling edge before the core drives
   function void step();
+    bit serialized = 0;
     for (int t = 0; t < 2; t++) begin
       if (!core.driving) begin
         holding[t] = 0;
+        remap_due[t] = 0;
         core.hold_issue[t] = 0;
         continue;
+      end
+      if (remap_due[t]) begin
+        remap_due[t] = 0;
+        remap(t);
       end
       if (core.hold_issue[t] && !holding[t] && lk_cycle >= release_at[t]) core.hold_issue[t] = 0;
       if (holding[t] && !core.in_flight(t)) begin
@@ -197,9 +218,12 @@ class lk_xlat;
         holding[t] = 1;
         core.hold_issue[t] = 1;
       end
+      if (!core.hold_issue[t] && $urandom_range(999) < live_per_mille)
+        serialized |= live_change(t, serialized);
       if (!core.hold_issue[t] && $urandom_range(999) < satp_per_mille) begin
         copy[t] ^= 1;
         apply_satp(t);
+        ptw.level_changed(t);
         satp_switches++;
       end
       if (core.sfences.size() == 0 && $urandom_range(999) < sfence_per_mille) noise_sfence(t);
@@ -215,12 +239,72 @@ class lk_xlat;
       remap(t);
       return;
     end
-    roll = $urandom_range(99);
+    new_levels(t);
+  endfunction
+
+  function void new_levels(int t);
+    int roll = $urandom_range(99);
     core.priv[t] = roll < 50 ? LK_PRIV_S : roll < 90 ? LK_PRIV_U : LK_PRIV_M;
     core.sum_enable[t] = $urandom_range(1);
     core.mxr_enable[t] = $urandom_range(1);
     sv48[t] = $urandom_range(1);
+    copy[t] = $urandom_range(1);
     apply_satp(t);
+    ptw.level_changed(t);
+  endfunction
+
+  // A change with accesses in flight. Only one thread serializes in a cycle, as
+  // the core flushes one thread at a time, and none in the cycle of its own
+  // violation. A thread running bare always serializes, because an access in
+  // flight across a change into translation would have two frames.
+  function bit live_change(int t, bit serialized);
+    if (!core.translating(t) || $urandom_range(1)) begin
+      if (serialized || core.violation_now(t)) return 0;
+      serializing_change(t);
+      return 1;
+    end
+    flip_levels(t);
+    return 0;
+  endfunction
+
+  // The core flushes every uncommitted op of the thread in the cycle of the
+  // change. Committed stores drain to the frames they translated to, and walks
+  // in flight belong to the old generation. A remap, when chosen, is written in
+  // the next cycle, so that the completions of this cycle are judged against
+  // the tables their lookups saw. Issue then waits for its SFENCE.VMA.
+  function void serializing_change(int t);
+    bit flushed = 0;
+    bit undrained = 0;
+    foreach (core.live[t][i]) flushed |= lk_core::translation_open(core.live[t][i]);
+    foreach (core.model.pending[t][i]) undrained |= core.model.pending[t][i].kind != LK_KIND_FENCE;
+    serial_changes++;
+    serial_flushed += flushed;
+    serial_undrained += undrained;
+    serial_walking += ptw.walks[t].busy;
+    core.serialize[t] = 1;
+    new_levels(t);
+    if ($urandom_range(99) < 30) begin
+      remap_due[t] = 1;
+      core.hold_issue[t] = 1;
+      release_at[t] = lk_cycle + 2;
+      serial_remaps++;
+    end
+  endfunction
+
+  // One or more of the levels change with translation kept on, and no flush.
+  // Every translating set maps a page to the same frame, so the accesses in
+  // flight keep their frames and only their outcomes may differ.
+  function void flip_levels(int t);
+    bit [4:0] flips = 5'($urandom_range(31, 1));
+    live_changes++;
+    live_in_flight += core.in_flight(t);
+    if (flips[0]) core.priv[t] = core.priv[t] == LK_PRIV_S ? LK_PRIV_U : LK_PRIV_S;
+    if (flips[1]) core.sum_enable[t] ^= 1;
+    if (flips[2]) core.mxr_enable[t] ^= 1;
+    if (flips[3]) sv48[t] ^= 1;
+    if (flips[4]) copy[t] ^= 1;
+    apply_satp(t);
+    ptw.level_changed(t);
   endfunction
 
   // New flags for one of the thread's own pool pages, followed by an SFENCE.VMA
@@ -269,39 +353,61 @@ class lk_xlat;
   endfunction
 
   function void report();
+    lk_xlat_faults faults;
     $display("xlat: %0d level changes, %0d remaps, %0d satp switches, %0d SFENCE.VMA", changes,
              remaps, satp_switches, sfences);
+    if (live_per_mille == 0) return;
+    $display("xlat: %0d changes without a flush, %0d of them with accesses in flight",
+             live_changes, live_in_flight);
+    $display(
+        "xlat: %0d serializing changes, %0d flushing issued accesses, %0d with committed stores not yet written, %0d with a walk open, %0d followed by a remap",
+        serial_changes, serial_flushed, serial_undrained, serial_walking, serial_remaps);
+    if (live_in_flight == 0)
+      core.fail("+XLAT_LIVE: no change without a flush met an access in flight");
+    if (serial_flushed == 0)
+      core.fail("+XLAT_LIVE: no serializing change flushed an issued access");
+    if (serial_undrained == 0)
+      core.fail("+XLAT_LIVE: no serializing change met a committed store not yet written");
+    if (serial_walking == 0) core.fail("+XLAT_LIVE: no serializing change met an open walk");
+    if ($cast(faults, core.model.fault_hook) && faults.across_changes == 0)
+      core.fail("+XLAT_LIVE: no access was judged under more than one set of levels");
   endfunction
 endclass
 
-// Predicts every exception from the page tables and the thread's current levels,
-// by the exception table and priority rules of the interface specification. The
-// levels do not change while the thread has an access in flight.
+// Predicts every exception from the page tables and the levels an access may
+// have looked up with, by the exception table and priority rules of the
+// interface specification.
 class lk_xlat_faults extends lk_rvwmo_fault_hook;
   lk_core core;
   lk_ptw_model ptw;
-  lk_rvwmo_bare_faults bare;
   int predicted[int];  // by cause
   int upper_faults;  // split accesses whose upper half faults
+  int across_changes;  // accesses judged under more than one set of levels
+  int open_outcomes;  // of those, accesses with more than one legal outcome
+  int later_outcomes;  // ending with an outcome the issue cycle's levels do not give
 
   function new(lk_core core, lk_ptw_model ptw);
     this.core = core;
-    this.ptw = ptw;
-    bare = new();
+    this.ptw  = ptw;
   endfunction
 
-  // Cause of one translated half, or 0.
+  // Cause of one half under the thread's current levels, or 0.
   function int half_fault(int t, int kind, bit [63:0] va);
+    return half_fault_under(core.levels_now(t), kind, va);
+  endfunction
+
+  function int half_fault_under(lk_levels levels, int kind, bit [63:0] va);
     bit load = kind == LK_KIND_LOAD || kind == LK_KIND_LR;
     int page_fault = load ? LK_CAUSE_LD_PAGE : LK_CAUSE_ST_PAGE;
     int access_fault = load ? LK_CAUSE_LD_ACCESS : LK_CAUSE_ST_ACCESS;
-    int mode = core.mode[t];
+    int mode = levels.mode;
     int level;
     int walked;
     bit [63:0] leaf;
     bit [43:0] ppn;
+    if (!levels.translating) return va[63:40] != 0 ? access_fault : 0;
     if (!lk_xlat::canonical(va, mode)) return page_fault;
-    walked = ptw.walk(core.root[t], mode, va[47:12], leaf, level);
+    walked = ptw.walk(levels.root, mode, va[47:12], leaf, level);
     if (walked == LK_PTW_ACCESS_FAULT) return access_fault;
     if (walked != LK_PTW_OK) return page_fault;
 
@@ -315,9 +421,9 @@ class lk_xlat_faults extends lk_rvwmo_fault_hook;
 
     // Permission check
     if (!leaf[lk_xlat::PTE_A]) return page_fault;
-    if (core.priv[t] == LK_PRIV_U && !leaf[lk_xlat::PTE_U]) return page_fault;
-    if (core.priv[t] == LK_PRIV_S && leaf[lk_xlat::PTE_U] && !core.sum_enable[t]) return page_fault;
-    if (load && !leaf[lk_xlat::PTE_R] && !(leaf[lk_xlat::PTE_X] && core.mxr_enable[t]))
+    if (levels.priv == LK_PRIV_U && !leaf[lk_xlat::PTE_U]) return page_fault;
+    if (levels.priv == LK_PRIV_S && leaf[lk_xlat::PTE_U] && !levels.sum_enable) return page_fault;
+    if (load && !leaf[lk_xlat::PTE_R] && !(leaf[lk_xlat::PTE_X] && levels.mxr_enable))
       return page_fault;
     if (!load && (!leaf[lk_xlat::PTE_W] || !leaf[lk_xlat::PTE_D])) return page_fault;
     if (kind == LK_KIND_AMO && !leaf[lk_xlat::PTE_R]) return page_fault;
@@ -327,41 +433,102 @@ class lk_xlat_faults extends lk_rvwmo_fault_hook;
     return 0;
   endfunction
 
+  // The sets of levels the completing access may have looked up with: the one
+  // of its issue cycle and each later one driven early enough for its last
+  // lookup, which is in stage 2 of a load's final pass (the completion two
+  // cycles on) or in S2 of a store (three cycles on). Without a known access,
+  // the thread's current levels.
+  function void level_sets(int t, bit [63:0] va, ref lk_levels sets[$]);
+    lk_op   op = core.reporting;
+    longint last;
+    if (op == null || op.thread != t || op.va != va || op.levels.size() == 0) begin
+      sets.push_back(core.levels_now(t));
+      return;
+    end
+    last = lk_cycle - (op.kind == LK_KIND_LOAD ? 2 : 3);
+    foreach (op.levels[i]) if (i == 0 || op.levels[i].from <= last) sets.push_back(op.levels[i]);
+  endfunction
+
+  static function void add_outcome(ref int causes[$], ref bit [63:0] tvals[$], input int cause,
+                                   input bit [63:0] tval);
+    foreach (causes[i]) if (causes[i] == cause && tvals[i] == tval) return;
+    causes.push_back(cause);
+    tvals.push_back(tval);
+  endfunction
+
+  // Each half takes its outcome under any of the sets, on its own, and the lower
+  // half's fault wins. Where several outcomes are legal, the one the access
+  // reported is handed to the model when it is among them, and otherwise the
+  // outcome under the levels of its issue cycle, which the model then rejects.
   virtual function bit predict(int t, int kind, bit [63:0] va, int size, output bit fault,
                                output int cause, output bit [63:0] tval);
     bit load = kind == LK_KIND_LOAD || kind == LK_KIND_LR;
     int bytes = 1 << size;
     bit [63:0] upper = (va & ~64'd7) + 64'd8;
-    fault = 0;
-    cause = 0;
-    tval  = 0;
-    if (!core.translating(t)) begin
-      void'(bare.predict(t, kind, va, size, fault, cause, tval));
-    end else if (kind != LK_KIND_LOAD && kind != LK_KIND_STORE && (va % bytes) != 0) begin
-      fault = 1;
-      cause = load ? LK_CAUSE_LD_MISALIGN : LK_CAUSE_ST_MISALIGN;
-      tval  = va;
+    bit split = int'(va[2:0]) + bytes > 8;
+    lk_op op = core.reporting;
+    lk_levels sets[$];
+    int causes[$];
+    bit [63:0] tvals[$];
+    int pick = 0;
+
+    level_sets(t, va, sets);
+    if (kind != LK_KIND_LOAD && kind != LK_KIND_STORE && (va % bytes) != 0) begin
+      add_outcome(causes, tvals, load ? LK_CAUSE_LD_MISALIGN : LK_CAUSE_ST_MISALIGN, va);
     end else begin
-      cause = half_fault(t, kind, va);
-      tval  = va;
-      if (cause == 0 && int'(va[2:0]) + bytes > 8) begin
-        cause = half_fault(t, kind, upper);
-        tval  = upper;
-        if (cause != 0) upper_faults++;
+      foreach (sets[i]) begin
+        int lower = half_fault_under(sets[i], kind, va);
+        if (lower != 0) add_outcome(causes, tvals, lower, va);
+        else if (!split) add_outcome(causes, tvals, 0, 0);
+        else
+          foreach (sets[j]) begin
+            int upper_cause = half_fault_under(sets[j], kind, upper);
+            add_outcome(causes, tvals, upper_cause, upper_cause != 0 ? upper : 0);
+          end
       end
-      fault = cause != 0;
-      if (!fault) tval = 0;
     end
+
+    if (op != null && op.thread == t && op.va == va) begin
+      pick = -1;
+      foreach (causes[i]) begin
+        if (pick < 0 && (causes[i] != 0) == op.except &&
+            (!op.except || (causes[i] == op.cause && tvals[i] == op.tval)))
+          pick = i;
+      end
+      if (pick < 0) begin
+        pick = 0;
+        if (causes.size() > 1) show_outcomes(op, sets, causes, tvals);
+      end
+    end
+    if (sets.size() > 1) across_changes++;
+    if (causes.size() > 1) open_outcomes++;
+    if (pick != 0) later_outcomes++;
+
+    fault = causes[pick] != 0;
+    cause = causes[pick];
+    tval  = tvals[pick];
     if (fault) begin
+      if (tval == upper && split) upper_faults++;
       if (predicted.exists(cause)) predicted[cause]++;
       else predicted[cause] = 1;
     end
     return 1;
   endfunction
 
+  function void show_outcomes(lk_op op, lk_levels sets[$], int causes[$], bit [63:0] tvals[$]);
+    $display("xlat: %s issued in cycle %0d may have looked up with:", op.describe(),
+             op.kind == LK_KIND_LOAD ? op.ld_cycle : op.sta_cycle);
+    foreach (sets[i]) $display("xlat:   from cycle %0d %s", sets[i].from, sets[i].describe());
+    foreach (causes[i])
+    $display("xlat:   legal outcome: cause %0d tval 0x%016h", causes[i], tvals[i]);
+  endfunction
+
   function void report();
     string line = "xlat: faults predicted by cause:";
     foreach (predicted[cause]) line = {line, $sformatf(" %0d:%0d", cause, predicted[cause])};
     $display("%s, %0d of them in the upper half of a split access", line, upper_faults);
+    $display(
+        "xlat: %0d accesses judged under more than one set of levels, %0d with more than one legal outcome, %0d ending with an outcome the levels of their issue cycle do not give",
+        across_changes, open_outcomes, later_outcomes);
   endfunction
 endclass
