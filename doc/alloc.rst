@@ -24,14 +24,20 @@ load lanes, counted from lane 0 whether or not the lane's thread is ready:
 
 The store-kind op takes the lowest free SQ entry. The three LQ picks are
 distinct whenever three LQ entries are free, which a high ready guarantees
-(see Readiness). The picks are made one cycle ahead: at the end of every
-cycle the pickers search the next free vector (after that cycle's
-allocations and frees) with log-depth prefix circuits, and the results are
-registered, both as one-hot vectors and as indices. In the alloc cycle a
-lane's index is therefore a mux of flops. Because the ordinals do not
-depend on the readies, that mux is selected by the valids and kinds alone,
-and ``alloc_lq`` is driven on every valid load lane within the lane limits,
-ready or not.
+(see Readiness). The picks are made one cycle ahead and registered, both as
+one-hot vectors and as indices, so in the alloc cycle a lane's index is a
+mux of flops. The next picks are those of the next free vector (after the
+cycle's allocations and frees), but that vector is not searched as a whole.
+A log-depth prefix search runs on the entries that will be free apart from
+the three current picks, and it does not wait for the lanes. The next lowest
+two entries are then among the untaken current picks and the two lowest of
+that search, and the next highest among the untaken current picks and the
+highest of the search. Their order is settled by index compares before the
+lanes arrive, so the take bits only select among the candidates. The SQ pick
+stays unless it is taken or a freed entry lies below it, and then the lowest
+entry of its own search replaces it. Because the ordinals do not depend on the readies, that mux is selected by the valids
+and kinds alone, and ``alloc_lq`` is driven on every valid load lane within
+the lane limits, ready or not.
 
 The LQ's age matrix receives the three registered LQ picks as one-hot
 vectors (``alloc_lq_pick``, first, second and last) and a take bit per pick
@@ -122,7 +128,9 @@ Readiness
 compute, from the counts after that cycle's allocations and frees and from
 that cycle's MSHR counts, whether the thread could take three LQ entries
 and one SQ entry under the rules above. The result is the ready of the next
-cycle.
+cycle. The counts after the frees are formed first, and the rules are
+evaluated for every split of up to three loads and one store-kind op between
+the threads. The lanes then select one of those results.
 
 While ``alloc_ready[t]`` is high the core may present, in the same cycle,
 any group of up to three loads and one store-kind op of thread ``t``. Both
@@ -273,22 +281,26 @@ Timing
 The request-to-index path is the kind decode, a three-lane ordinal and a
 mux of the registered picks. The take bits for the LQ's age matrix come
 from the same ordinals gated by the readies, which are registers, and the
-picks they qualify are flops. The path into the pick registers starts from
-the alloc inputs, runs through the taken vector and the next free vector,
-and ends in the prefix search and the index encoders.
-The ready path starts from registers and the free masks, which the LQ and
-SQ drive from registers, and runs through two popcounts, the count update
-and the compares.
+picks they qualify are flops. Into the unit's registers, the alloc inputs
+reach only through the take bits, the per-thread take counts and the store
+take. These select the next picks among at most five candidates, the next
+counts among four sums, and the readies among the room results of every
+split. The prefix search, the index compares, the popcounts of the frees and
+the room compares start from registers and the free masks, which the LQ and
+SQ drive from registers.
 
 We synthesized the unit alone at the default sizes with the slow-corner RVT
 libraries of the PDK and the block's port budget (inputs at 40% of the
 cycle, outputs due at 60%). The synthesis estimate of the layout met
-3.125 ns with 16 ps to spare (3,909 cells, 582 registers). In the path
-report the routes from ``alloc_kind`` had 56 ps of slack to ``alloc_sq`` and
-170 ps to ``alloc_lq`` within their 625 ps budget, and the worst path, 14 ps short, ran from ``lq_free`` through the
-popcount to a ready. That path is an artifact of the unit run, because the
-LQ drives ``lq_free`` from registers, so in the block it starts at the
-clock edge.
+3.125 ns with 38 ps to spare (5,905 cells, 583 registers, 775 square
+microns, up from 3,909 cells and 549 square microns before the picks and
+readies were split this way). In that run no pick or ready register
+has its worst path from an alloc input, where before the SQ pick registers
+had theirs from ``alloc_kind`` with 176 ps of slack. The routes from
+``alloc_kind`` to the outputs keep at least 79 ps within their 625 ps
+budget. The worst paths, up to 10 ps short, run from ``lq_free`` and
+``sq_free`` through the popcounts to a ready. They are an artifact of the
+unit run, because in the block these masks start at the clock edge.
 
 Verification
 ------------

@@ -345,35 +345,42 @@ Timing
 ``scam_*``, ``flt_walk_ready``, ``dis_flt_mode`` and ``dis_probe_done`` are
 registers, and ``lcam_*`` come from registers through the entry read.
 ``dis_viol_*`` are combinational from the LQ's result registers, because the
-flush controller turns the violation into the kill of every queue in the same
-cycle. The kill checks against both threads and the three ROB compares (line
-result against held load, store load against each) run side by side. The
-result's thread then picks its kill check, and the reported load is taken
-from the four candidates (store result, line result, either held load) by
-one-hot selects, so the thread choice comes last. The readies are
-combinational from the entries, the event registers of the L1 and the request
-register of the store buffer, and
-``dis_probe_replay_s3`` from a 34-bit compare with every entry. ``s3_flt_*``
-follow the stage 3 line through the hash and the read of ``lq_flt_ins`` and
-``lq_epoch``. The counter update starts from the insert and removal
-registers, adds up to 24 one-hot vectors per plane, and adds and subtracts
-over all counters. The mode does not wait for the subtraction. A counter
-saturates when its count plus increments is 8 to 11 and the decrements are
-few enough, which is decided from the sum and the decrement count side by
-side, and an OR over all counters sets the mode.
+flush controller turns the violation into the kill of every queue in the
+same cycle. The kill checks against both threads and the three ROB compares
+(line result against held load, store load against each) run side by side.
+The result's thread then picks its kill check, and the reported load is
+taken from the four candidates (store result, line result, either held load)
+by one-hot selects, so the thread choice comes last. The readies are
+combinational from the entries, the event registers of the L1 and the
+request register of the store buffer, and ``dis_probe_replay_s3`` from a
+34-bit compare with every entry. ``s3_flt_*`` follow the stage 3 line
+through the hash and the read of ``lq_flt_ins`` and ``lq_epoch``. The
+counter update starts from the insert and removal registers, adds the four
+insert vectors per plane, and adds and subtracts over all counters. The
+twenty removal slots are not added one by one. Each slot compares its index
+with the other slots and counts the valid slots that share it, and a counter
+takes the decrement count from any slot that names it, through an OR of
+twenty terms per plane. The compares and the counts run beside the index
+decode. The mode does not wait for the subtraction. A counter saturates when
+its count plus increments is 8 to 11 and the decrements are few enough,
+which is decided from the sum and the decrement count side by side, and an
+OR over all counters sets the mode.
 
 We synthesized ``lk_dis`` alone at 512 counters with the slow-corner RVT
 libraries of the PDK and the block's port budget (inputs arriving at 40 % of
 the period, outputs due at 60 %). It meets 3.125 ns by 31 ps in the estimate
-of the layout, with 187,220 cells, 4,116 of them flops. The latest paths in
-the timing report run from ``lcam_ld_rob`` to ``dis_viol_rob``, which the
-budget holds to a fifth of the period and which miss it by 178 ps there. The
-path through the filter update into the mode register has 157 ps to spare.
-In the synthesis of the whole block, where the LQ's result registers start
-the violation paths, the mode registers still miss by up to 87 ps in the
-timing report. Before the mode was taken from the sum and the decrement
-count, the unit built at 2,048 counters (710,101 cells, 13,118 flops) missed
-the clock by 21 ps in the layout estimate, on the path from the removal
+of the layout, with 103,386 cells, 4,116 of them flops, and 13,209 square
+microns. The latest paths in the timing report run from ``lcam_ld_rob`` to
+``dis_viol_pc``, which the budget holds to a fifth of the period, with 18 ps
+to spare. The path through the filter update into the mode register has
+625 ps to spare. When the removal slots were still added one by one, the
+same run gave 187,220 cells and 157 ps on the mode path, and in the
+synthesis of the whole block the mode registers missed by up to 87 ps in the
+timing report. With the slot counts, the mode registers were 37 ps short in
+the first synthesis of the whole block and had more than 85 ps to spare in
+the latest. Before the mode was taken from the sum and the decrement count,
+the unit built at 2,048 counters (710,101 cells, 13,118 flops) missed the
+clock by 21 ps in the layout estimate, on the path from the removal
 registers through the counter update and the wider OR into the mode
 register.
 

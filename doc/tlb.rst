@@ -556,12 +556,33 @@ fallback set side by side, each by a log-depth OR prefix over the 48
 entries, and then picks one of the two. The unit has not been placed and
 routed.
 
+Two inputs of the replacement state arrive late in the cycle: the install
+valid, which waits for an advance of the same cycle from the fence or the
+translation controls, and the fence's own kills. We therefore form the next
+reference bits and limit flags twice, as if the victim were installed and
+as if nothing were, each from the victim, the overlap compares and the
+lookups, and the install valid only selects one of the two. Within each, the
+all-set test is formed as if no entry were fenced, and a fenced entry that
+is not reinstalled only drops out of it at the end. A fenced entry of a
+thread clears that thread's limit flag without a recount. This is exact
+because no thread holds more than 40 entries, so one entry less takes it
+below the limit, and that flag is not used in the next cycle anyway, because
+the fence makes the thread's walk stale.
+
 Under the block's port budget (inputs at 40% of the cycle, outputs due at
 60%), a synthesis of the unit alone shows ``tlb_lookup_va_s2`` to
 ``tlb_fault_s2`` and ``tlb_pa_s2`` as input-to-output routes that miss by up
 to about 150 ps. They are not routes of the block: the lookup VA is the AGU's
 stage 2 register, and the outcome is registered by the pipe at the end of
 stage 2, so at the top they are register-to-register paths of a full cycle.
-In the same unit run every register of the replacement met the cycle with
-more than 140 ps to spare, and in the synthesis of the whole block the
-slowest TLB end point, a reference bit, had 46 ps of slack.
+The paths from the lookup VA into the walk registers, up to 111 ps short
+there, are full-cycle paths in the block for the same reason.
+In the latest unit run every register of the replacement met the cycle with
+more than 300 ps to spare, its worst path starting at ``sfence_va``. In the
+synthesis of the whole block, the reference bits missed by up to 31 ps on
+paths from ``xlat_satp`` through the install valid while a single outcome
+was formed. With the two outcomes, no path from a block input into the
+replacement state is among the 500 worst end points. The latest synthesis of
+the block still shows reference bits up to 44 ps short, on the
+register-to-register path from an entry's valid bit through the victim
+select and the all-set test.

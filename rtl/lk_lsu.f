@@ -6,6 +6,7 @@ rtl/common/lk_ram_1r1w.v
 rtl/lk_regs.v
 rtl/alloc/lk_alloc_pick.v
 rtl/alloc/lk_alloc_room.v
+rtl/alloc/lk_alloc_next.v
 rtl/alloc/lk_alloc.v
 rtl/fwd/lk_fwd_extract.v
 rtl/fwd/lk_fwd_sq_search.v

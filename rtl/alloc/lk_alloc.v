@@ -89,7 +89,7 @@ module lk_alloc #(
   reg     [         LK_KIND_W-1:0] lane_kind;
   reg     [                   1:0] load_ordinal;
   reg                              store_seen;
-  reg     [                   2:0] lq_taken_by                             [0:LK_THREADS-1];
+  reg     [                   1:0] lq_taken_by                             [0:LK_THREADS-1];
   reg                              sq_taken_by                             [0:LK_THREADS-1];
   integer                          lane;
   integer                          thread;
@@ -107,7 +107,7 @@ module lk_alloc #(
     picked_one   = {LK_ALLOC_LOADS_MAX{1'b0}};
     sq_taken_one = {SQ_ENTRIES{1'b0}};
     for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
-      lq_taken_by[thread] = 3'd0;
+      lq_taken_by[thread] = 2'd0;
       sq_taken_by[thread] = 1'b0;
     end
     for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
@@ -128,7 +128,7 @@ module lk_alloc #(
         endcase
         if (lane_load[lane]) begin
           alloc_lq_we[lane] = 1'b1;
-          lq_taken_by[lane_thread] = lq_taken_by[lane_thread] + 3'd1;
+          lq_taken_by[lane_thread] = lq_taken_by[lane_thread] + 2'd1;
           lq_picked[load_ordinal] = 1'b1;
           picked_one[load_ordinal] = lane_thread == 1'b1;
         end
@@ -187,64 +187,124 @@ module lk_alloc #(
   wire [LK_SQ_CNT_W-1:0] sq_freed_by1 = sq_ones(sq_freed & sq_owner_q);
 
   // NEXT COUNTS
-  wire [LK_LQ_CNT_W-1:0] lq_count0_d = lq_count_q[0] + {{(LK_LQ_CNT_W - 3) {1'b0}}, lq_taken_by[0]}
-      - lq_freed_by0;
-  wire [LK_LQ_CNT_W-1:0] lq_count1_d = lq_count_q[1] + {{(LK_LQ_CNT_W - 3) {1'b0}}, lq_taken_by[1]}
-      - lq_freed_by1;
-  wire [LK_SQ_CNT_W-1:0] sq_count0_d = sq_count_q[0] + {{(LK_SQ_CNT_W - 1) {1'b0}}, sq_taken_by[0]}
-      - sq_freed_by0;
-  wire [LK_SQ_CNT_W-1:0] sq_count1_d = sq_count_q[1] + {{(LK_SQ_CNT_W - 1) {1'b0}}, sq_taken_by[1]}
-      - sq_freed_by1;
+  // The frees are known early, so the counts and the room are formed for every number of
+  // entries the lanes can take, and the lanes only select among them. The lane limits leave
+  // the other combinations unused.
+  wire [LK_LQ_CNT_W-1:0] lq_base0 = lq_count_q[0] - lq_freed_by0;
+  wire [LK_LQ_CNT_W-1:0] lq_base1 = lq_count_q[1] - lq_freed_by1;
+  wire [LK_SQ_CNT_W-1:0] sq_base0 = sq_count_q[0] - sq_freed_by0;
+  wire [LK_SQ_CNT_W-1:0] sq_base1 = sq_count_q[1] - sq_freed_by1;
+  wire [LK_LQ_CNT_W-1:0] lq_plus0[0:LK_ALLOC_LOADS_MAX];
+  wire [LK_LQ_CNT_W-1:0] lq_plus1[0:LK_ALLOC_LOADS_MAX];
+  wire [LK_SQ_CNT_W-1:0] sq_plus0[0:LK_ALLOC_STORES_MAX];
+  wire [LK_SQ_CNT_W-1:0] sq_plus1[0:LK_ALLOC_STORES_MAX];
+
+  genvar taken0;
+  genvar taken1;
+  generate
+    for (taken0 = 0; taken0 <= LK_ALLOC_LOADS_MAX; taken0 = taken0 + 1) begin : g_lq_plus
+      localparam [LK_LQ_CNT_W-1:0] TAKEN = taken0;
+      assign lq_plus0[taken0] = lq_base0 + TAKEN;
+      assign lq_plus1[taken0] = lq_base1 + TAKEN;
+    end
+    for (taken0 = 0; taken0 <= LK_ALLOC_STORES_MAX; taken0 = taken0 + 1) begin : g_sq_plus
+      localparam [LK_SQ_CNT_W-1:0] TAKEN = taken0;
+      assign sq_plus0[taken0] = sq_base0 + TAKEN;
+      assign sq_plus1[taken0] = sq_base1 + TAKEN;
+    end
+  endgenerate
+
+  wire [LK_LQ_CNT_W-1:0] lq_count0_d = lq_plus0[lq_taken_by[0]];
+  wire [LK_LQ_CNT_W-1:0] lq_count1_d = lq_plus1[lq_taken_by[1]];
+  wire [LK_SQ_CNT_W-1:0] sq_count0_d = sq_plus0[sq_taken_by[0]];
+  wire [LK_SQ_CNT_W-1:0] sq_count1_d = sq_plus1[sq_taken_by[1]];
 
   // ROOM FOR A FULL GROUP
   wire miss0 = dc_mshr_count[0+:LK_MSHR_IDX_W] > LK_MISS_CAP_MSHRS[LK_MSHR_IDX_W-1:0];
   wire miss1 = dc_mshr_count[LK_MSHR_IDX_W+:LK_MSHR_IDX_W] > LK_MISS_CAP_MSHRS[LK_MSHR_IDX_W-1:0];
-  wire [1:0] lq_room;
-  wire [1:0] sq_room;
+  wire [1:0] lq_room_by[0:(LK_ALLOC_LOADS_MAX+1)*(LK_ALLOC_LOADS_MAX+1)-1];
+  wire [1:0] sq_room_by[0:(LK_ALLOC_STORES_MAX+1)*(LK_ALLOC_STORES_MAX+1)-1];
 
-  lk_alloc_room #(
-      .COUNT_W (LK_LQ_CNT_W),
-      .RESERVED(LK_LQ_RSV),
-      .SHARED  (LK_LQ_SHARED),
-      .CAP     (LK_LQ_CAP),
-      .MISS_CAP(LK_LQ_MISS_CAP),
-      .GROUP   (LK_ALLOC_LOADS_MAX)
-  ) u_lq_room (
-      .count0(lq_count0_d),
-      .count1(lq_count1_d),
-      .miss0 (miss0),
-      .miss1 (miss1),
-      .room  (lq_room)
-  );
+  generate
+    for (taken0 = 0; taken0 <= LK_ALLOC_LOADS_MAX; taken0 = taken0 + 1) begin : g_lq_room0
+      for (taken1 = 0; taken1 <= LK_ALLOC_LOADS_MAX; taken1 = taken1 + 1) begin : g_lq_room1
+        if (taken0 + taken1 > LK_ALLOC_LOADS_MAX) begin : g_beyond
+          assign lq_room_by[taken0*(LK_ALLOC_LOADS_MAX+1)+taken1] = 2'b00;
+        end else begin : g_room
+          lk_alloc_room #(
+              .COUNT_W (LK_LQ_CNT_W),
+              .RESERVED(LK_LQ_RSV),
+              .SHARED  (LK_LQ_SHARED),
+              .CAP     (LK_LQ_CAP),
+              .MISS_CAP(LK_LQ_MISS_CAP),
+              .GROUP   (LK_ALLOC_LOADS_MAX)
+          ) u_lq_room (
+              .count0(lq_plus0[taken0]),
+              .count1(lq_plus1[taken1]),
+              .miss0 (miss0),
+              .miss1 (miss1),
+              .room  (lq_room_by[taken0*(LK_ALLOC_LOADS_MAX+1)+taken1])
+          );
+        end
+      end
+    end
+    for (taken0 = 0; taken0 <= LK_ALLOC_STORES_MAX; taken0 = taken0 + 1) begin : g_sq_room0
+      for (taken1 = 0; taken1 <= LK_ALLOC_STORES_MAX; taken1 = taken1 + 1) begin : g_sq_room1
+        if (taken0 + taken1 > LK_ALLOC_STORES_MAX) begin : g_beyond
+          assign sq_room_by[taken0*(LK_ALLOC_STORES_MAX+1)+taken1] = 2'b00;
+        end else begin : g_room
+          lk_alloc_room #(
+              .COUNT_W (LK_SQ_CNT_W),
+              .RESERVED(LK_SQ_RSV),
+              .SHARED  (LK_SQ_SHARED),
+              .CAP     (LK_SQ_CAP),
+              .MISS_CAP(LK_SQ_MISS_CAP),
+              .GROUP   (LK_ALLOC_STORES_MAX)
+          ) u_sq_room (
+              .count0(sq_plus0[taken0]),
+              .count1(sq_plus1[taken1]),
+              .miss0 (miss0),
+              .miss1 (miss1),
+              .room  (sq_room_by[taken0*(LK_ALLOC_STORES_MAX+1)+taken1])
+          );
+        end
+      end
+    end
+  endgenerate
 
-  lk_alloc_room #(
-      .COUNT_W (LK_SQ_CNT_W),
-      .RESERVED(LK_SQ_RSV),
-      .SHARED  (LK_SQ_SHARED),
-      .CAP     (LK_SQ_CAP),
-      .MISS_CAP(LK_SQ_MISS_CAP),
-      .GROUP   (LK_ALLOC_STORES_MAX)
-  ) u_sq_room (
-      .count0(sq_count0_d),
-      .count1(sq_count1_d),
-      .miss0 (miss0),
-      .miss1 (miss1),
-      .room  (sq_room)
-  );
+  wire [1:0] lq_room = lq_room_by[{lq_taken_by[0], lq_taken_by[1]}];
+  wire [1:0] sq_room = sq_room_by[{sq_taken_by[0], sq_taken_by[1]}];
 
   // NEXT FREE VECTORS AND PICKS
-  wire [ LQ_ENTRIES-1:0] lq_free_d = (lq_free_q & ~lq_taken) | lq_freed;
-  wire [ SQ_ENTRIES-1:0] sq_free_d = (sq_free_q & ~sq_taken) | sq_freed;
-  wire [ LQ_ENTRIES-1:0] lq_first_hot_d;
-  wire [ LQ_ENTRIES-1:0] lq_second_hot_d;
-  wire [ LQ_ENTRIES-1:0] lq_last_hot_d;
+  // The free entries other than this cycle's picks are searched without waiting for the
+  // lanes, and the takes then only choose among those results and the untaken picks.
+  wire [LQ_ENTRIES-1:0] lq_free_d = (lq_free_q & ~lq_taken) | lq_freed;
+  wire [SQ_ENTRIES-1:0] sq_free_d = (sq_free_q & ~sq_taken) | sq_freed;
+  wire [LQ_ENTRIES-1:0] lq_rest = (lq_free_q | lq_free) &
+      ~(lq_first_hot_q | lq_second_hot_q | lq_last_hot_q);
+  wire [SQ_ENTRIES-1:0] sq_rest = (sq_free_q | sq_free) & ~sq_first_hot_q;
+  wire [LQ_ENTRIES-1:0] lq_first_hot_d;
+  wire [LQ_ENTRIES-1:0] lq_second_hot_d;
+  wire [LQ_ENTRIES-1:0] lq_last_hot_d;
   wire [LK_LQ_IDX_W-1:0] lq_first_index_d;
   wire [LK_LQ_IDX_W-1:0] lq_second_index_d;
   wire [LK_LQ_IDX_W-1:0] lq_last_index_d;
-  wire [ SQ_ENTRIES-1:0] sq_first_hot_d;
-  wire [LK_SQ_IDX_W-1:0] sq_first_index_d;
+
+  lk_alloc_next #(
+      .WIDTH  (LQ_ENTRIES),
+      .INDEX_W(LK_LQ_IDX_W)
+  ) u_lq_next (
+      .rest      (lq_rest),
+      .pick_hot  ({lq_last_hot_q, lq_second_hot_q, lq_first_hot_q}),
+      .pick_index({lq_last_index_q, lq_second_index_q, lq_first_index_q}),
+      .take      (lq_picked),
+      .next_hot  ({lq_last_hot_d, lq_second_hot_d, lq_first_hot_d}),
+      .next_index({lq_last_index_d, lq_second_index_d, lq_first_index_d})
+  );
 
   // Only the lowest free SQ entry is handed out.
+  wire [ SQ_ENTRIES-1:0] sq_rest_hot;
+  wire [LK_SQ_IDX_W-1:0] sq_rest_index;
   /* verilator lint_off UNUSEDSIGNAL */
   wire [ SQ_ENTRIES-1:0] sq_second_hot_unused;
   wire [ SQ_ENTRIES-1:0] sq_last_hot_unused;
@@ -253,30 +313,22 @@ module lk_alloc #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   lk_alloc_pick #(
-      .WIDTH  (LQ_ENTRIES),
-      .INDEX_W(LK_LQ_IDX_W)
-  ) u_lq_pick (
-      .free        (lq_free_d),
-      .first_hot   (lq_first_hot_d),
-      .second_hot  (lq_second_hot_d),
-      .last_hot    (lq_last_hot_d),
-      .first_index (lq_first_index_d),
-      .second_index(lq_second_index_d),
-      .last_index  (lq_last_index_d)
-  );
-
-  lk_alloc_pick #(
       .WIDTH  (SQ_ENTRIES),
       .INDEX_W(LK_SQ_IDX_W)
   ) u_sq_pick (
-      .free        (sq_free_d),
-      .first_hot   (sq_first_hot_d),
+      .free        (sq_rest),
+      .first_hot   (sq_rest_hot),
       .second_hot  (sq_second_hot_unused),
       .last_hot    (sq_last_hot_unused),
-      .first_index (sq_first_index_d),
+      .first_index (sq_rest_index),
       .second_index(sq_second_index_unused),
       .last_index  (sq_last_index_unused)
   );
+
+  wire sq_keep_first = (|sq_first_hot_q) && !sq_picked &&
+      (!(|sq_rest_hot) || sq_first_index_q < sq_rest_index);
+  wire [SQ_ENTRIES-1:0] sq_first_hot_d = sq_keep_first ? sq_first_hot_q : sq_rest_hot;
+  wire [LK_SQ_IDX_W-1:0] sq_first_index_d = sq_keep_first ? sq_first_index_q : sq_rest_index;
 
   // PICK RESET VALUES
   // Every entry is free after reset: the lowest two and the highest.

@@ -33,6 +33,8 @@ module lk_dis_filter #(
   localparam CW = LK_FLT_CNT_W;
   localparam INC_W = 3;  // up to 4 increments
   localparam DEC_W = 5;  // up to 20 decrements
+  localparam SLOTS = RM_HALVES * LK_FLT_HASHES;
+  localparam TREE = 32;  // adder tree leaves, at least SLOTS
   localparam NET_W = 6;
   localparam RES_W = $clog2(2 * LQ_ENTRIES + 1);
 
@@ -73,16 +75,14 @@ module lk_dis_filter #(
 
   always @(posedge clk) ins_idx_q <= ins_idx;
 
-  // PER-COUNTER INCREMENTS AND DECREMENTS
+  // PER-COUNTER INCREMENTS
   reg [C-1:0] inc_sum[0:INC_W-1];
-  reg [C-1:0] dec_sum[0:DEC_W-1];
   reg [C-1:0] carry;
   reg [C-1:0] next_carry;
   reg [C-1:0] hot;
 
   always @(*) begin
     for (plane = 0; plane < INC_W; plane = plane + 1) inc_sum[plane] = {C{1'b0}};
-    for (plane = 0; plane < DEC_W; plane = plane + 1) dec_sum[plane] = {C{1'b0}};
     carry = {C{1'b0}};
     next_carry = {C{1'b0}};
     hot = {C{1'b0}};
@@ -99,18 +99,48 @@ module lk_dis_filter #(
         end
       end
     end
+  end
 
-    for (source = 0; source < RM_HALVES; source = source + 1) begin
-      for (hash = 0; hash < LK_FLT_HASHES; hash = hash + 1) begin
-        hot = {C{1'b0}};
-        hot[rm_idx[(source*LK_FLT_HASHES+hash)*FIW+:FIW]] = rm_valid[source];
-        carry = hot;
-        for (plane = 0; plane < DEC_W; plane = plane + 1) begin
-          next_carry = dec_sum[plane] & carry;
-          dec_sum[plane] = dec_sum[plane] ^ carry;
-          carry = next_carry;
-        end
-      end
+  // PER-COUNTER DECREMENTS
+  // Every removal slot that names a counter carries the same count, that of the valid slots
+  // with its index, so the counter takes the count from any of them. The slot compares and
+  // counts start from flops beside the index decode, which keeps the counter planes off a
+  // chain through all twenty slots.
+  reg [C-1:0] dec_sum[0:DEC_W-1];
+  reg [C-1:0] slot_hot;
+  reg [FIW-1:0] slot_idx[0:SLOTS-1];
+  reg [SLOTS-1:0] slot_valid;
+  reg [SLOTS-1:0] slot_same;
+  reg [DEC_W-1:0] slot_count[0:SLOTS-1];
+  reg [DEC_W-1:0] tree[0:2*TREE-2];
+  integer slot;
+  integer other;
+  integer node;
+
+  always @(*) begin
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_idx[slot]   = rm_idx[slot*FIW+:FIW];
+      slot_valid[slot] = rm_valid[slot/LK_FLT_HASHES];
+    end
+
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      for (other = 0; other < SLOTS; other = other + 1)
+      slot_same[other] = slot_valid[slot] && slot_valid[other] && slot_idx[other] == slot_idx[slot];
+
+      // Balanced adder tree, leaves first and the root last
+      for (node = 0; node < TREE; node = node + 1)
+      tree[TREE-1+node] = (node < SLOTS) ? {{(DEC_W - 1) {1'b0}}, slot_same[node]} : {DEC_W{1'b0}};
+      for (node = TREE - 2; node >= 0; node = node - 1)
+      tree[node] = tree[2*node+1] + tree[2*node+2];
+      slot_count[slot] = tree[0];
+    end
+
+    for (plane = 0; plane < DEC_W; plane = plane + 1) dec_sum[plane] = {C{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      slot_hot = {C{1'b0}};
+      slot_hot[slot_idx[slot]] = 1'b1;
+      for (plane = 0; plane < DEC_W; plane = plane + 1)
+      dec_sum[plane] = dec_sum[plane] | (slot_hot & {C{slot_count[slot][plane]}});
     end
   end
 

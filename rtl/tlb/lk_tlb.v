@@ -168,7 +168,8 @@ module lk_tlb (
   wire [ENTRIES*LK_PPN_W-1:0] entry_ppn;
   wire [ENTRIES-1:0] entry_beyond;
   wire [ENTRIES*PERM_BITS-1:0] entry_perm;
-  wire [ENTRIES-1:0] entry_kill;
+  wire [ENTRIES-1:0] entry_overlap;
+  wire [ENTRIES-1:0] entry_fenced;
   wire [ENTRIES*PORTS-1:0] entry_match;  // entry-major
   wire [PORTS*ENTRIES-1:0] port_match;  // port-major
   wire [PORTS-1:0] port_touch;
@@ -206,7 +207,8 @@ module lk_tlb (
           .entry_beyond(entry_beyond[entry]),
           .entry_perm(entry_perm[entry*PERM_BITS+:PERM_BITS]),
           .entry_match(entry_match[entry*PORTS+:PORTS]),
-          .entry_kill(entry_kill[entry])
+          .entry_overlap(entry_overlap[entry]),
+          .entry_fenced(entry_fenced[entry])
       );
 
       for (port = 0; port < PORTS; port = port + 1) begin : g_transpose
@@ -294,7 +296,8 @@ module lk_tlb (
       .entry_valid(entry_valid),
       .entry_thread(entry_thread),
       .entry_touch(entry_touch),
-      .entry_kill(entry_kill),
+      .entry_overlap(entry_overlap),
+      .entry_fenced(entry_fenced),
       .install_valid(install_valid),
       .install_thread(install_thread),
       .install_onehot(install_onehot)

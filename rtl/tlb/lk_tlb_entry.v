@@ -32,7 +32,8 @@ module lk_tlb_entry (
     entry_beyond,
     entry_perm,
     entry_match,
-    entry_kill
+    entry_overlap,
+    entry_fenced
 );
 
   // Shared include files declare more constants than one unit uses.
@@ -75,7 +76,8 @@ module lk_tlb_entry (
   output wire entry_beyond;
   output wire [PERM_BITS-1:0] entry_perm;
   output wire [PORTS-1:0] entry_match;
-  output wire entry_kill;
+  output wire entry_overlap;  // overlaps this cycle's install, if there is one
+  output wire entry_fenced;  // killed by the fence
 
   reg valid_q;
   reg [LK_TID_W-1:0] thread_q;
@@ -125,9 +127,13 @@ module lk_tlb_entry (
   wire [2:0] either_mask = mask_q | install_mask;
   wire overlap_asid = global_q || install_global || (asid_q == install_asid);
   wire overlap_vpn = vpn_covers(vpn_q, either_mask, install_vpn);
-  wire overlap_kill = install_any && (thread_q == install_thread) && overlap_asid && overlap_vpn;
+  wire overlap = (thread_q == install_thread) && overlap_asid && overlap_vpn;
+  wire overlap_kill = install_any && overlap;
 
-  assign entry_kill = valid_q && (fence_kill || overlap_kill);  // an install here wins
+  wire entry_kill = valid_q && (fence_kill || overlap_kill);  // an install here wins
+
+  assign entry_overlap = valid_q && overlap;
+  assign entry_fenced  = valid_q && fence_kill;
 
   // STATE
   always @(posedge clk or negedge rst_n) begin

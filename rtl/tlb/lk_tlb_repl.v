@@ -6,7 +6,8 @@ module lk_tlb_repl (
     entry_valid,
     entry_thread,
     entry_touch,
-    entry_kill,
+    entry_overlap,
+    entry_fenced,
     install_valid,
     install_thread,
 
@@ -27,7 +28,8 @@ module lk_tlb_repl (
   input wire [ENTRIES-1:0] entry_valid;
   input wire [ENTRIES*LK_TID_W-1:0] entry_thread;
   input wire [ENTRIES-1:0] entry_touch;  // matched a lookup this cycle
-  input wire [ENTRIES-1:0] entry_kill;
+  input wire [ENTRIES-1:0] entry_overlap;  // killed by an overlapping install
+  input wire [ENTRIES-1:0] entry_fenced;  // killed by this cycle's fence
   input wire install_valid;
   input wire [LK_TID_W-1:0] install_thread;
 
@@ -110,51 +112,72 @@ module lk_tlb_repl (
     end
   end
 
-  assign install_onehot = {ENTRIES{install_valid}} & victim[install_thread*ENTRIES+:ENTRIES];
+  wire [ENTRIES-1:0] victim_onehot = victim[install_thread*ENTRIES+:ENTRIES];
 
-  // REFERENCE BITS
-  wire [ENTRIES-1:0] valid_next = (entry_valid & ~entry_kill) | install_onehot;
-  wire [ENTRIES-1:0] set_now = (entry_touch | install_onehot) & valid_next;
-  wire [ENTRIES-1:0] ref_next = (ref_q | set_now) & valid_next;
-  wire all_set = &(ref_next | ~valid_next);
+  assign install_onehot = {ENTRIES{install_valid}} & victim_onehot;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) ref_q <= {ENTRIES{1'b0}};
-    else ref_q <= all_set ? set_now : ref_next;
-  end
-
-  // ENTRIES PER THREAD
+  // NEXT STATE WITH AND WITHOUT THE INSTALL
+  // The install valid waits for same-cycle advances, which come from the fence and control
+  // inputs late in the cycle. Both outcomes are formed from the victim and the overlap
+  // compares, and the valid only selects one of them. The fence arrives as late, so each
+  // all-set test is formed as if no entry were fenced, and a fenced entry that is not
+  // reinstalled only drops out of it.
+  //
   // The limit flags are counted from the entries that stay, and the late
   // victim select only clears a flag: no thread holds more than the limit,
-  // so one evicted entry takes it below. An install is not counted for its
-  // own thread, which cannot install again in the next cycle, and the flags
-  // are recounted every cycle.
-  reg [ENTRIES-1:0] staying;
-  reg [LK_THREADS-1:0] at_limit_d;
+  // so one evicted entry takes it below. For the same reason a fenced entry
+  // of the thread clears the flag without a recount, which keeps the fence
+  // off the count. An install is not counted for its own thread, which
+  // cannot install again in the next cycle, and the flags are recounted
+  // every cycle.
+  reg [ENTRIES-1:0] ref_d[0:1];  // without, with the install
+  reg [LK_THREADS-1:0] at_limit_d[0:1];
+  reg [ENTRIES-1:0] placed;
+  reg [ENTRIES-1:0] valid_kept;
+  reg [ENTRIES-1:0] ref_kept;
+  reg [ENTRIES-1:0] fenced_out;
+  reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] staying;  // of the counted thread
   reg [COUNT_W-1:0] kept;
+  reg all_set;
   reg evicted;
+  reg fenced;
+  integer outcome;
   integer counted;
   integer slot;
 
   always @(*) begin
-    staying = {ENTRIES{1'b0}};
-    at_limit_d = {LK_THREADS{1'b0}};
-    kept = {COUNT_W{1'b0}};
-    evicted = 1'b0;
-    for (counted = 0; counted < LK_THREADS; counted = counted + 1) begin
-      for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
-        staying[slot] = entry_valid[slot] && !entry_kill[slot] &&
-                        (entry_thread[slot*LK_TID_W+:LK_TID_W] == counted[LK_TID_W-1:0]);
+    for (outcome = 0; outcome < 2; outcome = outcome + 1) begin
+      placed = (outcome == 1) ? victim_onehot : {ENTRIES{1'b0}};
+      valid_kept = (outcome == 1) ? (entry_valid & ~entry_overlap) | placed : entry_valid;
+      ref_kept = ref_q | entry_touch | placed;
+      fenced_out = entry_fenced & ~placed;
+      valid_next = valid_kept & ~fenced_out;
+      all_set = &(ref_kept | ~valid_kept | fenced_out);
+      ref_d[outcome] = all_set ? (entry_touch | placed) & valid_next : ref_kept & valid_next;
+
+      for (counted = 0; counted < LK_THREADS; counted = counted + 1) begin
+        for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
+          staying[slot] = entry_valid[slot] && !(outcome == 1 && entry_overlap[slot]) &&
+                          (entry_thread[slot*LK_TID_W+:LK_TID_W] == counted[LK_TID_W-1:0]);
+        end
+        kept = count_ones(staying);
+        evicted = |(placed & staying);
+        fenced = |(entry_fenced & staying);
+        at_limit_d[outcome][counted] = !evicted && !fenced && (kept >= LK_TLB_THREAD_MAX);
       end
-      kept = count_ones(staying);
-      evicted = |(install_onehot & staying);
-      at_limit_d[counted] = !evicted && (kept >= LK_TLB_THREAD_MAX);
     end
   end
 
+  // REGISTERS
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) at_limit_q <= {LK_THREADS{1'b0}};
-    else at_limit_q <= at_limit_d;
+    if (!rst_n) begin
+      ref_q <= {ENTRIES{1'b0}};
+      at_limit_q <= {LK_THREADS{1'b0}};
+    end else begin
+      ref_q <= ref_d[install_valid];
+      at_limit_q <= at_limit_d[install_valid];
+    end
   end
 
 endmodule
