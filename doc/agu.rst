@@ -138,7 +138,10 @@ Within one half the first of these decides:
 
 Forwarded data wins over an L1 replay, because the load needs no L1 byte.
 Each half writes its own executed and forwarded-from state into the LQ at its
-own stage 4. A half is executed when its outcome is data. A half that forwarded
+own stage 4. A half is executed when its outcome is data. The upper half of a
+split load is written as executed only when the lower half took its data as
+well, because the load is issued again whole when either half replays, and
+the LQ must not keep the upper half as read across that replay. A half that forwarded
 from an SQ store that had already committed (``fwd_committed_s4``) is written
 as forwarded from the store buffer, because the core may have reused that
 store's ROB id. The writeback still reports FWD_SQ with the entry.

@@ -128,6 +128,9 @@ entry ends when the filter misses, when its search finds nothing or names a
 killed load, or when its violation has been reported or covered (see
 `Violations`_). ``dis_probe_done[s]`` is high in the cycle after slot ``s``
 ended, which is also the first cycle in which the slot can take a new event.
+``dis_probe_busy`` shows per thread the slots in use and those written in
+the cycle. The store buffer records them when a fence or acquire has
+performed and holds its completion until each of those slots is done.
 
 Room
 ~~~~
@@ -159,17 +162,23 @@ judged in the same way. Each thread has one held line violation.
 In each cycle, per thread:
 
 #. the line result of the cycle and the held line violation merge, the older
-   load standing for both,
-#. a store violation of the thread wins over that load if its load is older.
+   load standing for both (the line result, when both name one load),
+#. a store violation of the thread goes ahead of that line violation,
+   whichever of the two loads is older.
 
 The store violation's thread is reported if there is one, because the store
 completes in S5 and the core could commit the stale load in the next cycle.
-Otherwise, when both threads have a candidate, they alternate. The other
-thread's candidate is held, and its searches stay pending, which keeps the
-loads that make it stale from reading. A held violation whose load a kill of
-its thread covers is dropped in the kill's cycle. Every search that a
-reported violation covers (the reported one and those of the same thread
-merged into it) ends in that cycle.
+Reporting the store also lets the dependence predictor train on it.
+Otherwise, when both threads have a candidate, they alternate.
+
+A line violation that is not reported is held, and its searches stay
+pending, which keeps the loads that make it stale from reading and its own
+load from committing. It goes out in a later cycle. It is dropped instead
+when a store violation of its thread names the same load or an older one, or
+when a kill of its thread covers the load. Every search that a reported
+violation covers ends in that cycle: the reported one, those of the same
+thread merged into it, and those of a line violation that the reported store
+violation covers.
 
 A kill does not end probe queue entries. The loads older than the kill point
 stay in the LQ, and an entry's search must still judge them.
@@ -294,6 +303,11 @@ the low bits.
      - out
      - a search of the thread is pending, or an event of the thread arrives in
        this cycle; the slot's search ended (register)
+   * - ``dis_probe_busy``
+     - 2 x 8
+     - out
+     - the slot holds an entry of the thread or takes one in this cycle,
+       thread 0 in the low bits
    * - ``kill_valid``, ``kill_rob``
      - 2, 2 x 8
      - in
@@ -346,11 +360,12 @@ Timing
 registers, and ``lcam_*`` come from registers through the entry read.
 ``dis_viol_*`` are combinational from the LQ's result registers, because the
 flush controller turns the violation into the kill of every queue in the
-same cycle. The kill checks against both threads and the three ROB compares
-(line result against held load, store load against each) run side by side.
-The result's thread then picks its kill check, and the reported load is
-taken from the four candidates (store result, line result, either held load)
-by one-hot selects, so the thread choice comes last. The readies are
+same cycle. The kill checks against both threads run side by side. The
+result's thread then picks its kill check, and the reported load is taken
+from the four candidates (store result, line result, either held load) by
+one-hot selects, so the thread choice comes last. The three ROB compares
+(line result against held load, store load against each) only decide what
+is held, so they stay off the violation outputs. The readies are
 combinational from the entries, the event registers of the L1 and the
 request register of the store buffer, and ``dis_probe_replay_s3`` from a
 34-bit compare with every entry. ``s3_flt_*`` follow the stage 3 line
@@ -391,6 +406,8 @@ In the block
 controller's ``kill_valid`` and ``kill_rob``, which merges the core flush with
 ``dis_viol_*`` in the same cycle. ``dis_viol_store_rob`` is left unconnected,
 because the dependence predictor names the store by its SQ index.
+``dis_probe_pending`` is unused as well, because the store buffer waits on
+the slots of ``dis_probe_busy``.
 
 The two readies are combinational, and both partners take that. The L1 uses
 ``dis_lev_ready`` only to decide an invalidation or eviction in its service
@@ -426,8 +443,9 @@ that all counters equal the model's.
 Directed cases cover saturation by eight loads on one line with the other
 thread's counters untouched, a search in full-search mode, the drain back to
 an all-zero filter, the S5 timing of a store violation with the half in its
-place on the CAM port, the older load winning when a store and a line search
-of one thread meet, a line violation waiting for the other thread's store
+place on the CAM port, the store going first when a store and a line search
+of one thread meet and the line violation following unless the store's
+flush covers it, a line violation waiting for the other thread's store
 violation across a flush of that other thread, and a held violation dropped
 by a kill of its own thread. Random phases run with events and full search
 dense enough to fill the queue, with dense loads and kills, and with a reset
@@ -447,7 +465,9 @@ store violation goes out in its S5, and that no violation names a load the
 previous cycle's kill removed.
 
 The model was written from this note by the author of the RTL, so it shares
-its reading of the note.
+its reading of the note. A second model (``dis_ref.sv``), written from this
+note's port tables and the interface specification without the RTL, runs
+beside it and checks every output in every cycle.
 
 At the top, the random test with ``+DIS=1`` lets the core model issue loads
 ahead of older stores and loads of the same line, so violations and line

@@ -627,13 +627,16 @@ values from the following.
   core.
 - Loads of one thread to one byte never go backward in coherence order, and
   a load ordered by a FENCE or by an acquire (LR, SC or AMO with aq) reads
-  no older value than the memory state at that op's completion. Violations
-  enforce both (see `Requests that meet`_).
-- A FENCE completes when every older store of its thread has been written
-  into the L1 and every line search of its thread that was pending has
-  ended. LR, SC and AMO execute at the L1 when they are the oldest entry of
-  their thread in the store buffer, so every older store has been written.
-  The release bit therefore needs no action.
+  no older value than the memory state in the cycle that op performed.
+  Violations enforce both (see `Requests that meet`_).
+- A FENCE performs in the cycle in which every older store of its thread has
+  been written into the L1, and an LR, SC or AMO when it executes at the L1.
+  LR, SC and AMO execute when they are the oldest entry of their thread in
+  the store buffer, so every older store has been written, and the release
+  bit needs no action. A FENCE or acquire completes once it has performed
+  and every line search of its thread that was pending in that cycle has
+  ended. Searches of later events do not hold it, because a load it orders
+  can take its place in memory order at the perform cycle.
 - LR takes the line in M, reads it and sets the thread's reservation on the
   line. SC succeeds, writes and returns 0 when the thread's reservation is
   valid on its line, and otherwise writes nothing and returns 1. Either way
@@ -750,7 +753,8 @@ cycle. It names the oldest load ``L`` of the thread such that, at the event:
   earlier and supplied its data (an L1 hit or a forward). A load in stage 2
   in the event cycle, or one whose stage 3 found no data, has not read, and
 - either an older load of the thread on the same line had not yet read its
-  data, or ``L`` was ordered by an incomplete FENCE or acquire.
+  data, or ``L`` was ordered by a FENCE or acquire that had not yet
+  performed.
 
 An older load on another line does not make ``L`` stale, because RVWMO
 orders only same-address loads without a fence. An older load whose physical

@@ -11,10 +11,6 @@ the run. A listed test that passes is reported so that its row can be removed.
 
    * - Test or item
      - Reason
-   * - Fence completion under line searches
-     - A fence or acquire completion waits while its thread has any pending line
-       search, not only the searches pending when it became ready. A steady
-       stream of searches can delay it without bound.
    * - Multi-word drain event
      - A store buffer entry written over several cycles is one line event whose
        search stays pending until after its last word. The pipeline model drains
@@ -61,47 +57,3 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
-   * - dis_s5
-     - When a store check and a line search of one thread find violations in
-       the same cycle, the unit reports the line search's load (the older,
-       with the store flag low). The interface specification has the store
-       check go first and the line search follow while its load is live, so
-       the predictor trains on the store. Seen in the timing and priority
-       case, cycle 3143. The independent model checks this order only with
-       ``+REF_STRICT=1``.
-   * - dis_s6
-     - As ``dis_s5`` (same case on seed 6).
-   * - Line search snapshot of replaying halves
-     - The pipes name on ``lsnap_pipe_*`` every translated stage 3 half and
-       every stage 4 half with a TLB hit, also those that replay (bank
-       conflict, pending line search, miss, SQ waits). A line event's snapshot
-       then counts such a half as read, so an older load that replays in the
-       event cycle hides a younger load of the same line that read the old
-       value. Under a sibling store buffer write, the older load later reads
-       the new value and the younger keeps the old one, which the RVWMO
-       reference model rejects.
-   * - top_case_dir_snap_bank
-     - The line search snapshot problem above: the older load replays on a bank
-       conflict in the cycle the sibling's write lands, no violation names the
-       younger load, and the model rejects the two values.
-   * - top_case_dir_snap_partial
-     - As ``top_case_dir_snap_bank``, the older load replaying behind an older
-       byte store of its thread.
-   * - top_case_dir_snap_miss
-     - As ``top_case_dir_snap_bank``, the older load split across two lines
-       with its lower half missing.
-   * - top_random_s16
-     - Random traffic on two hot lines with repeated load addresses (``+HOT``,
-       ``+REPEAT``) breaks load-load order of one address, the pattern of the
-       line search snapshot problem above.
-   * - top_random_s17
-     - As ``top_random_s16``.
-   * - top_case_dir_fence_stream
-     - The fence completion problem above: a FENCE ready at cycle 120 completes
-       at 200, against the testbench's bound of 27 cycles, only when the
-       sibling's stream of writes ends.
-   * - top_case_dir_fence_acquire
-     - As ``top_case_dir_fence_stream`` for an AMO with aq (63 cycles).
-   * - top_random_s14
-     - The fence completion problem above in random traffic (36 cycles against
-       27).

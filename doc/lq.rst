@@ -44,7 +44,7 @@ the entry keeps both.
      - slot of the entry in its thread's ring
    * - ordered
      - 1
-     - allocation, cleared by ordered completions
+     - allocation, cleared by performed reports
      - ordered by an older fence or acquire that has not completed
    * - VA, size, signed, split
      - 48, 2, 1, 1
@@ -95,33 +95,38 @@ matrix and it is pushed at its thread's ring tail. Lanes of one cycle are
 in program order, lane 0 oldest.
 
 A load is marked ordered when its thread's ordering list (below) still
-holds an op after the cycle's completion, or when an earlier lane of the
+holds an op after the cycle's report, or when an earlier lane of the
 same cycle and thread allocates a fence, or an LR, SC or AMO with aq set.
 
 Ordering
 --------
 
 A load is ordered while a fence or acquire of its thread that is older than
-the load has not completed. Each thread keeps an ordering list of the ROB
-ids of its incomplete fences and acquires, oldest first. An op joins the
+the load has not performed. A fence has performed when every older store of
+its thread has been written to the L1, and an acquire when its atomic has
+its result. The store buffer reports this on ``ord_valid``, ``ord_thread``
+and ``ord_rob``, which can come before the op's completion to the core,
+because the completion also waits for the line searches that were busy in
+that cycle. Each thread keeps an ordering list of the ROB
+ids of its fences and acquires that have not performed, oldest first. An op joins the
 list when its lane writes the SQ (``alloc_sq_we``), which happens on one
-lane per cycle at most. It leaves when its ordered completion names it
-(``ord_valid``, ``ord_thread``, ``ord_rob`` equal to the list head), or when
+lane per cycle at most. It leaves when the report names it
+(``ord_rob`` equal to the list head of ``ord_thread``), or when
 a kill of its thread covers it. The kill covers the youngest ops of the
 list, so the tail moves back to the oldest killed one. A thread holds at
 most its SQ cap of these ops plus the one that has been committed and not
 yet completed, so the list has ``LK_SQ_CAP + 1`` slots.
 
 The core commits nothing younger than a fence or acquire before its
-completion, so the ops of a thread complete in list order, and a load is
+completion, so the ops of a thread perform in list order, and a load is
 ordered exactly while the list head is older than the load. Every listed op
 is older than a newly allocated load, so a load is ordered at allocation
 when the list is not empty. When the head completes, an ordered load stays
 ordered only if the next op of the list is older than it. Each entry
 therefore compares its ROB id with the second list op of its thread, which
 is a register read, and no entry looks at the rest of the list. Younger
-fences and acquires never keep an older load ordered. Completions of LR, SC
-and AMO without aq name no listed op and change nothing.
+fences and acquires never keep an older load ordered. A report that names
+no listed op changes nothing.
 
 The logic does not use ``fence_busy``. The bound checker asserts that it is
 high whenever the thread's list is not empty.
@@ -229,15 +234,35 @@ the LQ captures, per half, for every live load of the slot's thread:
   name it on ``lsnap_pipe_*``,
 - whether it had not (every other half, including those of loads in stage 2
   or earlier),
-- and, per load, whether it is still ordered once the completion reported
+- and, per load, whether it is still ordered once the performed op reported
   in the event cycle is applied.
 
-The pipes name the loads whose stage 3 in the event cycle supplied their
-data (an L1 hit or a forward), and those in stage 4 whose executed bit is
-not yet set. A load
-in stage 2 in the event cycle is never named, whatever the kind of event,
-so it counts as not having read. Its stage 3 comes after the event and
-replays on the pending search.
+The pipes name every half with a translation in stage 3 or 4 in the event
+cycle. Whether such a half takes its data (an L1 hit or a forward) is known
+only in its stage 4, from the stage 4 write (``s4_exec``). A half whose
+stage 4 write in the event cycle is not executed is captured as not read. A
+half named in stage 3 has its stage 4 in the next cycle, and if that write is
+not executed, the half is moved to the not-read set of every slot captured
+in the event cycle. A half that replays for a bank conflict, a miss, a
+pending line search or an SQ wait therefore never counts as read, while one
+that took its data in stage 3 or 4 still does.
+
+A split load is issued again whole when either half replays. Its upper half
+is written as executed only when the whole load took its data, so the stage 4
+write of an upper half that is not executed also discards the lower half,
+both at capture and in the correction. The lower half's executed bit stays
+set across such a replay, so it counts as read only while the upper half is
+executed or named in stage 4. A lower half named in stage 3 learns the
+load's outcome two cycles after the event, too late for the correction, so
+it is captured both as read and as not read. That can name a load, or a
+younger one, that turns out not to need the flush, and never misses one.
+
+The correction lands at the end of the cycle after the event, so a search in
+that cycle would see the snapshot as captured. The probe queue never
+searches a slot before the second cycle after its event. A load in stage 2
+in the event cycle is never named, whatever the kind of event, so it counts
+as not having read. Its stage 3 comes after the event and replays on the
+pending search.
 
 A bit is cleared from every slot when its entry is allocated again, so a
 slot never speaks for a later load in the same entry. A search names the
@@ -264,17 +289,16 @@ event and the search is compared by that PA.
 The named load is never committed. Every older load that makes ``L`` stale
 has not read by the search, because a load on the line replays until the
 search has ended and a load without a PA has not yet reached stage 3. A
-fence or acquire that orders ``L`` in the snapshot has not been reported
-complete by the end of the event cycle, and the core cannot commit ``L``
-before the cycle after that report. This relies on the store side holding
-the completion until the event's search has reported. The store buffer
-decides a completion one cycle before it reports it, from
-``dis_probe_pending``, which rises only in the cycle after the event. A
-completion decided in the event cycle itself is therefore reported in the
-next cycle without waiting for the search, and ``L`` can commit before the
-search names it. The LQ cannot resolve that case, because the op was not yet
-complete at the event, so the decision must also see the events of its own
-cycle. The oldest match is registered and output in the next cycle.
+fence or acquire that orders ``L`` in the snapshot had not been reported as
+performed by the end of the event cycle. The store buffer decides that
+report one cycle before the LQ sees it, and holds the op's completion until
+every search of the thread that was busy in the deciding cycle has ended,
+including those of events in that cycle. The event of ``L``'s snapshot came
+no later than that cycle, so the core cannot commit ``L`` before the search
+names it. Events after the deciding cycle take their snapshots once the op
+has left the list, so they never name a load through that op, and the
+completion never waits for them. The oldest match is registered and output
+in the next cycle.
 
 Ports
 -----
@@ -321,7 +345,7 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
    * - ``ord_valid``, ``ord_thread``, ``ord_rob``
      - 1, 1, 8
      - in
-     - ordered completion of a fence, LR, SC or AMO (store buffer)
+     - a fence or acquire has performed (store buffer ``ord_performed_*``)
      - c
    * - ``s2_valid``, ``s2_lq``, ``s2_epoch``, ``s2_half``
      - per pipe
@@ -454,9 +478,8 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
    * - ``lsnap_pipe_valid``, ``lsnap_pipe_lq``, ``lsnap_pipe_half``
      - 4 lanes
      - in
-     - halves whose stage 3 supplied their data (an L1 hit or a forward)
-       in this cycle, or that are in stage 4 with the executed bit not yet
-       set (one lane per stage and pipe)
+     - halves with a translation in stage 3 or stage 4 in this cycle (one
+       lane per stage and pipe, stage 3 lanes first)
      - c
    * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
      - 1, 3, 34
@@ -482,14 +505,17 @@ Rules for the neighbours
   after its stage 2, so that every executed half and every parked load has
   its PA and VA in the entry.
 - The pipes name on ``lsnap_pipe_*`` only halves in stage 3 or 4, never a
-  load in stage 2, and only after the half's stage 2 wrote its PA.
+  load in stage 2, and only after the half's stage 2 wrote its PA. A half
+  named in stage 3 has its stage 4 write in the next cycle unless a kill
+  removes it.
+- A line search never names a slot in the cycle after the slot's capture.
 - A load parks only for store data, a partial overlap, an atomic or a line
   fill. The other replay reasons belong to the replay queue.
 - Stage writes for an entry that is not live, or carries an old epoch, are
   dropped. They are expected after a flush and a reallocation.
 - A commit lane must name the ring head of its thread.
-- The fences and acquires of a thread complete in program order, and a
-  completed op is never killed. At most one lane per cycle writes the SQ.
+- The fences and acquires of a thread perform in program order, and an op
+  reported as performed is never killed. At most one lane per cycle writes the SQ.
 - The core's own flush never meets alloc or commit traffic of its thread in
   one cycle, but a violation can, and both are handled as above. A commit
   lane never names a load that the same cycle's kill of its thread covers.
@@ -510,11 +536,15 @@ one-hot slot mux, ring tail), and the second kill costs a second select over
 the age matrix. Each ring counts its surviving alloc lanes from its own
 thread's lane kills. The re-issue register compares its own thread and ROB id
 with the kill, so it never reads the kill mask by entry index. Commit reads three ring slots and the entries behind them in
-one cycle and registers the removal lanes. An ordered completion compares
+one cycle and registers the removal lanes. A performed report compares
 ``ord_rob`` with the list head of its thread, and each entry then picks its
 next ordered bit with one 8-bit compare against the second list op, which
 also feeds the snapshot capture. No output depends on ``ord_*`` in the same
-cycle.
+cycle. The stage 4 writes are decoded once more into the halves that take no
+data, which gate the capture and, in the cycle after a capture, the slot
+update. That is one gate ahead of the slot registers, beside the executed
+bit's own write into the entry, and ``s4_exec`` comes from the pipes' stage 4
+registers through the outcome select.
 
 The age matrix takes the allocation unit's three registered picks as
 one-hot vectors and a take bit for each. A taken pick is younger than the
@@ -565,6 +595,13 @@ replay, at the LQ ports, the cycles of the pipeline model's cases
 named load (or that none is named) against the case. Two more cases check
 that an older load in stage 3 at the event counts as having read, and that a
 search names a load ordered by a fence that completed after the event.
+Three cases cover halves that take no data. In the first, the older load of
+a line is in stage 3 at one event and in stage 4 without data at the next,
+and the younger load, which had read, is named by both searches. In the
+second, the older load takes its data in stage 4 and neither search names
+the younger one. In the third, the older load is split, its lower half on
+the line takes its data and its upper half does not, and a later event on
+the line names the younger load.
 Two fence cases follow. In the first, a load between two fences is named
 while the older fence is incomplete and not after it completes, though the
 younger fence is still incomplete. In the second, a fence is allocated in
@@ -576,7 +613,11 @@ them has completed. A third case fills every slot of a thread's list and
 completes the fences one at a time, with the load behind them named until
 the last one completes. The random traffic allocates fences and acquires on
 the SQ lane, completes them in order, and also sends completions of ops
-that order nothing. The bound checker
+that order nothing. It writes all eight snapshot slots, up to three in a
+cycle, and names the halves of the cycle's stage 4 writes on the stage 4
+lanes. The run fails unless every slot was captured, searched and hit, and
+unless halves without data were left out of a capture and moved in the
+following cycle. The bound checker
 (``lk_lq_chk``) asserts ring consistency, that no entry is lost or held
 twice between the free list and the rings, that a commit names the ring
 head, that each thread's kill covers exactly its own entries and lanes in

@@ -240,9 +240,10 @@ Fences
 A fence released in cycle ``r`` becomes the thread's pending fence in
 ``r+1``. Every store of the thread in the store buffer is then older than
 the fence, because the core commits nothing younger before the fence
-completes. The fence completes when the thread holds no entry and
-``dis_probe_pending`` of the thread is low. All fence kinds are treated as
-rw,rw. Its ordered completion carries data 0.
+completes. The fence has performed once the thread holds no entry. It is
+then reported to the LQ and completes after the line searches it waits for
+(see `Ordered completion`_). All fence kinds are treated as rw,rw. Its
+ordered completion carries data 0.
 
 The epoch field is still kept and checked, so that drain order stays right
 if the core ever commits past a fence. Two epoch bits cover the at most two
@@ -278,8 +279,9 @@ WORD operations use the 32 bits at the access's address and leave the other
 half of the doubleword unchanged. MIN and MAX compare signed, MINU and MAXU
 unsigned. An atomic without a write sends a write request with no banks,
 which only ends the lock. The ordered completion is sent after the write is
-done, and for an acquire (aq) only while ``dis_probe_pending`` of the thread
-is low. The entry is freed and reported on ``sb_drain_*`` like a store.
+done, and an acquire (aq) has performed at that point and waits for its line
+searches as a fence does. The entry is freed and reported on ``sb_drain_*``
+like a store.
 
 Reservation
 ~~~~~~~~~~~
@@ -317,6 +319,18 @@ delay drains of either thread to the line, which lock it as usual.
 Ordered completion
 ------------------
 
+A fence or acquire that has performed is reported to the LQ on
+``ord_performed_*``, one op per cycle with the threads alternating, so that
+line events from then on take their snapshots without the op's ordering. In the
+cycle that decides the report we record the probe queue entries of the
+thread that are busy (``dis_probe_busy``), including those of events in that
+cycle, because their snapshots were taken while the op still ordered the
+thread's younger loads. The op completes once each of those entries has
+reported its end on ``dis_probe_done``, or in the reporting cycle itself when
+none is busy. Later events never delay it, so the wait is bounded by the
+life of the entries that were busy, at most eight. Without that, a steady
+stream of events of the thread could hold a fence indefinitely.
+
 ``ord_*`` is a register. An atomic result has priority over fences, and the
 two threads' fences alternate. ``sb_order_busy`` of a thread is high from
 the cycle after the store buffer applies a fence or an atomic with aq
@@ -345,7 +359,8 @@ and instantiates one module for each section above:
    * - ``lk_sb_hold``
      - both threads' reservations and holds (``lk_sb_resv``) and the yields
    * - ``lk_sb_order``
-     - fence epochs and pending fences, ordered completion, order busy
+     - fence epochs and pending fences, performed reports, ordered completion,
+       order busy
    * - ``lk_sb_entry``
      - one entry
 
@@ -468,10 +483,19 @@ thread 0 in bit 0.
      - 1, 1, 8, 64
      - out
      - ordered completion, register
-   * - ``dis_probe_pending``
-     - 2
+   * - ``ord_performed_valid``, ``ord_performed_thread``, ``ord_performed_rob``
+     - 1, 1, 8
+     - out
+     - fence or acquire performed, to the LQ, register
+   * - ``dis_probe_busy``
+     - 2 x 8
      - in
-     - a line search of the thread is pending
+     - probe queue entry in use by the thread, or written in this cycle
+       (thread 0 entries in the low bits)
+   * - ``dis_probe_done``
+     - 8
+     - in
+     - the entry's search ended in the previous cycle
    * - ``sb_order_busy``
      - 2
      - out
@@ -546,7 +570,9 @@ The L1 model answers locks and writes after random delays with random
 readies, grants ownership in M or E after 3 to 30 cycles, marks lines
 leaving while a dirty snoop or eviction copies them, snoops and evicts lines
 that are neither locked nor held, makes outside writes to snooped lines, and
-raises random bank hints, probe queue stalls and pending line searches. A
+raises random bank hints and probe queue stalls. A model of the probe queue
+takes line events of each thread into its lowest free entry and keeps each
+busy for 2 to 24 cycles. A
 reference model written from this note keeps, per thread, the stores
 released and not yet written and the reservation, and checks:
 
@@ -555,9 +581,13 @@ released and not yet written and the reservation, and checks:
 - that a write goes only to a locked line in M that is not leaving,
 - the forwarding view every third cycle, and that every store is visible
   from the second cycle after its release until its write,
-- every ordered completion (fence after all older writes and with no
-  pending line search, LR and AMO values, SC results), ``sb_order_busy``,
-  the drained and line events,
+- every ordered completion (fence after all older writes, LR and AMO values,
+  SC results), ``sb_order_busy``, the drained and line events,
+- every performed report (only for a waiting fence after all older writes or
+  an acquire after its atomic, once per op, with its ROB id), that a fence or
+  acquire completes only after such a report and after every entry that was
+  busy for its thread in the reporting cycle has ended, and that it does not
+  wait more than six cycles after the last of them,
 - that a snoop waits for a hold at most 72 cycles and that no LR to a
   yielded line is requested.
 
@@ -580,7 +610,12 @@ phase the L1 model holds thread 0's ready low, as at its quota, while six
 stores of thread 0 wait for ownership, and four stores of thread 1 to
 unowned lines must get their requests taken and be written within 400
 cycles. In every cycle the model checks that a shown request follows a cycle
-in which its thread's ready was high. The phases go on with fences, LR/SC
+in which its thread's ready was high. The phases go on with fences, a
+search stream in which thread 0 has a new line event in every cycle with a
+free probe queue entry while six fences and three AMOs with aq of thread 0
+and six fences of thread 1 run (all nine ops of thread 0 must complete, at
+least one must wait for a search, and none may wait longer than 30 cycles
+after its report), LR/SC
 success, SC without a reservation, the sibling's store breaking a
 reservation, every AMO operation on a doubleword and on both words, an SC
 that succeeds because the hold keeps a snoop away, a hold expiring with a

@@ -543,6 +543,9 @@ module lk_lsu #(
   wire [B*LK_ROB_W-1:0] sb_fwd_rob;
   wire [B*B-1:0] sb_fwd_younger;
   wire [T-1:0] sb_order_busy;
+  wire ord_performed_valid;
+  wire [LK_TID_W-1:0] ord_performed_thread;
+  wire [LK_ROB_W-1:0] ord_performed_rob;
 
   // DATA TLB WIRES
   wire [LK_TLB_PORTS*LK_PA_W-1:0] tlb_pa_s2;
@@ -613,6 +616,7 @@ module lk_lsu #(
   wire [LK_LINE_W-1:0] lcam_line;
   wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
   wire [T-1:0] dis_probe_pending;
+  wire [T*LK_PROBE_QUEUE-1:0] dis_probe_busy;
   wire dis_viol_valid;
   wire [LK_TID_W-1:0] dis_viol_thread;
   wire [LK_ROB_W-1:0] dis_viol_rob;
@@ -630,7 +634,8 @@ module lk_lsu #(
   wire unused_outputs = ^{
     tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
     sb_lev_valid, sb_lev_thread, sb_lev_line,
-    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob
+    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob,
+    dis_probe_pending
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -898,9 +903,9 @@ module lk_lsu #(
       .alloc_lq_take    (alloc_lq_take),
       .alloc_sq_we      (alloc_sq_we),
       .fence_busy       (lq_fence_busy),
-      .ord_valid        (ord_valid),
-      .ord_thread       (ord_thread),
-      .ord_rob          (ord_rob),
+      .ord_valid        (ord_performed_valid),
+      .ord_thread       (ord_performed_thread),
+      .ord_rob          (ord_performed_rob),
       .s2_valid         (agu_s2_valid),
       .s2_lq            (agu_s2_lq),
       .s2_epoch         (agu_s2_epoch),
@@ -1191,6 +1196,7 @@ module lk_lsu #(
       .lcam_ld_rob        (lq_lcam_ld_rob),
       .lcam_ld_pc         (lq_lcam_ld_pc),
       .dis_probe_pending  (dis_probe_pending),
+      .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done),
       .kill_valid         (rpl_kill_valid),
       .kill_rob           (rpl_kill_rob),
@@ -1327,7 +1333,8 @@ module lk_lsu #(
       .sb_lev_thread        (sb_lev_thread),
       .sb_lev_line          (sb_lev_line),
       .dis_sb_ready         (dis_sb_ready),
-      .dis_probe_pending    (dis_probe_pending),
+      .dis_probe_busy       (dis_probe_busy),
+      .dis_probe_done       (dis_probe_done),
       .sb_drain_valid       (sb_drain_valid),
       .sb_drain_thread      (sb_drain_thread),
       .sb_drain_rob         (sb_drain_rob),
@@ -1343,6 +1350,9 @@ module lk_lsu #(
       .ord_thread           (ord_thread),
       .ord_rob              (ord_rob),
       .ord_data             (ord_data),
+      .ord_performed_valid  (ord_performed_valid),
+      .ord_performed_thread (ord_performed_thread),
+      .ord_performed_rob    (ord_performed_rob),
       .sb_order_busy        (sb_order_busy)
   );
 

@@ -191,7 +191,7 @@ class lk_rvwmo;
   //    of its store.
   // 7. A load younger than a completed FENCE, or than an LR, SC or AMO with aq,
   //    returns no entry older than the newest one that every read saw in the
-  //    cycle of that completion.
+  //    cycle that op performed (ready_cycle).
   // 8. Each half takes all its bytes from one source. HIT means both halves
   //    read the L1. FWD_SQ names the SQ entry of an older store of the thread
   //    that supplies a whole half by itself. FWD_SB means that committed stores
@@ -1263,7 +1263,7 @@ class lk_rvwmo;
   function void record_order(lk_rvwmo_op op);
     lk_rvwmo_order o = new();
     o.seq   = op.seq;
-    o.cycle = lk_cycle;
+    o.cycle = op.ready_cycle >= 0 ? op.ready_cycle : lk_cycle;
     orders[op.thread].push_back(o);
     if (orders[op.thread].size() > 8) void'(orders[op.thread].pop_front());
   endfunction

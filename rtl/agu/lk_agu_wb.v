@@ -275,14 +275,20 @@ module lk_agu_wb #(
   assign wb_rob = rob_s4;
 
   // LQ STAGE 4 WRITE
+  // The upper half of a split is written as executed only when the whole load takes its data.
+  // Its lower half's result is discarded on a replay, and the LQ must not count either half as
+  // read across it.
+  wire lower_failed = split_s4 && half_s4 && (lower_replay_q || lower_except_q);
+  wire lq_exec = half_exec && !lower_failed;
+
   assign agu_s4_valid = valid_s4;
   assign agu_s4_lq = lq_s4;
   assign agu_s4_epoch = epoch_s4;
   assign agu_s4_half = half_s4;
-  assign agu_s4_exec = half_exec;
-  assign agu_s4_fwd_sq = fwd_sq && half_exec;
+  assign agu_s4_exec = lq_exec;
+  assign agu_s4_fwd_sq = fwd_sq && lq_exec;
   assign agu_s4_fwd_rob = fwd_rob_s4;
-  assign agu_s4_fwd_sb = fwd_sb && half_exec;
+  assign agu_s4_fwd_sb = fwd_sb && lq_exec;
 
   // REPLAY INSERT
   assign ins_valid_s4 = final_access && load_replay;

@@ -64,6 +64,7 @@ module lk_dis #(
     lcam_ld_rob,
     lcam_ld_pc,
     dis_probe_pending,
+    dis_probe_busy,
     dis_probe_done,
 
     kill_valid,
@@ -165,6 +166,7 @@ module lk_dis #(
   input wire [RW-1:0] lcam_ld_rob;
   input wire [LK_PC_W-1:0] lcam_ld_pc;
   output wire [T-1:0] dis_probe_pending;
+  output wire [T*Q-1:0] dis_probe_busy;
   output wire [Q-1:0] dis_probe_done;
 
   input wire [T-1:0] kill_valid;
@@ -371,6 +373,7 @@ module lk_dis #(
       .dis_probe_replay_s3(dis_probe_replay_s3),
       .dis_probe_slot_s3  (dis_probe_slot_s3),
       .dis_probe_pending  (dis_probe_pending),
+      .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done)
   );
 

@@ -43,6 +43,7 @@ module lk_dis_queue #(
     dis_probe_slot_s3,
 
     dis_probe_pending,
+    dis_probe_busy,
     dis_probe_done
 );
 
@@ -104,6 +105,7 @@ module lk_dis_queue #(
   output reg [P*SLOT_W-1:0] dis_probe_slot_s3;
 
   output reg [T-1:0] dis_probe_pending;
+  output reg [T*Q-1:0] dis_probe_busy;  // thread 0 slots, then thread 1 slots
   output reg [Q-1:0] dis_probe_done;
 
   integer slot;
@@ -366,14 +368,17 @@ module lk_dis_queue #(
   end
 
   // PENDING SEARCHES
-  // An event of this cycle counts at once, because the store buffer decides a
-  // fence completion in the same cycle and would otherwise let a load that the
-  // fence ordered at the event commit before its search.
+  // An event of this cycle counts at once, because the store buffer decides a fence completion
+  // in the same cycle and would otherwise let a load that the fence ordered at the event commit
+  // before its search.
   always @(*) begin
     dis_probe_pending = {T{1'b0}};
+    dis_probe_busy = {T * Q{1'b0}};
     for (slot = 0; slot < Q; slot = slot + 1) begin
       if (valid_q[slot]) dis_probe_pending[thread_q[slot]] = 1'b1;
       if (lsnap_valid[slot]) dis_probe_pending[lsnap_thread[slot*LK_TID_W+:LK_TID_W]] = 1'b1;
+      if (valid_q[slot]) dis_probe_busy[thread_q[slot]*Q+slot] = 1'b1;
+      if (lsnap_valid[slot]) dis_probe_busy[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*Q+slot] = 1'b1;
     end
   end
 

@@ -119,32 +119,26 @@ module lk_dis_viol #(
 
   // CANDIDATES PER THREAD
   // A line result joins its thread's held one, and the older load stands for
-  // both. The store CAM result then competes with that load. The three ROB
-  // compares run side by side, because the result feeds the kill of every
-  // queue in the same cycle.
+  // both. A store violation takes its thread's report ahead of that load, and
+  // the line violation stays held unless the store's flush covers its load.
   reg [T-1:0] line_valid;
   reg [T-1:0] line_new;  // the line result stands for the thread's line violations
   reg [RW-1:0] line_rob[0:T-1];
   reg [LK_PC_W-1:0] line_pc[0:T-1];
   reg [Q-1:0] line_slots[0:T-1];
   reg [T-1:0] cand_valid;
-  reg [T-1:0] cand_store;
   reg [Q-1:0] result_hot;
   reg [T-1:0] result_mine;
   reg [T-1:0] store_mine;
-  reg store_over_result;
   reg [T-1:0] result_over_hold;
-  reg [T-1:0] store_over_hold;
 
   always @(*) begin
     result_hot = {Q{1'b0}};
     result_hot[result_slot] = 1'b1;
-    store_over_result = lk_rob_older(scam_ld_rob, lcam_ld_rob);
     for (thread = 0; thread < T; thread = thread + 1) begin
       result_mine[thread] = line_ok && result_thread == thread[LK_TID_W-1:0];
       store_mine[thread] = store_ok && store_thread == thread[LK_TID_W-1:0];
-      result_over_hold[thread] = lk_rob_older(lcam_ld_rob, hold_rob_q[thread]);
-      store_over_hold[thread] = lk_rob_older(scam_ld_rob, hold_rob_q[thread]);
+      result_over_hold[thread] = lk_rob_at_or_after(hold_rob_q[thread], lcam_ld_rob);
 
       line_new[thread] = result_mine[thread] && (!hold_valid_q[thread] || result_over_hold[thread]);
       line_valid[thread] = hold_valid_q[thread] || result_mine[thread];
@@ -153,8 +147,6 @@ module lk_dis_viol #(
       line_slots[thread] = (hold_valid_q[thread] ? hold_slots_q[thread] : {Q{1'b0}}) |
           (result_mine[thread] ? result_hot : {Q{1'b0}});
 
-      cand_store[thread] = store_mine[thread] && (!line_valid[thread] ||
-          (line_new[thread] ? store_over_result : store_over_hold[thread]));
       cand_valid[thread] = line_valid[thread] || store_mine[thread];
     end
   end
@@ -180,7 +172,6 @@ module lk_dis_viol #(
   // The report is one of four loads, each with its own select, so that the
   // thread choice comes last.
   reg [T-1:0] chosen_hot;
-  reg from_store;
   reg from_line;
   reg [T-1:0] from_hold;
 
@@ -188,29 +179,38 @@ module lk_dis_viol #(
     for (thread = 0; thread < T; thread = thread + 1) begin
       chosen_hot[thread] = (chosen == thread[LK_TID_W-1:0]);
     end
-    from_store = |cand_store;
-    from_line = !from_store && (|(chosen_hot & line_new));
-    from_hold = {T{!from_store}} & chosen_hot & ~line_new;
+    from_line = !store_ok && (|(chosen_hot & line_new));
+    from_hold = {T{!store_ok}} & chosen_hot & ~line_new;
 
-    dis_viol_rob = ({RW{from_store}} & scam_ld_rob) | ({RW{from_line}} & lcam_ld_rob);
-    dis_viol_pc = ({LK_PC_W{from_store}} & scam_ld_pc) | ({LK_PC_W{from_line}} & lcam_ld_pc);
+    dis_viol_rob = ({RW{store_ok}} & scam_ld_rob) | ({RW{from_line}} & lcam_ld_rob);
+    dis_viol_pc = ({LK_PC_W{store_ok}} & scam_ld_pc) | ({LK_PC_W{from_line}} & lcam_ld_pc);
     for (thread = 0; thread < T; thread = thread + 1) begin
       dis_viol_rob = dis_viol_rob | ({RW{from_hold[thread]}} & hold_rob_q[thread]);
       dis_viol_pc  = dis_viol_pc | ({LK_PC_W{from_hold[thread]}} & hold_pc_q[thread]);
     end
-    dis_viol_store = from_store;
+    dis_viol_store = store_ok;
   end
 
   // HOLD UPDATE AND FINISHED SEARCHES
-  // A search ends when its result is reported, when an older violation of its
-  // thread is reported, or when a kill removes the load it names.
+  // A search ends when its result is reported, when a reported violation of
+  // its thread flushes its load, or when a kill removes that load. The store
+  // compares against the line result and the held load run beside the merge.
+  reg store_covers_result;
+  reg [T-1:0] store_covers_hold;
+  reg [T-1:0] line_reported;
+  reg [T-1:0] line_covered_by_store;
   reg [T-1:0] hold_keep;
 
   always @(*) begin
+    store_covers_result = lk_rob_at_or_after(lcam_ld_rob, scam_ld_rob);
     line_done = (result_valid && !line_ok) ? result_hot : {Q{1'b0}};
     for (thread = 0; thread < T; thread = thread + 1) begin
-      hold_keep[thread] = line_valid[thread] &&
-          !(dis_viol_valid && chosen == thread[LK_TID_W-1:0]) &&
+      store_covers_hold[thread] = lk_rob_at_or_after(hold_rob_q[thread], scam_ld_rob);
+      line_reported[thread] = !store_ok && chosen_hot[thread];
+      line_covered_by_store[thread] = store_mine[thread] &&
+          (line_new[thread] ? store_covers_result : store_covers_hold[thread]);
+      hold_keep[thread] = line_valid[thread] && !line_reported[thread] &&
+          !line_covered_by_store[thread] &&
           !(kill_valid[thread] && lk_rob_at_or_after(line_rob[thread], kill_rob[thread*RW+:RW]));
       if (line_valid[thread] && !hold_keep[thread]) line_done = line_done | line_slots[thread];
     end

@@ -12,6 +12,11 @@ module lk_lq_lcam #(
     lsnap_pipe_valid,
     lsnap_pipe_lq,
     lsnap_pipe_half,
+    s4_valid,
+    s4_lq,
+    s4_epoch,
+    s4_half,
+    s4_exec,
 
     lcam_valid,
     lcam_slot,
@@ -20,6 +25,7 @@ module lk_lq_lcam #(
     alloc_hot,
     entry_live,
     entry_thread,
+    entry_epoch,
     entry_ordered,
     entry_split,
     entry_exec,
@@ -57,6 +63,11 @@ module lk_lq_lcam #(
   input wire [PIPE_LOADS-1:0] lsnap_pipe_valid;
   input wire [PIPE_LOADS*IW-1:0] lsnap_pipe_lq;
   input wire [PIPE_LOADS-1:0] lsnap_pipe_half;
+  input wire [LK_LD_PIPES-1:0] s4_valid;
+  input wire [LK_LD_PIPES*IW-1:0] s4_lq;
+  input wire [LK_LD_PIPES-1:0] s4_epoch;
+  input wire [LK_LD_PIPES-1:0] s4_half;
+  input wire [LK_LD_PIPES-1:0] s4_exec;
 
   input wire lcam_valid;
   input wire [SLOT_IW-1:0] lcam_slot;
@@ -65,6 +76,7 @@ module lk_lq_lcam #(
   input wire [N-1:0] alloc_hot;
   input wire [N-1:0] entry_live;
   input wire [N-1:0] entry_thread;
+  input wire [N-1:0] entry_epoch;
   input wire [N-1:0] entry_ordered;
   input wire [N-1:0] entry_split;
   input wire [2*N-1:0] entry_exec;
@@ -85,6 +97,52 @@ module lk_lq_lcam #(
   reg [2*N-1:0] unread_q[0:SLOTS-1];
   reg [N-1:0] ordered_q[0:SLOTS-1];
   reg [LK_TID_W-1:0] thread_q[0:SLOTS-1];
+  reg [SLOTS-1:0] fresh_q;  // captured in the previous cycle
+
+  integer thread;
+  integer entry;
+  integer load;
+  integer slot;
+  integer pipe;
+
+  // Stage 4 halves that take no data
+  // A named stage 3 half learns its outcome only in its stage 4, one cycle after the event. It
+  // is moved to the unread set of every slot captured in the previous cycle, and a stage 4 half
+  // is left out of the capture of its own cycle. The upper half of a split is written as
+  // executed only when the whole load took its data, so its failure discards the lower half too.
+  reg [2*N-1:0] no_data;
+
+  always @(*) begin
+    no_data = {2 * N{1'b0}};
+    for (pipe = 0; pipe < LK_LD_PIPES; pipe = pipe + 1)
+    for (entry = 0; entry < N; entry = entry + 1)
+    if (s4_valid[pipe] && !s4_exec[pipe] && s4_lq[pipe*IW+:IW] == entry[IW-1:0] &&
+        s4_epoch[pipe] == entry_epoch[entry]) begin
+      if (s4_half[pipe]) no_data[N+entry] = 1'b1;
+      no_data[entry] = 1'b1;
+    end
+  end
+
+  // Lower halves of split loads
+  // A lower half keeps its executed bit while its load replays for the upper half, so the bit
+  // counts only with the upper half executed or in stage 4 now. A lower half in stage 3 learns
+  // the load's outcome two cycles after the event, too late for the correction, so it counts as
+  // both read and not read.
+  reg [N-1:0] upper_s4;
+  reg [N-1:0] lower_s3;
+
+  always @(*) begin
+    upper_s4 = {N{1'b0}};
+    lower_s3 = {N{1'b0}};
+    for (load = 0; load < PIPE_LOADS; load = load + 1)
+    for (entry = 0; entry < N; entry = entry + 1)
+    if (lsnap_pipe_valid[load] && lsnap_pipe_lq[load*IW+:IW] == entry[IW-1:0]) begin
+      if (load >= LK_LD_PIPES && lsnap_pipe_half[load]) upper_s4[entry] = 1'b1;
+      if (load < LK_LD_PIPES && !lsnap_pipe_half[load]) lower_s3[entry] = entry_split[entry];
+    end
+  end
+
+  wire [N-1:0] lower_kept = ~entry_split | entry_exec[2*N-1:N] | upper_s4;
 
   // Sets of the event cycle, per thread
   // One event can snapshot both threads, so the sets of each thread are formed every cycle. A
@@ -95,24 +153,21 @@ module lk_lq_lcam #(
   reg [LK_THREADS*2*N-1:0] read_now;
   reg [LK_THREADS*2*N-1:0] unread_now;
   reg [LK_THREADS*N-1:0] ordered_now;
-  integer thread;
-  integer entry;
-  integer load;
-  integer slot;
 
   always @(*) begin
     for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
       for (entry = 0; entry < N; entry = entry + 1)
       mine[entry] = entry_live[entry] && entry_thread[entry] == thread[LK_TID_W-1:0];
-      read_thread = entry_exec & {mine, mine};
+      read_thread = entry_exec & {mine, mine & lower_kept};
       for (load = 0; load < PIPE_LOADS; load = load + 1)
       for (entry = 0; entry < N; entry = entry + 1)
       if (lsnap_pipe_valid[load] && lsnap_pipe_lq[load*IW+:IW] == entry[IW-1:0]) begin
         if (lsnap_pipe_half[load]) read_thread[N+entry] = mine[entry];
         else read_thread[entry] = mine[entry];
       end
+      read_thread = read_thread & ~no_data;
       read_now[thread*2*N+:2*N] = read_thread;
-      unread_now[thread*2*N+:2*N] = {mine, mine} & ~read_thread;
+      unread_now[thread*2*N+:2*N] = ({mine, mine} & ~read_thread) | {{N{1'b0}}, mine & lower_s3};
       ordered_now[thread*N+:N] = mine & entry_ordered;
     end
   end
@@ -120,6 +175,7 @@ module lk_lq_lcam #(
   // A reallocated entry leaves every slot, so a slot never speaks for a later load.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
+      fresh_q <= {SLOTS{1'b0}};
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         read_q[slot] <= {2 * N{1'b0}};
         unread_q[slot] <= {2 * N{1'b0}};
@@ -127,6 +183,7 @@ module lk_lq_lcam #(
         thread_q[slot] <= {LK_TID_W{1'b0}};
       end
     end else begin
+      fresh_q <= lsnap_valid;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         if (lsnap_valid[slot]) begin
           read_q[slot] <= read_now[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*2*N+:2*N] &
@@ -135,6 +192,10 @@ module lk_lq_lcam #(
               ~{alloc_hot, alloc_hot};
           ordered_q[slot] <= ordered_now[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*N+:N] & ~alloc_hot;
           thread_q[slot] <= lsnap_thread[slot*LK_TID_W+:LK_TID_W];
+        end else if (fresh_q[slot]) begin
+          read_q[slot] <= read_q[slot] & ~no_data & ~{alloc_hot, alloc_hot};
+          unread_q[slot] <= (unread_q[slot] | (read_q[slot] & no_data)) & ~{alloc_hot, alloc_hot};
+          ordered_q[slot] <= ordered_q[slot] & ~alloc_hot;
         end else begin
           read_q[slot] <= read_q[slot] & ~{alloc_hot, alloc_hot};
           unread_q[slot] <= unread_q[slot] & ~{alloc_hot, alloc_hot};

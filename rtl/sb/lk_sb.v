@@ -63,7 +63,8 @@ module lk_sb #(
     sb_lev_thread,
     sb_lev_line,
     dis_sb_ready,
-    dis_probe_pending,
+    dis_probe_busy,
+    dis_probe_done,
 
     sb_drain_valid,
     sb_drain_thread,
@@ -82,6 +83,9 @@ module lk_sb #(
     ord_thread,
     ord_rob,
     ord_data,
+    ord_performed_valid,
+    ord_performed_thread,
+    ord_performed_rob,
     sb_order_busy
 );
 
@@ -171,7 +175,8 @@ module lk_sb #(
   output wire [LK_TID_W-1:0] sb_lev_thread;
   output wire [LW-1:0] sb_lev_line;
   input wire dis_sb_ready;
-  input wire [LK_THREADS-1:0] dis_probe_pending;
+  input wire [LK_THREADS*LK_PROBE_QUEUE-1:0] dis_probe_busy;
+  input wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
 
   // DRAINED EVENT
   output wire sb_drain_valid;
@@ -193,6 +198,9 @@ module lk_sb #(
   output wire [LK_TID_W-1:0] ord_thread;
   output wire [LK_ROB_W-1:0] ord_rob;
   output wire [LK_XLEN-1:0] ord_data;
+  output wire ord_performed_valid;  // fence or acquire performed, to the LQ
+  output wire [LK_TID_W-1:0] ord_performed_thread;
+  output wire [LK_ROB_W-1:0] ord_performed_rob;
   output wire [LK_THREADS-1:0] sb_order_busy;
 
   genvar e;
@@ -563,31 +571,35 @@ module lk_sb #(
       .SQ_ENTRIES  (SQ_ENTRIES),
       .FLT_COUNTERS(FLT_COUNTERS)
   ) u_order (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .r1_valid         (r1_valid),
-      .r1_thread        (r1_thread),
-      .r1_fence         (r1_fence),
-      .r1_ordering      (r1_ordering),
-      .r1_rob           (r1_rob),
-      .ent_valid        (ent_valid),
-      .ent_thread       (ent_thread),
-      .ent_atomic       (ent_atomic),
-      .ent_aq           (ent_aq),
-      .amo_busy         (amo_busy),
-      .amo_result       (amo_result),
-      .amo_thread       (amo_thread),
-      .amo_aq           (amo_aq),
-      .amo_rob          (amo_rob),
-      .amo_value        (amo_value),
-      .amo_send         (amo_send),
-      .dis_probe_pending(dis_probe_pending),
-      .epoch            (epoch),
-      .ord_valid        (ord_valid),
-      .ord_thread       (ord_thread),
-      .ord_rob          (ord_rob),
-      .ord_data         (ord_data),
-      .sb_order_busy    (sb_order_busy)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .r1_valid            (r1_valid),
+      .r1_thread           (r1_thread),
+      .r1_fence            (r1_fence),
+      .r1_ordering         (r1_ordering),
+      .r1_rob              (r1_rob),
+      .ent_valid           (ent_valid),
+      .ent_thread          (ent_thread),
+      .ent_atomic          (ent_atomic),
+      .ent_aq              (ent_aq),
+      .amo_busy            (amo_busy),
+      .amo_result          (amo_result),
+      .amo_thread          (amo_thread),
+      .amo_aq              (amo_aq),
+      .amo_rob             (amo_rob),
+      .amo_value           (amo_value),
+      .amo_send            (amo_send),
+      .dis_probe_busy      (dis_probe_busy),
+      .dis_probe_done      (dis_probe_done),
+      .epoch               (epoch),
+      .ord_valid           (ord_valid),
+      .ord_thread          (ord_thread),
+      .ord_rob             (ord_rob),
+      .ord_data            (ord_data),
+      .ord_performed_valid (ord_performed_valid),
+      .ord_performed_thread(ord_performed_thread),
+      .ord_performed_rob   (ord_performed_rob),
+      .sb_order_busy       (sb_order_busy)
   );
 
   // FORWARDING VIEW

@@ -26,13 +26,17 @@ module lk_sb_order #(
     amo_value,
     amo_send,
 
-    dis_probe_pending,
+    dis_probe_busy,
+    dis_probe_done,
     epoch,
 
     ord_valid,
     ord_thread,
     ord_rob,
     ord_data,
+    ord_performed_valid,
+    ord_performed_thread,
+    ord_performed_rob,
     sb_order_busy
 );
 
@@ -43,6 +47,7 @@ module lk_sb_order #(
 
   localparam SB_EPOCH_W = 2;
   localparam B = LK_SB_ENTRIES;
+  localparam Q = LK_PROBE_QUEUE;
 
   input wire clk;
   input wire rst_n;
@@ -69,7 +74,8 @@ module lk_sb_order #(
   input wire [LK_XLEN-1:0] amo_value;
   output wire amo_send;
 
-  input wire [LK_THREADS-1:0] dis_probe_pending;
+  input wire [LK_THREADS*Q-1:0] dis_probe_busy;  // thread 0 slots, then thread 1 slots
+  input wire [Q-1:0] dis_probe_done;
   output wire [LK_THREADS*SB_EPOCH_W-1:0] epoch;
 
   // ORDERED COMPLETION
@@ -77,6 +83,12 @@ module lk_sb_order #(
   output reg [LK_TID_W-1:0] ord_thread;
   output reg [LK_ROB_W-1:0] ord_rob;
   output reg [LK_XLEN-1:0] ord_data;
+
+  // ORDERING OP PERFORMED
+  output reg ord_performed_valid;
+  output reg [LK_TID_W-1:0] ord_performed_thread;
+  output reg [LK_ROB_W-1:0] ord_performed_rob;
+
   output reg [LK_THREADS-1:0] sb_order_busy;
 
   integer i;
@@ -113,21 +125,79 @@ module lk_sb_order #(
     end
   endgenerate
 
+  // PERFORMED OPS
+  // A fence has performed once its thread has no store buffer entry, and an acquire once its
+  // atomic has a result. The op is then reported to the LQ on ord_performed_*, one per cycle, and
+  // its completion waits only for the line searches of the thread that are busy in that cycle,
+  // events of the cycle included. Later events take their snapshots after the LQ has dropped
+  // the op's ordering, so they cannot name a load that the op ordered, and a stream of them
+  // cannot hold the completion.
+  wire [LK_THREADS-1:0] fence_drained;
+  wire [LK_THREADS-1:0] acquire_done;
+  wire [LK_THREADS-1:0] performed = fence_drained | acquire_done;
+  wire [LK_THREADS-1:0] reported;  // on ord_performed_*, waiting for its searches
+  reg report_rr_q;
+  wire [LK_THREADS-1:0] to_report = performed & ~reported;
+  wire report_thread = (to_report[0] && to_report[1]) ? !report_rr_q : to_report[1];
+  wire [LK_THREADS-1:0] report_now = (|to_report) ? (report_thread ? 2'b10 : 2'b01) : 2'b00;
+  wire [LK_THREADS-1:0] searched;
+
+  generate
+    for (e = 0; e < LK_THREADS; e = e + 1) begin : g_report
+      localparam [LK_TID_W-1:0] THREAD = e;
+      wire [B-1:0] in_thread = (e == 0) ? ~ent_thread : ent_thread;
+      wire [Q-1:0] busy = dis_probe_busy[e*Q+:Q];
+      wire own_acquire = amo_aq && amo_thread == THREAD;
+      reg reported_q;
+      reg [Q-1:0] wait_q;  // searches the op waits for
+      wire [Q-1:0] wait_left = wait_q & ~dis_probe_done;
+
+      assign fence_drained[e] = fence_pending_q[e] && !(|(ent_valid & in_thread));
+      assign acquire_done[e] = amo_result && own_acquire;
+      assign reported[e] = reported_q;
+      assign searched[e] = (reported_q && !(|wait_left)) || (report_now[e] && !(|busy));
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          reported_q <= 1'b0;
+          wait_q <= {Q{1'b0}};
+        end else begin
+          if (report_now[e]) begin
+            reported_q <= 1'b1;
+            wait_q <= busy;
+          end else begin
+            wait_q <= wait_left;
+          end
+          if (fence_send[e] || (amo_send && own_acquire)) reported_q <= 1'b0;
+        end
+      end
+    end
+  endgenerate
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ord_performed_valid <= 1'b0;
+      report_rr_q <= 1'b0;
+    end else begin
+      ord_performed_valid <= |report_now;
+      if (|report_now) report_rr_q <= report_thread;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (|report_now) begin
+      ord_performed_thread <= report_thread;
+      ord_performed_rob <= fence_drained[report_thread] ? fence_rob_q[report_thread] : amo_rob;
+    end
+  end
+
   // ORDERED COMPLETION
   // An atomic result goes first. Fences of the two threads alternate.
   reg ord_rr_q;
   reg ord_ordering_q;
-  wire [LK_THREADS-1:0] fence_ready;
+  wire [LK_THREADS-1:0] fence_ready = fence_drained & searched;
 
-  generate
-    for (e = 0; e < LK_THREADS; e = e + 1) begin : g_fence
-      wire [B-1:0] in_thread = (e == 0) ? ~ent_thread : ent_thread;
-      assign fence_ready[e] = fence_pending_q[e] && !(|(ent_valid & in_thread)) &&
-          !dis_probe_pending[e];
-    end
-  endgenerate
-
-  assign amo_send = amo_result && !(amo_aq && dis_probe_pending[amo_thread]);
+  assign amo_send = amo_result && !(amo_aq && !searched[amo_thread]);
   wire fence_thread = (fence_ready[0] && fence_ready[1]) ? !ord_rr_q : fence_ready[1];
   wire fence_go = !amo_send && (|fence_ready);
   assign fence_send = fence_go ? (fence_thread ? 2'b10 : 2'b01) : 2'b00;

@@ -221,15 +221,18 @@ function automatic void add_load(int pipe, longint s1, int thread, logic [7:0] r
       };
       exp_flt[(base+2)*4+pipe] = '{id, thread, lq, epoch, half, h.pa[39:6]};
     end
+    // an upper half is executed only when the lower half took its data too
     exp_s4[(base+3)*4+pipe] = '{
         id,
         lq,
         epoch,
         half,
-        !h.except && !h.replay,
-        h.fwd_sq && !h.fwd_committed && !h.replay && !h.except,
+        !h.except && !h.replay && !(half && (lower.except || lower.replay)),
+        h.fwd_sq && !h.fwd_committed && !h.replay && !h.except &&
+            !(half && (lower.except || lower.replay)),
         h.fwd_rob,
-        (h.fwd_sb || h.fwd_committed) && !h.replay && !h.except,
+        (h.fwd_sb || h.fwd_committed) && !h.replay && !h.except &&
+            !(half && (lower.except || lower.replay)),
         h.hit
     };
   end

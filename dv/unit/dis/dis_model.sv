@@ -76,6 +76,7 @@ package dis_model_pkg;
     bit lev_ready;
     bit sb_ready;
     bit pending[THREADS];
+    bit busy[THREADS][SLOTS];
     bit done[SLOTS];
 
     bit viol_valid;
@@ -320,10 +321,13 @@ package dis_model_pkg;
         if (q_valid[s]) occupied++;
         else free_slots.push_back(s);
         if (q_valid[s]) out.pending[q_thread[s]] = 1;
+        if (q_valid[s]) out.busy[q_thread[s]][s] = 1;
         out.done[s] = done_prev[s];
       end
-      // an event of this cycle is pending at once
+      // an event of this cycle is pending and busy at once, in the slot it takes
       foreach (arr_thread[k]) out.pending[arr_thread[k]] = 1;
+      for (int k = 0; k < arr_thread.size() && k < free_slots.size(); k++)
+        out.busy[arr_thread[k]][free_slots[k]] = 1;
       if (arr_thread.size() > free_slots.size())
         errors.push_back($sformatf("%0d line events find %0d free probe queue entries",
                                    arr_thread.size(), free_slots.size()));
@@ -378,14 +382,13 @@ package dis_model_pkg;
         for (int s = 0; s < SLOTS; s++) l_slots[t][s] = h_valid[t] && h_slots[t][s];
         if (line_ok && r_thread == t) begin
           l_slots[t][r_slot] = 1;
-          if (!h_valid[t] || !at_or_after(in.lcam_ld_rob, h_rob[t])) begin
+          if (!h_valid[t] || at_or_after(h_rob[t], in.lcam_ld_rob)) begin
             l_rob[t] = in.lcam_ld_rob;
             l_pc[t]  = in.lcam_ld_pc;
           end
           l_valid[t] = 1;
         end
-        cand_store[t] = store_ok && s5_thread == t &&
-            (!l_valid[t] || !at_or_after(in.scam_ld_rob, l_rob[t]));
+        cand_store[t] = store_ok && s5_thread == t;
         cand[t] = l_valid[t] || (store_ok && s5_thread == t);
         cand_rob[t] = cand_store[t] ? in.scam_ld_rob : l_rob[t];
         cand_pc[t] = cand_store[t] ? in.scam_ld_pc : l_pc[t];
@@ -406,7 +409,9 @@ package dis_model_pkg;
         if (!store_ok && cand[0] && cand[1]) rr = !chosen;
       end
       for (int t = 0; t < THREADS; t++) begin
-        bit reported = out.viol_valid && chosen == t;
+        // a store report of the thread keeps the line violation of an older load
+        bit reported = out.viol_valid && chosen == t &&
+            (!cand_store[t] || at_or_after(l_rob[t], in.scam_ld_rob));
         bit killed = in.kill_valid[t] && at_or_after(l_rob[t], in.kill_rob[t]);
         if (l_valid[t] && (reported || killed)) begin
           for (int s = 0; s < SLOTS; s++) if (l_slots[t][s]) finish[s] = 1;

@@ -235,7 +235,6 @@ module dis_ref #(
   bit [7:0] kill_rob_q[2];
   bit owed[2];
 
-  int strict = 0;
   longint cycle = 0;
   int reports = 0;
   int mismatches = 0;
@@ -558,15 +557,11 @@ module dis_ref #(
     end
 
     // VIOLATION CHOICE
-    // The note lets a store violation win only over a younger line load,
-    // and a store and a line search naming one load report the line search
-    // with the store flag low. The interface has the store check go first
-    // and the line search report later while its load is live, which we
-    // check only with +REF_STRICT=1.
+    // The interface has the store check go first, and the line search
+    // report later while its load is live.
     for (int t = 0; t < 2; t++) begin
       lh[t] = merge(line_cand[t], held[t]);
-      cand_store[t] = store_cand && s5_thread == t &&
-          (strict || !lh[t].valid || older(scam_ld_rob, lh[t].rob));
+      cand_store[t] = store_cand && s5_thread == t;
       cand[t] = lh[t].valid || (store_cand && s5_thread == t);
       cand_rob[t] = cand_store[t] ? scam_ld_rob : lh[t].rob;
       cand_pc[t] = cand_store[t] ? scam_ld_pc : lh[t].pc;
@@ -762,8 +757,6 @@ module dis_ref #(
     end
     live = 1;
   endtask
-
-  initial if (!$value$plusargs("REF_STRICT=%d", strict)) strict = 0;
 
   always @(negedge clk) begin
     #1;

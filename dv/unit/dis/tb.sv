@@ -78,6 +78,7 @@ module tb;
   logic [7:0] lcam_ld_rob;
   logic [47:0] lcam_ld_pc;
   wire [1:0] dis_probe_pending;
+  wire [2*LK_PROBE_QUEUE-1:0] dis_probe_busy;
   wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
   logic [1:0] kill_valid;
   logic [15:0] kill_rob;
@@ -153,6 +154,7 @@ module tb;
       .lcam_ld_rob        (lcam_ld_rob),
       .lcam_ld_pc         (lcam_ld_pc),
       .dis_probe_pending  (dis_probe_pending),
+      .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done),
       .kill_valid         (kill_valid),
       .kill_rob           (kill_rob),
@@ -592,6 +594,10 @@ module tb;
     for (int t = 0; t < 2; t++) begin
       if (dis_probe_pending[t] !== out.pending[t])
         fail($sformatf("thread %0d pending %b, model %b", t, dis_probe_pending[t], out.pending[t]));
+      for (int s = 0; s < LK_PROBE_QUEUE; s++)
+      if (dis_probe_busy[t*LK_PROBE_QUEUE+s] !== out.busy[t][s])
+        fail($sformatf("thread %0d slot %0d busy %b, model %b", t, s,
+                       dis_probe_busy[t*LK_PROBE_QUEUE+s], out.busy[t][s]));
       if (dis_flt_mode[t] !== out.mode[t])
         fail($sformatf("thread %0d full-search mode %b, model %b", t, dis_flt_mode[t],
                        out.mode[t]));
@@ -881,7 +887,7 @@ module tb;
     reg_full_search = 2'b11;
     for (int k = 0; k < 200; k++) begin
       finish_cycle(0);
-      if (k > 8 && dcq.size() == 0 && !req_valid && !sbw_next && dis_probe_pending == 2'b00 &&
+      if (k > 8 && dcq.size() == 0 && !req_valid && !sbw_next && dis_probe_busy == '0 &&
           !scam_asked && !lcam_asked && dut.u_viol.hold_valid_q == 2'b00)
         break;
     end
@@ -935,17 +941,23 @@ module tb;
     if (dis_viol_valid !== 1'b0) fail("store violation reported twice");
     wait_quiet();
 
-    // a line event and a store of thread 0 meeting in one cycle: the older load wins
+    // a line event and a store of thread 0 meeting in one cycle: the store goes first, and
+    // the line violation follows unless the store's flush covers its load
     for (int older_line = 0; older_line < 2; older_line++) begin
       line_event_meets_store(line, 0, older_line ? base0 + 8'd2 : base0 + 8'd9, base0,
                              base0 + 8'd4);
-      if (dis_viol_valid !== 1'b1 || dis_viol_thread !== 1'b0 ||
-          dis_viol_rob !== (older_line ? base0 + 8'd2 : base0 + 8'd4) ||
-          dis_viol_store !== !older_line)
+      if (dis_viol_valid !== 1'b1 || dis_viol_thread !== 1'b0 || dis_viol_rob !== base0 + 8'd4 ||
+          dis_viol_store !== 1'b1)
         fail($sformatf("same-thread priority: rob %0d store %b", dis_viol_rob, dis_viol_store));
       forced_lcam_hit = 0;
       force_scam = 0;
       finish_cycle(0);
+      if (older_line) begin
+        if (dis_viol_valid !== 1'b1 || dis_viol_thread !== 1'b0 || dis_viol_rob !== base0 + 8'd2 ||
+            dis_viol_store !== 1'b0)
+          fail("held line violation of an older load not reported after the store's");
+        finish_cycle(0);
+      end
       if (dis_viol_valid !== 1'b0) fail("covered violation reported later");
       wait_quiet();
     end

@@ -2,7 +2,7 @@ package lq_model_pkg;
 
   localparam int ROB_W = 8;
   localparam int WORD_W = 37;
-  localparam int SLOTS = 4;
+  localparam int SLOTS = 8;
 
   typedef enum int {
     FREE,
@@ -233,13 +233,22 @@ package lq_model_pkg;
     endfunction
 
     // The pipes name the loads in stage 3, and those in stage 4 before their executed bit is
-    // set. Every other half of the thread, stage 2 included, has not read.
+    // set. Every other half of the thread, stage 2 included, has not read, and so has a half
+    // whose stage 4 in the event cycle takes no data (no_data). The executed lower half of a
+    // split load has read only with its upper half executed or in stage 4, and a split load's
+    // lower half in stage 3 counts both as read and as not read.
     function void capture(int slot, bit thread, bit pipe_valid[4], int pipe_lq[4],
-                          bit pipe_half[4]);
+                          bit pipe_half[4], bit no_data[2][]);
+      bit upper_s4[] = new[n];
+      bit lower_s3[] = new[n];
+      for (int k = 0; k < 4; k++) begin
+        if (pipe_valid[k] && k >= 2 && pipe_half[k]) upper_s4[pipe_lq[k]] = 1;
+        if (pipe_valid[k] && k < 2 && !pipe_half[k] && e[pipe_lq[k]].split) lower_s3[pipe_lq[k]] = 1;
+      end
       snap_thread[slot] = thread;
       for (int i = 0; i < n; i++) begin
         bit mine = live(i) && e[i].thread == thread;
-        snap_read[slot][0][i] = mine && e[i].exec[0];
+        snap_read[slot][0][i] = mine && e[i].exec[0] && (!e[i].split || e[i].exec[1] || upper_s4[i]);
         snap_read[slot][1][i] = mine && e[i].exec[1];
         snap_ordered[slot][i] = mine && ordered(i);
       end
@@ -248,9 +257,24 @@ package lq_model_pkg;
         snap_read[slot][pipe_half[k]][pipe_lq[k]] = 1;
       for (int i = 0; i < n; i++) begin
         bit mine = live(i) && e[i].thread == thread;
-        snap_unread[slot][0][i] = mine && !snap_read[slot][0][i];
+        for (int h = 0; h < 2; h++) if (no_data[h][i]) snap_read[slot][h][i] = 0;
+        snap_unread[slot][0][i] = mine && (!snap_read[slot][0][i] || lower_s3[i]);
         snap_unread[slot][1][i] = mine && !snap_read[slot][1][i];
       end
+    endfunction
+
+    // A half named in stage 3 at the event learns its outcome in its stage 4, in the next
+    // cycle. If it takes no data there, the slot counts it as not read. Returns the halves moved.
+    function int correct(int slot, bit no_data[2][]);
+      int moved = 0;
+      for (int i = 0; i < n; i++)
+      for (int h = 0; h < 2; h++)
+      if (no_data[h][i] && snap_read[slot][h][i]) begin
+        snap_read[slot][h][i] = 0;
+        snap_unread[slot][h][i] = 1;
+        moved++;
+      end
+      return moved;
     endfunction
 
     function void clear_snapshots(int i);

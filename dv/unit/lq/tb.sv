@@ -88,11 +88,11 @@ module tb;
   wire [IW-1:0] scam_lq;
   wire [7:0] scam_ld_rob;
   wire [47:0] scam_ld_pc;
-  logic [3:0] lsnap_valid, lsnap_thread;
+  logic [7:0] lsnap_valid, lsnap_thread;
   logic [3:0] lsnap_pipe_valid, lsnap_pipe_half;
   logic [4*IW-1:0] lsnap_pipe_lq;
   logic lcam_valid;
-  logic [1:0] lcam_slot;
+  logic [2:0] lcam_slot;
   logic [33:0] lcam_line;
   wire lcam_hit, lcam_thread;
   wire [IW-1:0] lcam_lq;
@@ -241,6 +241,9 @@ module tb;
   int cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_commit_same;
   int cover_kill_order[2];
   int cover_order_done, cover_order_kill, cover_order_snap, cover_order_full;
+  int cover_slot_capture[8], cover_slot_search[8], cover_slot_hit[8];
+  int cover_no_data_capture, cover_no_data_fix;
+  logic [7:0] lsnap_valid_prev;
 
   task automatic fail(input string what);
     $error("%s", what);
@@ -404,9 +407,11 @@ module tb;
     end
     exp_lcam = lcam_valid ? m.line_cam(lcam_slot, lcam_line) : -1;
     exp_lcam_thread = m.snap_thread[lcam_slot];
+    if (lcam_valid) cover_slot_search[lcam_slot]++;
     if (exp_lcam >= 0) begin
       exp_lcam_entry = m.e[exp_lcam];
       cover_lcam_hit++;
+      cover_slot_hit[lcam_slot]++;
     end
 
     // Flush kills, each thread by its own kill
@@ -484,18 +489,39 @@ module tb;
       end else if (kill[m.rei_lq]) m.rei_valid = 0;
     end
 
-    // Snapshot capture, taken from the state of this cycle
-    if (lsnap_valid != 0) begin
+    // Snapshot capture, taken from the state of this cycle. A half whose stage 4 takes no data
+    // in this cycle counts as not read in the slots captured now and in the previous cycle.
+    begin
+      bit no_data[2][];
       bit pv[4];
       int pl[4];
       bit ph[4];
+      no_data[0] = new[N];
+      no_data[1] = new[N];
+      for (int p = 0; p < 2; p++)
+      if (s4_valid[p] && !s4_exec[p] && s4_epoch[p] == m.e[s4_lq[p*IW+:IW]].epoch) begin
+        // an upper half without data discards its load's lower half too
+        no_data[s4_half[p]][s4_lq[p*IW+:IW]] = 1;
+        no_data[0][s4_lq[p*IW+:IW]] = 1;
+      end
       for (int k = 0; k < 4; k++) begin
         pv[k] = lsnap_pipe_valid[k];
         pl[k] = lsnap_pipe_lq[k*IW+:IW];
         ph[k] = lsnap_pipe_half[k];
       end
-      for (int slot = 0; slot < 4; slot++)
-      if (lsnap_valid[slot]) m.capture(slot, lsnap_thread[slot], pv, pl, ph);
+      for (int slot = 0; slot < 8; slot++) begin
+        if (lsnap_valid[slot]) begin
+          for (int k = 0; k < 4; k++)
+          if (pv[k] && no_data[ph[k]][pl[k]] && m.live(pl[k]) &&
+              m.e[pl[k]].thread == lsnap_thread[slot])
+            cover_no_data_capture++;
+          m.capture(slot, lsnap_thread[slot], pv, pl, ph, no_data);
+          cover_slot_capture[slot]++;
+        end else if (lsnap_valid_prev[slot]) begin
+          cover_no_data_fix += m.correct(slot, no_data);
+        end
+      end
+      lsnap_valid_prev = lsnap_valid;
     end
 
     // Entry updates of live entries
@@ -897,9 +923,9 @@ module tb;
     end
     if ($urandom_range(0, 99) < 10) begin
       // Up to three slots in one cycle, each for either thread
-      lsnap_valid = 4'($urandom_range(1, 15));
-      if (lsnap_valid == 4'hf) lsnap_valid[$urandom_range(0, 3)] = 1'b0;
-      lsnap_thread = 4'($urandom_range(0, 15));
+      lsnap_valid = 0;
+      repeat ($urandom_range(1, 3)) lsnap_valid[$urandom_range(0, 7)] = 1'b1;
+      lsnap_thread = 8'($urandom_range(0, 255));
       for (int k = 0; k < 4; k++) begin
         int i = random_live();
         bit half = $urandom_range(0, 1);
@@ -908,11 +934,17 @@ module tb;
           lsnap_pipe_lq[k*IW+:IW] = i;
           lsnap_pipe_half[k] = half;
         end
+        // a stage 4 lane names the half on the pipe's stage 4 write, as the pipes do
+        if (k >= 2 && s4_valid[k-2] && $urandom_range(0, 1) == 0) begin
+          lsnap_pipe_valid[k] = 1;
+          lsnap_pipe_lq[k*IW+:IW] = s4_lq[(k-2)*IW+:IW];
+          lsnap_pipe_half[k] = s4_half[k-2];
+        end
       end
     end
     if ($urandom_range(0, 99) < 30) begin
       lcam_valid = 1;
-      lcam_slot = $urandom_range(0, 3);
+      lcam_slot = $urandom_range(0, 7);
       lcam_line = pool_word() >> 3;
     end
   endtask
@@ -931,6 +963,7 @@ module tb;
     exp_free = '0;
     exp_scam = -1;
     exp_lcam = -1;
+    lsnap_valid_prev = 0;
     rst_n = 1;
   endtask
 
@@ -1287,7 +1320,7 @@ module tb;
   endtask
 
   task automatic put_snapshot(input int slot);
-    lsnap_valid = 4'(1 << slot);
+    lsnap_valid = 8'(1 << slot);
     lsnap_thread = 0;
   endtask
 
@@ -1300,7 +1333,7 @@ module tb;
 
   task automatic put_search(input int slot, input bit [33:0] line);
     lcam_valid = 1;
-    lcam_slot = 2'(slot);
+    lcam_slot = 3'(slot);
     lcam_line = line;
   endtask
 
@@ -1557,6 +1590,108 @@ module tb;
     step();
   endtask
 
+  // Load 0x51 has read line 0x4000 when a sibling write lands with the older load 0x50 of the
+  // same line in stage 3. 0x50 takes no data in its stage 4 one cycle later, with a second event
+  // on the line, so it reads the new data after both events and 0x51 is named by both searches.
+  task automatic case_replay_in_event();
+    case_start(2);
+    put_alloc(0, 0, 8'h50);
+    put_alloc(1, 1, 8'h51);
+    step();
+    put_s2(0, 1, LINE_4000);
+    step();
+    step();
+    put_s4(0, 1, 1);
+    step();
+    put_s2(1, 0, LINE_4000);
+    step();
+    // lq 0 in stage 3 of pipe 1, first event
+    put_pipe_load(1, 0);
+    put_snapshot(4);
+    step();
+    // lq 0 in stage 4 without data, second event
+    put_s4(1, 0, 0);
+    put_pipe_load(3, 0);
+    put_snapshot(5);
+    step();
+    put_search(4, LINE_4000);
+    step();
+    expect_search("replay_in_event stage 3", 1, 8'h51);
+    put_search(5, LINE_4000);
+    step();
+    expect_search("replay_in_event stage 4", 1, 8'h51);
+    step();
+  endtask
+
+  // As above, but 0x54 takes its data in stage 4, so it read the old data in stage 3 at the
+  // first event. Neither search names 0x55.
+  task automatic case_read_in_event();
+    case_start(2);
+    put_alloc(0, 0, 8'h54);
+    put_alloc(1, 1, 8'h55);
+    step();
+    put_s2(0, 1, LINE_4000);
+    step();
+    step();
+    put_s4(0, 1, 1);
+    step();
+    put_s2(0, 0, LINE_4000);
+    step();
+    put_pipe_load(0, 0);
+    put_snapshot(6);
+    step();
+    put_s4(0, 0, 1);
+    put_pipe_load(2, 0);
+    put_snapshot(7);
+    step();
+    put_search(6, LINE_4000);
+    step();
+    expect_search("read_in_event stage 3", -1, 0);
+    put_search(7, LINE_4000);
+    step();
+    expect_search("read_in_event stage 4", -1, 0);
+    put_commit(0, 8'h54);
+    put_commit(1, 8'h55);
+    step();
+  endtask
+
+  // Split load 0x58 has its lower half on line 0x1000 and its upper half on the next line. Its
+  // lower half takes its data and its upper half does not, so the load is issued again and
+  // only its lower half's executed bit is left. Load 0x59 has read line 0x1000. At a later
+  // event on that line 0x58 has not read, and the search names 0x59.
+  task automatic case_split_replay();
+    case_start(2);
+    put_alloc(0, 0, 8'h58);
+    put_alloc(1, 1, 8'h59);
+    step();
+    put_s2(0, 1, LINE_1000);
+    step();
+    step();
+    put_s4(0, 1, 1);
+    step();
+    put_s2(1, 0, LINE_1000);
+    s2_word[37+:37] = {LINE_1000, 3'd7};
+    s2_split[1] = 1;
+    step();
+    put_s2(1, 0, 34'(LINE_1000 + 1));
+    s2_half[1] = 1;
+    s2_split[1] = 1;
+    step();
+    put_s4(1, 0, 1);
+    step();
+    put_s4(1, 0, 0);
+    s4_half[1] = 1;
+    step();
+    step();
+    put_snapshot(3);
+    step();
+    step();
+    put_search(3, LINE_1000);
+    step();
+    expect_search("split_replay", 1, 8'h59);
+    step();
+  endtask
+
   // Fence 0x40, load 0x41 on line 0x4000, fence 0x42. The load is ordered only until 0x40
   // completes, whatever 0x42 does.
   task automatic case_fence_between();
@@ -1714,6 +1849,9 @@ module tb;
     case_probe_stage2();
     case_probe_other_line();
     case_stage3_read();
+    case_replay_in_event();
+    case_read_in_event();
+    case_split_replay();
     case_fence_between();
     case_fence_stream();
     case_fence_full();
@@ -1740,6 +1878,16 @@ module tb;
              cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_order[0],
              cover_kill_order[1], cover_kill_commit_same);
     $display("line search cases: %0d named, %0d clear", cover_case_hit, cover_case_clear);
+    $display("halves without data: %0d left out at capture, %0d moved a cycle later",
+             cover_no_data_capture, cover_no_data_fix);
+    for (int slot = 0; slot < 8; slot++) begin
+      $display("slot %0d: %0d captures, %0d searches, %0d hits", slot, cover_slot_capture[slot],
+               cover_slot_search[slot], cover_slot_hit[slot]);
+      if (cover_slot_capture[slot] == 0 || cover_slot_search[slot] == 0 || cover_slot_hit[slot] == 0)
+        fail($sformatf("snapshot slot %0d was never captured, searched and hit", slot));
+    end
+    if (cover_no_data_capture == 0 || cover_no_data_fix == 0)
+      fail("no half without data was taken out of a snapshot");
     $display("fences and acquires: %0d completed (%0d in a snapshot cycle), %0d killed, %0d full lists",
              cover_order_done, cover_order_snap, cover_order_kill, cover_order_full);
     if (cover_scam_hit == 0 || cover_lcam_hit == 0 || cover_walk == 0 || cover_rei == 0 ||

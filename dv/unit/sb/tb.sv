@@ -17,6 +17,10 @@ module tb;
   localparam int STEADY_WRITE_CYCLES = 2;
   localparam int STREAM_STORES = 200;  // per thread
   localparam int STREAM_PEAK_MAX = 12;
+  localparam int Q = LK_PROBE_QUEUE;
+  localparam int SEARCH_LIFE_MAX = 24;  // cycles a probe queue entry of the model stays busy
+  // a performed fence or acquire completes this many cycles after its last search at most
+  localparam int ORDER_SLACK = 6;
 
   localparam bit [1:0] RSP_GRANT = 2'd0;
   localparam bit [1:0] RSP_NOTOWN = 2'd1;
@@ -79,7 +83,8 @@ module tb;
   wire sb_lev_thread;
   wire [LW-1:0] sb_lev_line;
   logic dis_sb_ready;
-  logic [1:0] dis_probe_pending;
+  logic [2*Q-1:0] dis_probe_busy;
+  logic [Q-1:0] dis_probe_done;
   wire sb_drain_valid;
   wire sb_drain_thread;
   wire [7:0] sb_drain_rob;
@@ -95,6 +100,9 @@ module tb;
   wire ord_thread;
   wire [7:0] ord_rob;
   wire [63:0] ord_data;
+  wire ord_performed_valid;
+  wire ord_performed_thread;
+  wire [7:0] ord_performed_rob;
   wire [1:0] sb_order_busy;
 
   lk_sb #(
@@ -155,7 +163,8 @@ module tb;
       .sb_lev_thread        (sb_lev_thread),
       .sb_lev_line          (sb_lev_line),
       .dis_sb_ready         (dis_sb_ready),
-      .dis_probe_pending    (dis_probe_pending),
+      .dis_probe_busy       (dis_probe_busy),
+      .dis_probe_done       (dis_probe_done),
       .sb_drain_valid       (sb_drain_valid),
       .sb_drain_thread      (sb_drain_thread),
       .sb_drain_rob         (sb_drain_rob),
@@ -171,6 +180,9 @@ module tb;
       .ord_thread           (ord_thread),
       .ord_rob              (ord_rob),
       .ord_data             (ord_data),
+      .ord_performed_valid       (ord_performed_valid),
+      .ord_performed_thread      (ord_performed_thread),
+      .ord_performed_rob         (ord_performed_rob),
       .sb_order_busy        (sb_order_busy)
   );
 
@@ -278,7 +290,8 @@ module tb;
   int own_delay_max = 30;
   int snoop_rate = 2;  // percent per cycle
   int evict_rate = 1;
-  int probe_rate = 1;
+  int probe_rate = 1;  // percent per cycle and thread
+  bit [1:0] probe_stream = 2'b00;  // an event of the thread in every cycle with a free entry
   bit traffic_on = 1'b0;
   bit own_slow = 1'b0;  // the L1 takes an ownership request one cycle in ten
   bit [1:0] own_blocked = 2'b00;  // the thread's ownership ready is held low, as at its quota
@@ -298,6 +311,24 @@ module tb;
   longint hold_start[2];
   int yields_seen = 0;
   int snoops_waited = 0;
+
+  // PROBE QUEUE MODEL
+  // Entries of the disambiguation unit's probe queue, each busy for a random number of cycles
+  // from its event cycle. done is high in the cycle after an entry ends.
+  bit slot_valid[Q];
+  bit slot_thread[Q];
+  int slot_life[Q];
+  bit [Q-1:0] slot_ending;
+
+  // Performed fences and acquires, and the searches each must wait for
+  bit report_seen[2];
+  bit [Q-1:0] report_wait[2];
+  longint report_cycle[2];
+  longint report_busy_cycle[2];  // last cycle with a search left to wait for
+  int reports_seen = 0;
+  int reports_waited = 0;  // reports with a busy search to wait for
+  int stream_completions = 0;
+  longint stream_wait_max = 0;
   bit expect_drain;
   bit expect_lev;
   bit [7:0] expect_drain_rob;
@@ -809,9 +840,45 @@ module tb;
     else if (expect_lev && (sb_lev_thread != expect_thread || sb_lev_line != expect_line))
       fail("line event fields");
 
+    // searches that ended in the cycle just past
+    for (int t = 0; t < 2; t++) if (report_seen[t]) report_wait[t] &= ~dis_probe_done;
+
+    if (ord_performed_valid) begin
+      int  t = ord_performed_thread;
+      op_t op = ord_op[t];
+      if (!ord_wait[t] || !(op.kind == LK_KIND_FENCE || op.aq))
+        fail($sformatf("performed op of thread %0d reported without a fence or acquire", t));
+      else if (report_seen[t]) fail($sformatf("op of thread %0d reported as performed twice", t));
+      else begin
+        if (ord_performed_rob != op.rob)
+          fail($sformatf("performed op rob %0h, expected %0h", ord_performed_rob, op.rob));
+        if (op.kind == LK_KIND_FENCE && pending[t].size() != 0)
+          fail("fence reported as performed before older stores were written");
+        if (op.kind != LK_KIND_FENCE && (!atomic_granted[t] || !atomic_written[t]))
+          fail("acquire reported as performed before its atomic executed");
+        report_seen[t] = 1'b1;
+        report_wait[t] = dis_probe_busy[t*Q+:Q];
+        report_cycle[t] = cycle;
+        report_busy_cycle[t] = cycle;
+        reports_seen++;
+        if (report_wait[t] != 0) reports_waited++;
+      end
+    end
+
     if (ord_valid) begin
       int  t = ord_thread;
       op_t op = ord_op[t];
+      if (ord_wait[t] && (op.kind == LK_KIND_FENCE || op.aq)) begin
+        if (!report_seen[t]) fail($sformatf("ordering op of thread %0d completed unreported", t));
+        else if (report_wait[t] != 0)
+          fail($sformatf("ordering op of thread %0d completed with searches %b still busy", t,
+                         report_wait[t]));
+        if (probe_stream[t]) begin
+          stream_completions++;
+          if (cycle - report_cycle[t] > stream_wait_max) stream_wait_max = cycle - report_cycle[t];
+        end
+        report_seen[t] = 1'b0;
+      end
       if (!ord_wait[t]) fail($sformatf("ordered completion of thread %0d with none pending", t));
       else begin
         if (ord_rob != op.rob)
@@ -819,7 +886,6 @@ module tb;
         if (op.kind == LK_KIND_FENCE) begin
           if (ord_data != 0) fail("fence completion data");
           if (pending[t].size() != 0) fail("fence completed before older stores were written");
-          if (dis_probe_pending[t]) fail("fence completed while a line search was pending");
         end else begin
           if (!atomic_granted[t] || !atomic_written[t]) fail("atomic completed before it executed");
           if (ord_data != atomic_value[t])
@@ -830,12 +896,19 @@ module tb;
                  ord_data,
                  atomic_value[t]
                  ));
-          if (op.aq && dis_probe_pending[t])
-            fail("acquire completed while a line search was pending");
           if (op.kind == LK_KIND_SC) last_sc_value[t] = ord_data;
         end
         ord_wait[t] = 1'b0;
       end
+    end
+
+    // The wait is bounded by the searches that were busy at the report.
+    for (int t = 0; t < 2; t++) begin
+      if (!report_seen[t]) continue;
+      if (report_wait[t] != 0) report_busy_cycle[t] = cycle;
+      else if (cycle - report_busy_cycle[t] > ORDER_SLACK)
+        fail($sformatf("ordering op of thread %0d still waits %0d cycles after its searches ended",
+                       t, cycle - report_busy_cycle[t]));
     end
 
     for (int t = 0; t < 2; t++) begin
@@ -997,12 +1070,36 @@ module tb;
     // hints
     dc_sb_bank_busy = $urandom & $urandom;
     dis_sb_ready = l1_steady || $urandom_range(15) != 0;
-    for (int t = 0; t < 2; t++) begin
-      if (dis_probe_pending[t]) dis_probe_pending[t] = $urandom_range(3) != 0;
-      else dis_probe_pending[t] = traffic_on && ($urandom_range(99) < probe_rate);
-    end
+    probe_queue_step();
 
     drive_release();
+  endtask
+
+  // Ends the entries that ended in the cycle just past, takes the lowest free entries for the
+  // events of the new cycle and shows them as busy at once.
+  task automatic probe_queue_step();
+    dis_probe_done = slot_ending;
+    for (int s = 0; s < Q; s++) if (slot_ending[s]) slot_valid[s] = 1'b0;
+    dis_probe_busy = '0;
+    for (int s = 0; s < Q; s++) if (slot_valid[s]) dis_probe_busy[slot_thread[s]*Q+s] = 1'b1;
+    for (int t = 0; t < 2; t++) begin
+      bit arrive = probe_stream[t] || (traffic_on && $urandom_range(99) < probe_rate);
+      int free = -1;
+      for (int s = Q - 1; s >= 0; s--) if (!slot_valid[s]) free = s;
+      if (arrive && free >= 0) begin
+        slot_valid[free] = 1'b1;
+        slot_thread[free] = t;
+        slot_life[free] = $urandom_range(2, SEARCH_LIFE_MAX);
+        dis_probe_busy[t*Q+free] = 1'b1;
+      end
+    end
+    for (int s = 0; s < Q; s++) begin
+      slot_ending[s] = 1'b0;
+      if (slot_valid[s]) begin
+        slot_life[s]--;
+        slot_ending[s] = slot_life[s] == 0;
+      end
+    end
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -1024,6 +1121,7 @@ module tb;
       pending[t].delete();
       ord_wait[t] = 1'b0;
       ord_block[t] = 1'b0;
+      report_seen[t] = 1'b0;
       resv_valid[t] = 1'b0;
       atomic_granted[t] = 1'b0;
       atomic_written[t] = 1'b0;
@@ -1059,7 +1157,10 @@ module tb;
     dc_sb_hold_snoop = 2'b00;
     dc_sb_lev_valid = 1'b0;
     dis_sb_ready = 1'b0;
-    dis_probe_pending = 2'b00;
+    dis_probe_busy = '0;
+    dis_probe_done = '0;
+    slot_ending = '0;
+    for (int s = 0; s < Q; s++) slot_valid[s] = 1'b0;
     lock_held_prev = 1'b0;
   endtask
 
@@ -1396,6 +1497,36 @@ module tb;
     own_delay_max = 30;
   endtask
 
+  // Every cycle with a free probe queue entry brings a line event of thread 0, so the thread
+  // always has a search in flight. Each fence and acquire must still complete once the searches
+  // that were busy when it performed have ended.
+  task automatic scenario_fence_stream();
+    bit [LW-1:0] line = line_of(frame_a, 36);
+    bit [LW-1:0] lines[$];
+    int completions = stream_completions;
+    int waited = reports_waited;
+    lines.push_back(line);
+    own_lines(lines);
+    probe_stream = 2'b01;
+    repeat (SEARCH_LIFE_MAX) @(negedge clk);
+    for (int k = 0; k < 6; k++) begin
+      push(0, make_store(0, line_of(frame_a, 37 + k), 8 * k, 3));
+      push(0, make_fence());
+      if (k % 2 == 1) push(0, make_atomic(LK_KIND_AMO, 0, 1'b1, line, k, 1'b0, 1'b1));
+      push(1, make_fence());
+    end
+    wait_idle(3000, "fences and acquires under a stream of line searches");
+    probe_stream = 2'b00;
+    if (stream_completions - completions != 9)
+      fail($sformatf("%0d of 9 ordering ops completed under the search stream",
+                     stream_completions - completions));
+    if (reports_waited == waited) fail("no ordering op waited for a search under the stream");
+    if (stream_wait_max > SEARCH_LIFE_MAX + ORDER_SLACK)
+      fail($sformatf("an ordering op waited %0d cycles under the search stream", stream_wait_max));
+    $display("fence stream: %0d ops completed, longest wait %0d cycles after performing",
+             stream_completions - completions, stream_wait_max);
+  endtask
+
   task automatic scenario_lr_sc();
     bit [LW-1:0] line = line_of(frame_a, 40);
     bit [LW-1:0] lines[$];
@@ -1523,6 +1654,7 @@ module tb;
     scenario_own_quota();
     scenario_stream();
     scenario_fence();
+    scenario_fence_stream();
     scenario_lr_sc();
     scenario_amo();
     scenario_hold();
