@@ -38,9 +38,9 @@ The top-level testbench drives `lk_lsu` through its ports only and checks every 
 | Load queue | `lk_lq` | `lq`, including the protocol-model line-search cases |
 | Store queue | `lk_sq` | `sq` at SQ 56, 24, 64 and 6 |
 | Forwarding network | `lk_fwd` | `fwd_directed`, and `fwd_ref` written independently from the unit note |
-| Disambiguation | `lk_dis` | `dis` at 512, 256 and 2,048 counters, against a reference filter model |
+| Disambiguation | `lk_dis` | `dis` at 512, 256 and 2,048 counters, against a reference model and a second one written independently from the unit note |
 | Memory dependence predictor | `lk_mdp` | `mdp`, against a reference model |
-| Replay queue and flush controller | `lk_rpl` | `rpl` |
+| Replay queue and flush controller | `lk_rpl` | `rpl`, against a reference model and a second one written independently from the unit note |
 | Committed store buffer | `lk_sb` | `sb`, with an L1 ownership model |
 | Data TLB | `lk_tlb` | `tlb_directed`, and `tlb_ref` written independently from the unit note |
 | L1 data cache | `lk_dc` | `dc_smoke`, and `dc` written independently, with an L2 directory model |
@@ -50,9 +50,9 @@ The top-level tests (`top` in dv/unit/tests.list, bench in dv/top/) are:
 
 | Test | What it runs |
 |---|---|
-| `top_smoke`, `top_random` | both threads with random delays, L2 back-pressure, snoops and outside writes, flushes, resets, Sv39 and Sv48 translation with every fault cause, fences and atomics, register reads, at the default sizes and at LQ 32 / SQ 24 and LQ 96 / SQ 64 |
+| `top_smoke`, `top_random` | both threads with random delays, L2 back-pressure, snoops and outside writes, hot lines and repeated load addresses, flushes, resets, Sv39 and Sv48 translation with every fault cause and level changes with accesses in flight, fences and atomics with a bound on their completion, register reads, at the default sizes and at LQ 32 / SQ 24 and LQ 96 / SQ 64 |
 | `top_reset` | resets in mid-traffic and an access of every port in the first cycle after reset |
-| `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples and the design review cases |
+| `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples, the design review cases, the exception matrix of the TLB paths (`dir_xcpt_*`, `dir_page_cross_*`), loads replaying in a line event's cycle (`dir_snap_*`) and ordered completions under a stream of line events (`dir_fence_*`) |
 | `top_trace` | memory streams of RV64 programs run in QEMU user mode, reissued out of order on both threads |
 | `top_mdp_train` | a store-load pair that violates until the predictor has trained, and keeps violating with the predictor disabled |
 | `top_perf`, `top_isolation`, `top_filter` | the measured targets below |
