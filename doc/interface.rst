@@ -506,6 +506,9 @@ Transaction                        Port activity
 ``level t0 priv=u sum=1 mxr=0``    ``xlat_*`` of the thread from c on. Levels
                                    not named keep their value, and ``satp=bare``
                                    or ``satp=table`` switches translation
+``sfence t0 va= asid=``            ``sfence_*`` for one cycle in c, with
+                                   ``sfence_va_valid`` and ``sfence_asid_valid``
+                                   set for the operands given
 ================================== ============================================
 
 A case file may also set up translation before the run, with lines that have
@@ -520,6 +523,17 @@ no cycle. The walker model then serves these tables:
   that VA with the fault.
 - ``walker lenient`` has the walker hand back reserved-bit and misaligned
   leaves as it finds them, so that the LSU's own leaf check raises the fault.
+  ``walker latency=60`` sets the cycles from a walk's acceptance to its
+  answer (12 unless given).
+
+A ``map`` or ``walkfault`` line led by a cycle rewrites the tables in that
+cycle, and a ``map`` line removes any walk fault of its entry. The walker
+reads the tables when it accepts a walk, so a page remapped during a walk is
+answered with the old leaf, and an entry already in the TLB stays until an
+SFENCE.VMA removes it. At each SFENCE.VMA and level change of a thread, the
+reference model moves the thread's loads that wait for a walk to the frame
+the tables give at that point, because the walk is then stale and they walk
+again.
 
 An expect line led by ``any`` or ``none`` instead of a cycle holds for the
 whole run. For ``wb``, ``stc`` and ``except`` lines it names the final pass of

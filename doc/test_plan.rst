@@ -148,8 +148,14 @@ dir_replay_credit        exists  the R6 sequence at LQ 32 and the default
 dir_fence_litmus         planned fenced store buffering with a sibling writer and an outside
                                  writer (R7)
 dir_acquire_amo          planned loads after ``amoswap.w.aq`` that ran ahead (R7)
-dir_sfence_walk          planned walker response delayed past SFENCE.VMA and past a satp
-                                 change (R8)
+dir_sfence_walk          exists  walker response delayed past SFENCE.VMA of each form and
+                                 past a change of SUM and of satp, with the page remapped
+                                 during the walk, so that only a second walk gives the
+                                 expected frame (R8)
+dir_sfence_other         exists  the sibling's SFENCE.VMA leaves the thread's open walk and
+                                 its entries alone
+dir_sfence_global        exists  the entries each SFENCE.VMA form removes, global pages kept
+                                 by an ASID fence with or without a VA
 dir_fwd_reuse            exists  the R9 sequence at SQ 24 and the default
 dir_drain_leaving        exists  a drain meets an eviction copy and a dirty snoop copy of its
                                  line (S1)
@@ -206,8 +212,6 @@ dir_alloc_limits  planned full queue, cap, miss cap, and the reservation held ag
 dir_snoop         planned a snoop meets an UPGRADE, a writeback buffer, a
                           read-modify-write and an LR hold. Both snoop kinds on every
                           line state
-dir_exceptions    planned a walker fault held for the thread's other waiting ops
-                          (the other exception cases are the dir_xcpt_* tests below)
 dir_atomics       planned LR, SC and every AMO operation at both sizes, aq and rl
 ================= ======= ============================================================
 
@@ -238,6 +242,13 @@ dir_page_cross_fault exists  a page-crossing load whose other page faults, with 
                              lower or upper half forwarded from an older store
 dir_page_cross_walk  exists  a page-crossing load whose other page walks while the
                              first half hits or forwards
+dir_fault_held       exists  a walker fault held for two loads and a store that shared
+                             the walk and for later ops of the page, not for the
+                             sibling, and dropped by an SFENCE.VMA and by a level
+                             change, after which a new walk decides
+dir_walk_flushed     exists  walks answered after their loads were flushed, one with a
+                             leaf and one with a fault, while a load of another page
+                             waits behind them
 ==================== ======= =========================================================
 
 Each counterexample of the protocol models is a case file in

@@ -6,6 +6,7 @@ class lk_case_xlat;
   lk_xlat_faults faults;
   bit [63:0] table_satp[2];
   bit has_table[2];
+  int relearned;  // loads given a new frame by a stale walk
 
   function new(lk_case script);
     this.script = script;
@@ -23,6 +24,8 @@ class lk_case_xlat;
 
   function void report();
     if (faults != null) faults.report();
+    if (relearned != 0)
+      $display("case xlat: %0d loads walked again into a remapped page", relearned);
   endfunction
 
   static function int level_of(string name);
@@ -35,7 +38,8 @@ class lk_case_xlat;
   // table tT sv39|sv48 asid=N
   // map tT va=VA (pa=PA [flags=F] | pte=PTE) [level=4k|2m|1g|512g]
   // walkfault tT va=VA access|page [level=...]
-  // walker lenient|strict
+  // walker [lenient|strict] [latency=N]
+  // A map or walkfault line led by a cycle rewrites the tables in that cycle.
   function string setup(string words[$]);
     string value;
     string odd;
@@ -43,9 +47,15 @@ class lk_case_xlat;
     int level = LK_PG_4K;
     bit [63:0] va;
     if (words[0] == "walker") begin
-      if (words.size() != 2 || !(words[1] inside {"lenient", "strict"}))
-        return "a walker line is walker lenient or strict";
-      ptw.check_leaf = words[1] == "strict";
+      odd = script.unknown_word(words, 1, '{"lenient", "strict"}, '{"latency"});
+      if (odd != "" || words.size() < 2)
+        return "a walker line is walker [lenient|strict] [latency=N]";
+      if (script.has_word(words, "lenient")) ptw.check_leaf = 0;
+      if (script.has_word(words, "strict")) ptw.check_leaf = 1;
+      if (script.field(words, "latency", value)) begin
+        if (script.number(value) == 0) return "the walker latency is at least 1";
+        ptw.latency = script.number(value);
+      end
       return "";
     end
 
@@ -89,6 +99,7 @@ class lk_case_xlat;
         return "a map line needs pa= or pte=";
       end
       ptw.map_pte(core.root[t], core.mode[t], va[47:0], level, pte);
+      ptw.pte_faults.delete(ptw.entry_addr(core.root[t], core.mode[t], va[47:0], level));
       return "";
     end
 
@@ -132,5 +143,47 @@ class lk_case_xlat;
       end
     end
     return "";
+  endfunction
+
+  // SFENCE.VMA LINES
+  // sfence tT [va=VA] [asid=N], driven in the line's cycle
+  function string sfence(string words[$]);
+    string value;
+    lk_sfence fence = new();
+    string odd = script.unknown_word(words, 1, '{"t0", "t1"}, '{"va", "asid"});
+    if (odd != "") return {"unknown word ", odd};
+    fence.thread   = script.thread_of(words);
+    fence.va_valid = script.field(words, "va", value);
+    if (fence.va_valid) fence.va = script.number(value);
+    fence.asid_valid = script.field(words, "asid", value);
+    if (fence.asid_valid) fence.asid = script.number(value);
+    core.sfences.push_back(fence);
+    return "";
+  endfunction
+
+  // STALE WALKS
+  // An SFENCE.VMA or a change of levels makes the thread's open walk stale, so
+  // the loads waiting for it walk again and take their frames from the tables
+  // as they stand now. The reference model learns those frames here. They
+  // differ from the frames of the issue cycle only where a case remapped the
+  // page during the walk.
+  function void relearn(int t, lk_op waiters[$]);
+    foreach (waiters[i]) begin
+      lk_op op = waiters[i];
+      bit [63:0] next_page = (op.va & ~64'hfff) + 64'h1000;
+      bit [39:0] pa;
+      bit [39:0] pa_next_page;
+      if (op.thread != t || op.final_wb || op.discarded || !core.translating(t)) continue;
+      if (!ptw.translate(core.root[t], core.mode[t], op.va[47:0], pa)) pa = 0;
+      if (!ptw.translate(core.root[t], core.mode[t], next_page[47:0], pa_next_page))
+        pa_next_page = 0;
+      if (pa == op.pa && pa_next_page == op.pa_next_page) continue;
+      $display("case %s: %s waits for a stale walk, frame 0x%0h becomes 0x%0h", script.name,
+               op.describe(), op.pa, pa);
+      op.pa = pa;
+      op.pa_next_page = pa_next_page;
+      core.model.load_addr(op.thread, op.rob, op.va, op.pa, op.pa_next_page, op.size, op.sign);
+      relearned++;
+    end
   endfunction
 endclass

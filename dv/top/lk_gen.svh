@@ -467,11 +467,15 @@ class lk_case;
   bit [33:0] snoop_lines[$];  // every snoop taken, in order
   longint snoop_answers[$];  // cycle of the answer of each, in the same order
   longint completions[bit [8:0]][$];  // {thread, ROB id}: ordered completion cycles
+  lk_op walk_waiters[$];  // loads whose latest pass replayed for a TLB miss
+  bit show_ports;  // print the port events of the run (+CASE_PORTS=1)
 
   function new(string name, lk_mem mem, lk_l2_model l2);
+    int given;
     this.name = name;
     this.mem  = mem;
     this.l2   = l2;
+    if ($value$plusargs("CASE_PORTS=%d", given)) show_ports = given != 0;
   endfunction
 
   function void fail(string message);
@@ -647,11 +651,13 @@ class lk_case;
       event_.verb  = words[0];
       event_.words = words;
       if (!is_expect && !(event_.verb inside {"alloc", "issue", "commit", "flush", "snoop", "reg",
-                                               "l2", "write", "level"})) begin
+                                               "l2", "write", "level", "sfence", "map",
+                                               "walkfault"})) begin
         fail($sformatf("line %0d: unknown transaction: %s", line_number, line));
         continue;
       end
-      if (event_.verb == "level" && xlat == null) xlat = new(this);
+      if (!is_expect && event_.verb inside {"level", "sfence", "map", "walkfault"} && xlat == null)
+        xlat = new(this);
       if (is_expect && !expect_words_known(event_)) continue;
       if (is_expect) expects.push_back(event_);
       else events.push_back(event_);
@@ -778,6 +784,7 @@ class lk_case;
     string problem = xlat.level(e.words);
     e.done = 1;
     if (problem != "") fail($sformatf("line %0d: %s: %s", e.number, problem, e.line));
+    else xlat.relearn(thread_of(e.words), walk_waiters);
   endfunction
 
   // Hands ops to the core in alloc order, and sends the snoops and register
@@ -812,6 +819,15 @@ class lk_case;
         if (field(e.words, "mask", value)) mask = number(value);
         if (field(e.words, "pa", value)) l2.directed_write(40'(number(value)) & ~40'h7, mask, data);
         else fail($sformatf("line %0d: a write needs pa=: %s", e.number, e.line));
+      end else if (e.verb == "sfence") begin
+        string problem = xlat.sfence(e.words);
+        e.done = 1;
+        if (problem != "") fail($sformatf("line %0d: %s: %s", e.number, problem, e.line));
+        else xlat.relearn(thread_of(e.words), walk_waiters);
+      end else if (e.verb == "map" || e.verb == "walkfault") begin
+        string problem = xlat.setup(e.words);
+        e.done = 1;
+        if (problem != "") fail($sformatf("line %0d: %s: %s", e.number, problem, e.line));
       end else if (e.verb == "reg") begin
         lk_reg_access access = new();
         e.done = 1;
@@ -947,6 +963,7 @@ class lk_case;
       snoop_answers.push_back(now);
     if (core.vif.ord_valid === 1'b1)
       completions[{core.vif.ord_thread, core.vif.ord_rob}].push_back(now);
+    watch_walks(now);
     if (l2_vif.l2_req_valid === 1'b1 && l2_vif.l2_req_ready === 1'b1 &&
         l2_vif.l2_req_opcode != LK_L2_PUTM)
       request_line[int'(l2_vif.l2_req_id)] = l2_vif.l2_req_line;
@@ -973,6 +990,78 @@ class lk_case;
       $display("case %s: mark %s is %0d (line %0d)", name, mark.name, mark.value, mark.number);
       resolve(mark);
     end
+  endfunction
+
+  // Keeps the loads that wait for a walk, and prints the translation traffic
+  // with the load and store results when asked to.
+  function void watch_walks(longint now);
+    virtual lk_core_if vif = core.vif;
+    virtual lk_ptw_if  ptw_vif = core.ptw.vif;
+    for (int p = 0; p < LK_LD_PIPES; p++) begin
+      lk_op op;
+      int   outcome;
+      if (vif.wb_valid[p] !== 1'b1) continue;
+      op = core.find(vif.wb_thread[p], vif.wb_rob[p*LK_ROB_W+:LK_ROB_W]);
+      outcome = vif.wb_outcome[p*LK_OUTCOME_W+:LK_OUTCOME_W];
+      if (show_ports)
+        $display(
+            "case %s: %0d wb t%0d rob=0x%02h outcome %0d reason %0d data 0x%0h cause %0d",
+            name,
+            now - base,
+            vif.wb_thread[p],
+            vif.wb_rob[p*LK_ROB_W+:LK_ROB_W],
+            outcome,
+            vif.wb_reason[p*LK_REASON_W+:LK_REASON_W],
+            vif.wb_data[p*LK_XLEN+:LK_XLEN],
+            vif.wb_cause[p*LK_CAUSE_W+:LK_CAUSE_W]
+        );
+      if (op == null || outcome != LK_OUT_REPLAY ||
+          vif.wb_reason[p*LK_REASON_W+:LK_REASON_W] != LK_RPL_TLB)
+        continue;
+      foreach (walk_waiters[i]) if (walk_waiters[i] == op) op = null;
+      if (op != null) walk_waiters.push_back(op);
+    end
+    for (int i = walk_waiters.size() - 1; i >= 0; i--)
+    if (walk_waiters[i].final_wb || walk_waiters[i].discarded) walk_waiters.delete(i);
+    if (!show_ports) return;
+    if (vif.stc_valid === 1'b1)
+      $display(
+          "case %s: %0d stc t%0d rob=0x%02h except %0d cause %0d",
+          name,
+          now - base,
+          vif.stc_thread,
+          vif.stc_rob,
+          vif.stc_except,
+          vif.stc_cause
+      );
+    if (vif.sfence_valid === 1'b1)
+      $display(
+          "case %s: %0d sfence t%0d va %0d:0x%0h asid %0d:%0d",
+          name,
+          now - base,
+          vif.sfence_thread,
+          vif.sfence_va_valid,
+          vif.sfence_va,
+          vif.sfence_asid_valid,
+          vif.sfence_asid
+      );
+    if (ptw_vif.ptw_req_valid === 1'b1 && ptw_vif.ptw_req_ready === 1'b1)
+      $display(
+          "case %s: %0d walk t%0d vpn 0x%0h",
+          name,
+          now - base,
+          ptw_vif.ptw_req_thread,
+          ptw_vif.ptw_req_vpn
+      );
+    if (ptw_vif.ptw_rsp_valid === 1'b1)
+      $display(
+          "case %s: %0d walk answer t%0d fault %0d pte 0x%0h",
+          name,
+          now - base,
+          ptw_vif.ptw_rsp_thread,
+          ptw_vif.ptw_rsp_fault,
+          ptw_vif.ptw_rsp_pte
+      );
   endfunction
 
   function void resolve(lk_case_mark mark);
