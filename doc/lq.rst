@@ -534,8 +534,7 @@ done in the cycle the kill is seen. The two selects run side by side, so the
 rollback path is as deep as with a single kill (ROB compare, age select,
 one-hot slot mux, ring tail), and the second kill costs a second select over
 the age matrix. Each ring counts its surviving alloc lanes from its own
-thread's lane kills. The re-issue register compares its own thread and ROB id
-with the kill, so it never reads the kill mask by entry index. Commit reads three ring slots and the entries behind them in
+thread's lane kills. Commit reads three ring slots and the entries behind them in
 one cycle and registers the removal lanes. A performed report compares
 ``ord_rob`` with the list head of its thread, and each entry then picks its
 next ordered bit with one 8-bit compare against the second list op, which
@@ -545,6 +544,23 @@ data, which gate the capture and, in the cycle after a capture, the slot
 update. That is one gate ahead of the slot registers, beside the executed
 bit's own write into the entry, and ``s4_exec`` comes from the pipes' stage 4
 registers through the outcome select.
+
+The kill arrives late, after the flush controller has merged the core flush
+with the violation, so no select over the entries waits for it:
+
+- The re-issue pick runs from registers. The pick's own thread and ROB id are
+  compared with the kill, as are those of the held register, and a pick that
+  the kill covers leaves the register empty for that cycle instead of giving
+  way to the next woken load. That costs one re-issue slot in a flush cycle.
+- A kill or a pop leaves the parked and woken bits as they are, and the
+  entry's outputs qualify both with its live bit.
+- The replay queue gates its park valid with the kill of the same cycle. The
+  wake of a parking load is therefore judged for each park port and thread
+  from the port's reason and event, and the park valid only selects the
+  result in the entry.
+- Each ordering list takes the cycle's pop off every slot's offset before
+  the kill picks the oldest killed slot, so no subtract follows the kill on
+  the way to the count.
 
 The age matrix takes the allocation unit's three registered picks as
 one-hot vectors and a take bit for each. A taken pick is younger than the
@@ -563,9 +579,18 @@ the commit reads to the removal lane registers. The path from ``kill_rob`` to
 a ring tail arrives at about 1.5 ns with 22 cells, against 1.9 ns and 25
 cells for the single flush port in the same run. Built against a 1.5 ns
 clock, that path takes 27 cells against 24. The margin the estimate reports
-is what is left after trading spare time for area. Inputs that the
-neighbours drive late in the cycle (``kill_*``, the CAM ports) will eat into
-the margin, so the unit has not yet been timed in the full design.
+is what is left after trading spare time for area.
+
+In the synthesis of the whole block (``make synth``) the kill reaches the LQ
+at about 1.9 ns, after the flush controller's merge and a wide buffer tree.
+There the paths from the kill into the parked and woken bits and the
+re-issue register missed by up to 150 ps, and the ordering list count by
+36 ps, before the changes above. With them no end point in the entries'
+own logic or the re-issue register fails. The worst LQ end points of the
+latest run are the removal lanes, ``lq_free`` and the removing bits behind
+the removal walk pick, from ``flt_walk_ready`` (122 ps short), and the line
+CAM result fields (47 ps short). Runs that differed only outside the LQ have
+put the walk path anywhere from 128 ps short to 20 ps spare.
 
 Sizes
 -----

@@ -402,7 +402,29 @@ the next cycle. The re-issue pick finds the oldest waiting entry of each
 thread from registers, with one AND-OR over N bits per entry through the age
 matrix, and muxes both picks' fields. A kill that takes a thread's pick also
 takes every later waiter of that thread, so the kill only chooses between
-the two picks, which keeps the per-entry kill mask off the field mux.
+the two picks, which keeps the per-entry kill mask off the field mux. Each
+pick is compared with its thread's kill by its own ROB id and committed bit,
+as its entry would be, so the kill mask stays off the grant too.
+
+The allocation lane takes its fields by an AND-OR over the four lanes with
+their write enables, because at most one lane writes the SQ. Every lane is
+compared with its thread's kill in parallel, and every lane's index is
+decoded before its enable selects it. The kill of the new op arrives last,
+so it reaches few flops:
+
+- A killed allocation still writes its entry, clears the entry's state and
+  takes its row of the age matrix. Only the valid bit stays clear, and the
+  entry is freed in the next cycle as before.
+- The ring writes the push into its slot and selects the head one-hot
+  before the kill. Only the tail and the count take the kill, so a killed
+  push lands beyond the tail, or in the head of an empty ring, where nothing
+  reads it.
+
+The high bits of the S1 VA leave the address adder last. The entry takes
+the page offset in S1 and the page number one cycle later from a single
+register, so the adder drives one register instead of every entry. Only
+re-issue reads the page number, and an entry can wait for re-issue only
+after its S2 miss and the end of a walk, which is later still.
 
 We synthesized ``lk_sq`` alone at 56 entries with the slow-corner RVT
 libraries of the PDK and the block's port budget (inputs at 40% of the
@@ -411,9 +433,14 @@ flush paths from ``kill_rob`` with more than 200 ps to spare. The only
 failing paths were the input-to-output routes from ``sq_rel_pair_ready`` to
 the release fields, by up to 313 ps (76,000 cells, 16,000 registers). In
 the block that ready is a store buffer register and the fields end in store
-buffer registers, so the route is a full cycle there. In the synthesis of
-the whole block no end point in the SQ, and no path that starts in it, was
-among the 500 worst, which reach up to 134 ps of slack.
+buffer registers, so the route is a full cycle there.
+
+In the synthesis of the whole block the kill arrives at about 1.9 ns. Before
+the changes above, the allocation kill reached the ring heads, the entries'
+state and the age matrix up to 189 ps late, the re-issue grant 10 ps late,
+and the high VA bits every entry's VA 17 ps late. With them, no end point in
+the SQ, and no path that starts in it, is among the 500 worst of the latest
+run, which reach up to 137 ps of slack.
 
 Files
 -----

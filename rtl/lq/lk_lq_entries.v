@@ -273,7 +273,7 @@ module lk_lq_entries #(
       reg [ORDER_CW:0] wrapped;
       /* verilator lint_on UNUSEDSIGNAL */
       reg [ORDER_IW-1:0] cut_slot;
-      reg [ORDER_CW-1:0] cut_offset;
+      reg [ORDER_CW-1:0] cut_count;  // ops left after the cut and this cycle's pop
       reg cut;
       integer slot;
 
@@ -287,15 +287,18 @@ module lk_lq_entries #(
           slot_killed[slot] = kill_valid[order_thread] && wrapped[ORDER_CW-1:0] < count_q &&
               lk_rob_at_or_after(op_rob_q[slot], kill_rob[order_thread*LK_ROB_W+:LK_ROB_W]);
         end
+        // The pop is taken off every slot's offset before the kill picks one, so no subtract
+        // follows the kill.
         cut = 1'b0;
         cut_slot = {ORDER_IW{1'b0}};
-        cut_offset = {ORDER_CW{1'b0}};
+        cut_count = {ORDER_CW{1'b0}};
         for (slot = 0; slot < ORDER_SLOTS; slot = slot + 1) begin
           if (slot_killed[slot] && (slot[ORDER_IW-1:0] == head_q ||
                                     !slot_killed[(slot == 0) ? ORDER_SLOTS - 1 : slot - 1])) begin
             cut = 1'b1;
             cut_slot = cut_slot | slot[ORDER_IW-1:0];
-            cut_offset = cut_offset | slot_offset[slot*ORDER_CW+:ORDER_CW];
+            cut_count = cut_count | (slot_offset[slot*ORDER_CW+:ORDER_CW] -
+                {{(ORDER_CW - 1) {1'b0}}, pop});
           end
         end
       end
@@ -311,7 +314,7 @@ module lk_lq_entries #(
           if (pop) head_q <= second;
           if (cut) begin
             tail_q  <= cut_slot;
-            count_q <= cut_offset - {{(ORDER_CW - 1) {1'b0}}, pop};
+            count_q <= cut_count;
           end else begin
             if (order_push[order_thread]) tail_q <= tail_step;
             count_q <= count_q + {{(ORDER_CW - 1) {1'b0}}, order_push[order_thread]} -
@@ -398,6 +401,45 @@ module lk_lq_entries #(
     end
   endfunction
 
+  // WAKE AT PARK
+  // The wake of a parking load is judged per port and thread, ahead of the park valid, which
+  // arrives late because the replay queue gates it with the kill of the same cycle.
+  reg [P*LK_THREADS-1:0] port_wakes;
+  integer wake_port;
+  integer wake_thread;
+
+  always @(*) begin
+    for (wake_port = 0; wake_port < P; wake_port = wake_port + 1) begin
+      for (wake_thread = 0; wake_thread < LK_THREADS; wake_thread = wake_thread + 1) begin
+        port_wakes[wake_port*LK_THREADS+wake_thread] = wakes(
+          park_reason[wake_port*LK_REASON_W+:LK_REASON_W],
+          park_event[wake_port*EVENT_W+:EVENT_W],
+          wake_thread[0],
+          wake_std_valid,
+          wake_std_thread,
+          wake_std_rob,
+          wake_drain_valid,
+          wake_drain_thread,
+          wake_drain_rob,
+          wake_fill_valid,
+          wake_fill_mshr
+        ) || wakes(
+          park_reason[wake_port*LK_REASON_W+:LK_REASON_W],
+          park_event[wake_port*EVENT_W+:EVENT_W],
+          wake_thread[0],
+          wake_std_valid_q,
+          wake_std_thread_q,
+          wake_std_rob_q,
+          wake_drain_valid_q,
+          wake_drain_thread_q,
+          wake_drain_rob_q,
+          wake_fill_valid_q,
+          wake_fill_mshr_q
+        );
+      end
+    end
+  end
+
   // ENTRIES
   genvar entry;
   generate
@@ -440,8 +482,7 @@ module lk_lq_entries #(
       reg [P-1:0] s3_hit;
       reg [P-1:0] s4_hit;
       reg [P-1:0] park_hit;
-      reg [LK_REASON_W-1:0] park_hit_reason;
-      reg [EVENT_W-1:0] park_hit_event;
+      reg park_wakes;
       integer port;
 
       always @(*) begin
@@ -463,8 +504,7 @@ module lk_lq_entries #(
             alloc_hit_slot = alloc_slot[port*SLOT_W+:SLOT_W];
           end
         end
-        park_hit_reason = {LK_REASON_W{1'b0}};
-        park_hit_event  = {EVENT_W{1'b0}};
+        park_wakes = 1'b0;
         for (port = 0; port < P; port = port + 1) begin
           s2_hit[port] = s2_valid[port] && s2_lq[port*IW+:IW] == entry && live_q &&
               s2_epoch[port] == epoch_q;
@@ -474,10 +514,7 @@ module lk_lq_entries #(
               s4_epoch[port] == epoch_q;
           park_hit[port] = park_valid[port] && park_lq[port*IW+:IW] == entry && live_q &&
               park_epoch[port] == epoch_q;
-          if (park_hit[port]) begin
-            park_hit_reason = park_reason[port*LK_REASON_W+:LK_REASON_W];
-            park_hit_event  = park_event[port*EVENT_W+:EVENT_W];
-          end
+          if (park_hit[port]) park_wakes = port_wakes[port*LK_THREADS+thread_q];
         end
       end
 
@@ -499,31 +536,6 @@ module lk_lq_entries #(
           wake_drain_rob,
           wake_fill_valid,
           wake_fill_mshr
-      );
-      wire park_wakes = wakes(
-          park_hit_reason,
-          park_hit_event,
-          thread_q,
-          wake_std_valid,
-          wake_std_thread,
-          wake_std_rob,
-          wake_drain_valid,
-          wake_drain_thread,
-          wake_drain_rob,
-          wake_fill_valid,
-          wake_fill_mshr
-      ) || wakes(
-          park_hit_reason,
-          park_hit_event,
-          thread_q,
-          wake_std_valid_q,
-          wake_std_thread_q,
-          wake_std_rob_q,
-          wake_drain_valid_q,
-          wake_drain_thread_q,
-          wake_drain_rob_q,
-          wake_fill_valid_q,
-          wake_fill_mshr_q
       );
 
       // Control state
@@ -567,10 +579,8 @@ module lk_lq_entries #(
           ordered_q <= ordered_now;
 
           // Park and wake
-          if (kill_mask[entry] || pop_mask[entry]) begin
-            parked_q <= 1'b0;
-            woken_q  <= 1'b0;
-          end else if (|park_hit) begin
+          // A kill or pop leaves both bits as they are. They count only while the entry is live.
+          if (|park_hit) begin
             parked_q <= !park_wakes;
             woken_q  <= park_wakes;
           end else if (wake_now) begin
@@ -628,8 +638,8 @@ module lk_lq_entries #(
       assign entry_epoch[entry] = epoch_q;
       assign entry_ordered[entry] = ordered_now;
       assign entry_split[entry] = split_q;
-      assign entry_parked[entry] = parked_q;
-      assign entry_woken[entry] = woken_q;
+      assign entry_parked[entry] = parked_q && live_q;
+      assign entry_woken[entry] = woken_q && live_q;
       assign entry_exec[entry] = exec_q[0];
       assign entry_exec[N+entry] = exec_q[1];
       assign entry_addressed[entry] = addressed_q[0];

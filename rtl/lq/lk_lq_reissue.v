@@ -55,7 +55,10 @@ module lk_lq_reissue #(
   input wire [N-1:0] entry_signed;
   input wire [N-1:0] entry_split;
   input wire [N*N-1:0] older;
+  // The pick and the register are judged by their own thread and ROB id, not by the kill mask.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [N-1:0] kill_mask;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_THREADS-1:0] kill_valid;
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
   output wire [N-1:0] take_mask;
@@ -72,7 +75,8 @@ module lk_lq_reissue #(
   output reg rei_split;
 
   // PICK
-  wire [N-1:0] candidates = entry_woken & ~kill_mask;
+  // The pick runs from registers alone. A pick that this cycle's kill covers is not loaded, and
+  // the register stays empty for the cycle rather than wait on the kill mask for a second choice.
   wire [N-1:0] oldest_hot;
   wire [IW-1:0] oldest_index;
   wire any_woken;
@@ -81,7 +85,7 @@ module lk_lq_reissue #(
       .ENTRIES(N),
       .INDEX_W(IW)
   ) u_oldest (
-      .candidates  (candidates),
+      .candidates  (entry_woken),
       .older       (older),
       .oldest_hot  (oldest_hot),
       .oldest_index(oldest_index),
@@ -91,9 +95,9 @@ module lk_lq_reissue #(
   wire load_register = !rei_valid || rei_ready;
   assign take_mask = load_register ? oldest_hot : {N{1'b0}};
 
-  // The held load is dropped when its thread's kill covers it. The register's own thread and ROB id
-  // are compared, which keeps a read of the merged kill mask by entry index off the path.
+  // KILL CHECKS
   reg held_killed;
+  reg pick_killed;
   reg [LK_TID_W-1:0] pick_thread;
   reg pick_epoch;
   reg [LK_ROB_W-1:0] pick_rob;
@@ -124,11 +128,13 @@ module lk_lq_reissue #(
         pick_split = pick_split | entry_split[entry];
       end
     end
+    pick_killed = kill_valid[pick_thread] &&
+        lk_rob_at_or_after(pick_rob, kill_rob[pick_thread*LK_ROB_W+:LK_ROB_W]);
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) rei_valid <= 1'b0;
-    else if (load_register) rei_valid <= any_woken;
+    else if (load_register) rei_valid <= any_woken && !pick_killed;
     else if (held_killed) rei_valid <= 1'b0;
   end
 

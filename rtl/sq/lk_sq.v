@@ -264,6 +264,10 @@ module lk_sq #(
   genvar index;
 
   // ALLOCATION LANE
+  // At most one lane writes the SQ, so its fields are an AND-OR of the lanes, and each lane is
+  // checked against its thread's kill before the write enables arrive.
+  reg [LK_ALLOC_LANES-1:0] alloc_lane_we;
+  reg [LK_ALLOC_LANES-1:0] alloc_lane_killed;
   reg alloc_any;
   reg [IW-1:0] alloc_index;
   reg [LK_TID_W-1:0] alloc_lane_thread;
@@ -272,36 +276,54 @@ module lk_sq #(
   reg alloc_lane_aq;
   reg alloc_lane_rl;
   reg [LK_ROB_W-1:0] alloc_lane_rob;
-  wire alloc_killed;
+  reg [LK_TID_W-1:0] lane_thread;
+  reg alloc_killed;
   wire alloc_do;
 
   always @(*) begin
     alloc_any = 1'b0;
+    alloc_killed = 1'b0;
     alloc_index = {IW{1'b0}};
     alloc_lane_thread = {LK_TID_W{1'b0}};
-    alloc_lane_kind = LK_KIND_STORE;
+    alloc_lane_kind = {LK_KIND_W{1'b0}};
     alloc_lane_amo_op = {LK_AMO_OP_W{1'b0}};
     alloc_lane_aq = 1'b0;
     alloc_lane_rl = 1'b0;
     alloc_lane_rob = {LK_ROB_W{1'b0}};
-    for (lane = LK_ALLOC_LANES - 1; lane >= 0; lane = lane - 1) begin
-      if (alloc_valid[lane] && alloc_sq_we[lane]) begin
-        alloc_any = 1'b1;
-        alloc_index = alloc_sq[lane*IW+:IW];
-        alloc_lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
-        alloc_lane_kind = alloc_kind[lane*LK_KIND_W+:LK_KIND_W];
-        alloc_lane_amo_op = alloc_amo_op[lane*LK_AMO_OP_W+:LK_AMO_OP_W];
-        alloc_lane_aq = alloc_aq[lane];
-        alloc_lane_rl = alloc_rl[lane];
-        alloc_lane_rob = alloc_rob[lane*LK_ROB_W+:LK_ROB_W];
-      end
+    for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
+      lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
+      alloc_lane_we[lane] = alloc_valid[lane] && alloc_sq_we[lane];
+      alloc_lane_killed[lane] = kill_valid[lane_thread] && lk_rob_at_or_after(
+          alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_rob[lane_thread*LK_ROB_W+:LK_ROB_W]);
+      alloc_any = alloc_any | alloc_lane_we[lane];
+      alloc_killed = alloc_killed | (alloc_lane_we[lane] & alloc_lane_killed[lane]);
+      alloc_index = alloc_index | ({IW{alloc_lane_we[lane]}} & alloc_sq[lane*IW+:IW]);
+      alloc_lane_thread = alloc_lane_thread | ({LK_TID_W{alloc_lane_we[lane]}} & lane_thread);
+      alloc_lane_kind = alloc_lane_kind |
+          ({LK_KIND_W{alloc_lane_we[lane]}} & alloc_kind[lane*LK_KIND_W+:LK_KIND_W]);
+      alloc_lane_amo_op = alloc_lane_amo_op |
+          ({LK_AMO_OP_W{alloc_lane_we[lane]}} & alloc_amo_op[lane*LK_AMO_OP_W+:LK_AMO_OP_W]);
+      alloc_lane_aq = alloc_lane_aq | (alloc_lane_we[lane] & alloc_aq[lane]);
+      alloc_lane_rl = alloc_lane_rl | (alloc_lane_we[lane] & alloc_rl[lane]);
+      alloc_lane_rob = alloc_lane_rob |
+          ({LK_ROB_W{alloc_lane_we[lane]}} & alloc_rob[lane*LK_ROB_W+:LK_ROB_W]);
     end
   end
 
-  assign alloc_killed = alloc_any && kill_valid[alloc_lane_thread] && lk_rob_at_or_after(
-      alloc_lane_rob, kill_rob[alloc_lane_thread*LK_ROB_W+:LK_ROB_W]
-  );
   assign alloc_do = alloc_any && !alloc_killed;
+
+  // Each lane's index is decoded before its write enable selects it.
+  reg [N-1:0] alloc_onehot;
+
+  always @(*) begin
+    alloc_onehot = {N{1'b0}};
+    for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (alloc_lane_we[lane] && alloc_sq[lane*IW+:IW] == entry[IW-1:0])
+          alloc_onehot[entry] = 1'b1;
+      end
+    end
+  end
 
   // COMMIT LANE
   reg commit_any;
@@ -380,7 +402,9 @@ module lk_sq #(
           .clk            (clk),
           .rst_n          (rst_n),
           .push           (alloc_do && (alloc_lane_thread == index)),
+          .push_write     (alloc_any && (alloc_lane_thread == index)),
           .push_index     (alloc_index),
+          .push_onehot    (alloc_onehot),
           .commit         (commit_any && (commit_thread == index)),
           .pop            (ring_pop[index]),
           .rollback       (kill_valid_q[index]),
@@ -399,6 +423,22 @@ module lk_sq #(
   endgenerate
 
   assign commit_index = ring_commit_index[commit_thread];
+
+  // PAGE NUMBER OF THE S1 VA
+  // The high VA bits leave the address adder last and only re-issue reads them, which comes
+  // after the S2 miss and the walk. They are written into the entry from a register one cycle
+  // after S1, so the adder does not drive every entry.
+  reg [N-1:0] page_we_q;
+  reg [LK_VA_W-LK_PAGE_OFF_W-1:0] page_va_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) page_we_q <= {N{1'b0}};
+    else page_we_q <= s1_we_entry;
+  end
+
+  always @(posedge clk) begin
+    if (sta_s1_valid) page_va_q <= sta_s1_va[LK_VA_W-1:LK_PAGE_OFF_W];
+  end
 
   // RELEASE
   lk_sq_release #(
@@ -463,7 +503,7 @@ module lk_sq #(
       .rei          (rei),
       .valid        (valid),
       .in_pass      (in_pass),
-      .kill         (kill),
+      .committed    (committed),
       .younger      (younger),
       .entry_thread (sq_fwd_thread),
       .entry_rob    (sq_fwd_rob),
@@ -523,14 +563,6 @@ module lk_sq #(
   end
 
   // FREES
-  wire [N-1:0] alloc_onehot;
-
-  generate
-    for (index = 0; index < N; index = index + 1) begin : g_onehot
-      assign alloc_onehot[index] = alloc_any && (alloc_index == index);
-    end
-  endgenerate
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) sq_free <= {N{1'b0}};
     else sq_free <= release_we_entry | kill | (alloc_killed ? alloc_onehot : {N{1'b0}});
@@ -542,7 +574,7 @@ module lk_sq #(
   ) u_age (
       .clk         (clk),
       .rst_n       (rst_n),
-      .alloc_we    (alloc_do),
+      .alloc_we    (alloc_any),
       .alloc_onehot(alloc_onehot),
       .present     (valid | linger),
       .younger     (younger)
@@ -551,7 +583,7 @@ module lk_sq #(
   // ENTRIES
   generate
     for (index = 0; index < N; index = index + 1) begin : g_entry
-      assign alloc_we_entry[index] = alloc_do && alloc_onehot[index];
+      assign alloc_we_entry[index] = alloc_onehot[index];
       assign commit_we_entry[index] = commit_any && (commit_index == index);
       assign release_we_entry[index] = release_fire && release_onehot[index];
       assign s1_we_entry[index] = sta_s1_valid && (sta_s1_sq == index);
@@ -567,6 +599,7 @@ module lk_sq #(
           .clk         (clk),
           .rst_n       (rst_n),
           .alloc_we    (alloc_we_entry[index]),
+          .alloc_kill  (alloc_killed),
           .alloc_thread(alloc_lane_thread),
           .alloc_kind  (alloc_lane_kind),
           .alloc_amo_op(alloc_lane_amo_op),
@@ -579,6 +612,8 @@ module lk_sq #(
           .s1_we       (s1_we_entry[index]),
           .s1_va       (sta_s1_va),
           .s1_size     (sta_s1_size),
+          .page_we     (page_we_q[index]),
+          .page_va     (page_va_q),
           .s2_we       (s2_we_entry[index]),
           .s2_half     (sta_s2_half),
           .s2_miss     (sta_s2_miss),

@@ -8,6 +8,7 @@ module lk_sq_entry #(
     rst_n,
 
     alloc_we,
+    alloc_kill,
     alloc_thread,
     alloc_kind,
     alloc_amo_op,
@@ -22,6 +23,8 @@ module lk_sq_entry #(
     s1_we,
     s1_va,
     s1_size,
+    page_we,
+    page_va,
     s2_we,
     s2_half,
     s2_miss,
@@ -69,6 +72,7 @@ module lk_sq_entry #(
   input wire rst_n;
 
   input wire alloc_we;
+  input wire alloc_kill;  // the same cycle's kill takes the new op
   input wire [LK_TID_W-1:0] alloc_thread;
   input wire [LK_KIND_W-1:0] alloc_kind;
   input wire [LK_AMO_OP_W-1:0] alloc_amo_op;
@@ -81,8 +85,14 @@ module lk_sq_entry #(
   input wire release_we;
 
   input wire s1_we;
+  // Only the page offset of the S1 VA is taken here. Its page number comes on page_va in the
+  // next cycle.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LK_VA_W-1:0] s1_va;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_SIZE_W-1:0] s1_size;
+  input wire page_we;
+  input wire [LK_VA_W-LK_PAGE_OFF_W-1:0] page_va;
   input wire s2_we;
   input wire s2_half;
   input wire s2_miss;
@@ -159,8 +169,11 @@ module lk_sq_entry #(
     end else begin
       linger <= release_we;
 
+      // Allocation
+      // A killed allocation still writes the fields and clears the state, and only its valid
+      // bit stays clear, so the late kill reaches one flop per entry.
       if (alloc_we) begin
-        valid     <= 1'b1;
+        valid     <= !alloc_kill;
         thread    <= alloc_thread;
         kind      <= alloc_kind;
         aq        <= alloc_aq;
@@ -224,9 +237,10 @@ module lk_sq_entry #(
 
   always @(posedge clk) begin
     if (alloc_we) amo_op <= alloc_amo_op;
+    if (page_we) va[LK_VA_W-1:LK_PAGE_OFF_W] <= page_va;
     if (s1_we) begin
-      va    <= s1_va;
-      size  <= s1_size;
+      va[LK_PAGE_OFF_W-1:0] <= s1_va[LK_PAGE_OFF_W-1:0];
+      size <= s1_size;
       mask0 <= window_mask[LK_WORD_BYTES-1:0];
       mask1_low <= window_mask[2*LK_WORD_BYTES-2:LK_WORD_BYTES];
     end

@@ -10,7 +10,7 @@ module lk_sq_reissue #(
     rei,
     valid,
     in_pass,
-    kill,
+    committed,
     younger,
     entry_thread,
     entry_rob,
@@ -47,7 +47,7 @@ module lk_sq_reissue #(
   input wire [N-1:0] rei;  // waits for re-issue
   input wire [N-1:0] valid;
   input wire [N-1:0] in_pass;
-  input wire [N-1:0] kill;
+  input wire [N-1:0] committed;
   input wire [N*N-1:0] younger;
   input wire [N*LK_TID_W-1:0] entry_thread;
   input wire [N*LK_ROB_W-1:0] entry_rob;
@@ -130,6 +130,7 @@ module lk_sq_reissue #(
   reg [LK_ROB_W-1:0] pick_rob[0:LK_THREADS-1];
   reg [LK_VA_W-1:0] pick_va[0:LK_THREADS-1];
   reg [LK_SIZE_W-1:0] pick_size[0:LK_THREADS-1];
+  reg [LK_THREADS-1:0] pick_committed;
   integer pick;
 
   always @(*) begin
@@ -138,20 +139,33 @@ module lk_sq_reissue #(
       pick_rob[pick] = {LK_ROB_W{1'b0}};
       pick_va[pick] = {LK_VA_W{1'b0}};
       pick_size[pick] = {LK_SIZE_W{1'b0}};
+      pick_committed[pick] = 1'b0;
       for (entry = 0; entry < N; entry = entry + 1) begin
         if (pick_hot[pick][entry]) begin
-          pick_rob[pick]  = pick_rob[pick] | rob[entry];
-          pick_va[pick]   = pick_va[pick] | va[entry];
+          pick_rob[pick] = pick_rob[pick] | rob[entry];
+          pick_va[pick] = pick_va[pick] | va[entry];
           pick_size[pick] = pick_size[pick] | size[entry];
+          pick_committed[pick] = pick_committed[pick] | committed[entry];
         end
       end
     end
   end
 
   // CHOICE UNDER THE KILL
+  // Each pick is compared with its thread's kill by its own ROB id, as the entry kill would be,
+  // so the kill mask stays off the grant.
+  reg [LK_THREADS-1:0] pick_live;
+
+  always @(*) begin
+    for (pick = 0; pick < LK_THREADS; pick = pick + 1) begin
+      pick_live[pick] = (|pick_hot[pick]) && !(kill_valid[pick] && !pick_committed[pick] &&
+          lk_rob_at_or_after(pick_rob[pick], kill_rob[pick*LK_ROB_W+:LK_ROB_W]));
+    end
+  end
+
   wire zero_first = |(rei_oldest & ~thread_one);
-  wire live0 = |(pick_hot[0] & ~kill);
-  wire live1 = |(pick_hot[1] & ~kill);
+  wire live0 = pick_live[0];
+  wire live1 = pick_live[1];
   wire take1 = live1 && (!zero_first || !live0);
 
   assign rei_grant = live0 && !take1 ? pick_hot[0] : (take1 ? pick_hot[1] : {N{1'b0}});

@@ -8,7 +8,9 @@ module lk_sq_ring #(
     rst_n,
 
     push,
+    push_write,
     push_index,
+    push_onehot,
     commit,
     pop,
     rollback,
@@ -37,7 +39,9 @@ module lk_sq_ring #(
   input wire rst_n;
 
   input wire push;
+  input wire push_write;  // push before the kill, writes its slot
   input wire [LK_SQ_IDX_W-1:0] push_index;
+  input wire [SQ_ENTRIES-1:0] push_onehot;  // push_index decoded
   input wire commit;
   input wire pop;
   input wire rollback;
@@ -97,21 +101,25 @@ module lk_sq_ring #(
 
   // HEAD ENTRY
   // The head entry is kept decoded in a register, so the release offer starts from flops. Both
-  // next values are decoded before the pop picks one, and a push into the slot that becomes the
-  // head is taken from the push itself.
-  wire [LK_SQ_IDX_W-1:0] stay_entry = (push && tail_rolled == head_q) ? push_index : head_read;
-  wire [LK_SQ_IDX_W-1:0] after_entry = (push && tail_rolled == head_after) ? push_index :
-      after_read;
-  reg [SQ_ENTRIES-1:0] stay_onehot;
-  reg [SQ_ENTRIES-1:0] after_onehot;
+  // next values are decoded from the slots before the pop picks one, and a push into the slot
+  // that becomes the head is taken from the push one-hot. The slot write and the head select
+  // take the push before the kill, which lands a killed push only beyond the tail or in the
+  // head of an empty ring, where nothing reads it.
+  reg [SQ_ENTRIES-1:0] head_read_onehot;
+  reg [SQ_ENTRIES-1:0] after_read_onehot;
   integer entry;
 
   always @(*) begin
     for (entry = 0; entry < SQ_ENTRIES; entry = entry + 1) begin
-      stay_onehot[entry]  = stay_entry == entry[LK_SQ_IDX_W-1:0];
-      after_onehot[entry] = after_entry == entry[LK_SQ_IDX_W-1:0];
+      head_read_onehot[entry]  = head_read == entry[LK_SQ_IDX_W-1:0];
+      after_read_onehot[entry] = after_read == entry[LK_SQ_IDX_W-1:0];
     end
   end
+
+  wire [SQ_ENTRIES-1:0] stay_onehot = (push_write && tail_rolled == head_q) ? push_onehot :
+      head_read_onehot;
+  wire [SQ_ENTRIES-1:0] after_onehot = (push_write && tail_rolled == head_after) ? push_onehot :
+      after_read_onehot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) head_onehot <= {SQ_ENTRIES{1'b0}};
@@ -145,7 +153,7 @@ module lk_sq_ring #(
   generate
     for (write_slot = 0; write_slot < SLOTS; write_slot = write_slot + 1) begin : g_slot
       always @(posedge clk) begin
-        if (push && (tail_rolled == write_slot)) slot_q[write_slot] <= push_index;
+        if (push_write && (tail_rolled == write_slot)) slot_q[write_slot] <= push_index;
       end
     end
   endgenerate

@@ -237,6 +237,7 @@ module tb;
 
   // Coverage of the interesting events
   int cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush_lanes, cover_r9;
+  int cover_rei_killed_pick;
   int cover_commit3, cover_park_wake_same, cover_flush;
   int cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_commit_same;
   int cover_kill_order[2];
@@ -473,14 +474,17 @@ module tb;
     for (int i = 0; i < N; i++) exp_free[i] = pop[i] || walk[i];
 
     // Re-issue register
+    // The oldest woken load is picked before the kill is known. A pick that the kill takes
+    // leaves the register empty for a cycle.
     begin
       bit candidates[] = new[N];
       int pick;
-      for (int i = 0; i < N; i++) candidates[i] = m.e[i].woken && !kill[i];
+      for (int i = 0; i < N; i++) candidates[i] = m.e[i].woken;
       pick = m.oldest(candidates);
       if (!m.rei_valid || rei_ready) begin
-        m.rei_valid = pick >= 0;
-        if (pick >= 0) begin
+        m.rei_valid = pick >= 0 && !kill[pick];
+        if (pick >= 0 && kill[pick]) cover_rei_killed_pick++;
+        if (m.rei_valid) begin
           m.rei_lq = pick;
           m.rei_entry = m.e[pick];
           take[pick] = 1;
@@ -1878,6 +1882,7 @@ module tb;
              cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_order[0],
              cover_kill_order[1], cover_kill_commit_same);
     $display("line search cases: %0d named, %0d clear", cover_case_hit, cover_case_clear);
+    $display("re-issue picks taken by the kill of their cycle: %0d", cover_rei_killed_pick);
     $display("halves without data: %0d left out at capture, %0d moved a cycle later",
              cover_no_data_capture, cover_no_data_fix);
     for (int slot = 0; slot < 8; slot++) begin
@@ -1895,7 +1900,7 @@ module tb;
         cover_case_hit == 0 || cover_case_clear == 0 || cover_kill_both_commit == 0 ||
         cover_kill_both_alloc == 0 || cover_kill_order[0] == 0 || cover_kill_order[1] == 0 ||
         cover_kill_commit_same == 0 || cover_order_done == 0 || cover_order_kill == 0 ||
-        cover_order_snap == 0) begin
+        cover_order_snap == 0 || cover_rei_killed_pick == 0) begin
       fail("an interesting case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");
