@@ -31,17 +31,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        but the latest run, with the disambiguation unit and the larger probe
        queue in the block, shows the misses above, the largest in the next-pick
        registers that the first round added. Nothing is placed or routed.
-   * - top_random_s10
-     - The replay queue's cap check (``a_cap`` of its bound checker) fires for
-       thread 0 near cycle 64,600: the thread holds more entries than its cap
-       allows once the sibling has been active for eight cycles. The run passed
-       before the L1 took two snoops and two fill installs at a time, which
-       changed the timing. Cause not yet found.
-   * - Replay queue lost insert
-     - The replay queue's bound checker (``a_no_lost_insert``, a load that
-       found no free entry on insert) fired on ``top 22`` and once on
-       ``top 8`` with design changes in progress. Neither fires on this
-       commit, and the cause has not been found.
+   * - Replay queue reference model, split re-issues
+     - The independent ``rpl_ref`` model counts a split load's re-issue as in
+       flight for one more cycle, the rule the unit note gained when the cap
+       failures were traced to it. That change was written by the unit's
+       designer, so this one rule of the model is not independent.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.

@@ -102,7 +102,7 @@ Wake events
      - store ROB id
      - ``sq_wake_drain_*`` of its thread with a ROB id at or after the event
    * - ``LK_RPL_PROBE``
-     - probe slot (bits 1:0)
+     - probe slot (bits 2:0)
      - ``dis_probe_done`` of that slot
 
 A ``dc_mshr_free`` pulse wakes only the oldest unwoken MSHR waiter of its
@@ -137,8 +137,10 @@ is killed in this cycle is cleared instead and loads again in the next
 cycle. The taken entry leaves the queue at the end of the cycle of the
 transfer and the load is in stage 1 of that pipe in the next cycle.
 
-Within a thread the oldest ready load goes first, by ROB age. The threads
-share the registers by round robin:
+Within a thread the oldest ready load goes first into a register, by ROB
+age. A register waits while the stage 1 slot of its pipe belongs to an upper
+half, so the other pipe can take a younger load first. The threads share the
+registers by round robin:
 
 - with both registers loading and ready loads in both threads, each thread
   gets one register, and the round-robin thread gets pipe 0,
@@ -192,8 +194,11 @@ cycle later. ``B_s`` bounds every entry the sibling can still come to hold:
   loads against a cap of 16, in any of the cycles c-6 to c,
 - otherwise ``B_s = max(8, O_s + X_s)``.
 
-``X_s`` is the number of re-issues of ``s`` taken in cycles c-3 to c, which
-are in stages 1 to 4 in c+1 and can insert again without a credit. The 10
+``X_s`` is the number of re-issues of ``s`` taken in cycles c-3 to c, plus
+its split re-issues taken in c-4. These are in stages 1 to 4 in c+1 and can
+insert again without a credit. A split inserts from its upper half, which
+enters stage 1 one cycle after the lower half, so a split taken in c-4 still
+inserts in c+1. The 10
 covers what ``s`` can add to ``O_s`` by the end of c+1: eight loads in
 stages 1 to 4 and two stage 4 inserts in c+1. A load issued against a cap of
 16 has inserted or left after 7 cycles. ``B_s`` is at least 8 while the
@@ -230,12 +235,12 @@ The bound follows. Let the sibling become active in cycle a. The flag is
 set in a+1 and the waits are woken at its end, so the first can be taken
 into a pipe in a+3. Even when the thread gets a re-issue register only every
 other cycle, the last of its at most 4 waits is taken by a+9, reaches stage
-4 in a+13 and parks there. The thread is back within its cap by a+10 and
-the sibling has its full 8 credits from a+14, provided the thread's other
-entries are within 8 by then and no older woken entry of the thread goes
-first. The unit test measures 5 cycles to the cap and 9 to full credits for
-a thread holding four waits and eight walk replays when its sibling becomes
-active.
+4 in a+13 (a+14 for a split) and parks there. The thread is back within its
+cap by a+10 and the sibling has its full 8 credits from a+14 (a+15 when that
+wait is a split), provided the thread's other entries are within 8 by then
+and no older woken entry of the thread goes first. The unit test measures 5
+or 6 cycles to the cap and 9 or 10 to full credits for a thread holding four
+waits and eight walk replays when its sibling becomes active.
 
 A thread whose non-wait entries alone are more than 8 keeps them until
 their walks, MSHR frees and line searches have come, one pass after each.
@@ -328,7 +333,7 @@ low bits.
      - in
      - store drained to the L1 (SQ)
    * - ``dis_probe_done``
-     - 4
+     - ``LK_PROBE_QUEUE`` (8)
      - in
      - the line search of a probe queue slot has ended, its violation
        included (disambiguation)
@@ -383,7 +388,9 @@ Rules for the neighbours
   cycle belongs to the second half of a split.
 - The pipe applies the kill of the cycle to a re-issue it takes in that
   cycle, as it does for a core issue.
-- A re-issued split load runs both halves again.
+- A re-issued split load runs both halves again, the upper half in the
+  stage 1 slot after the lower half, and only the upper half presents the
+  load at stage 4.
 - The LQ and SQ need one kill per thread. Their notes describe a single
   flush port, which cannot carry a core flush and a violation of different
   threads in one cycle.
@@ -414,13 +421,13 @@ load queue uses.
 
 We synthesized ``lk_rpl`` alone at 72 LQ entries with the slow-corner RVT
 libraries of the PDK and the block's constraints (``syn/lk_lsu.sdc``, inputs
-arriving 40 % into the cycle, outputs due at 60 %). It has 11,530 cells,
-1,789 of them flops. The timing report has 42 ps to spare on its worst path,
+arriving 40 % into the cycle, outputs due at 60 %). It has 11,668 cells,
+1,805 of them flops. The timing report has 71 ps to spare on its worst path,
 from ``flush_rob`` through the kill compare to ``rpl_park_valid``, which the
-port budget holds to a fifth of the period, and the estimate of the layout
-misses the clock by 4 ps. In the synthesis of the whole block no end point
-in the unit misses, and the worst has 89 ps to spare. The unit has not been
-placed and routed.
+port budget holds to a fifth of the period, and 180 ps on the worst path into
+the credits. The estimate of the layout meets the clock with 27 ps to spare.
+The whole block has not been synthesized since split re-issues were added to
+the credits, and the unit has not been placed and routed.
 
 Reset
 -----
@@ -433,27 +440,27 @@ Verification
 ------------
 
 The unit testbench (``dv/unit/rpl``) drives both pipes through a pipe model
-that obeys the credit rule, together with the event sources, ``lq_epoch``,
-thread activity and flushes. It compares every output in every cycle
-against a reference model written from this note. Directed phases cover
-each reason and its wake, the caps with and without an active sibling, a
-sibling that becomes active while the other thread has loads in flight
-against a cap of 16 (at every occupancy from 4 to 14), the wait cap with
-parks, the hang case of design review finding R6, the bound above the cap
-(four waits and eight walk replays, no store data and no walk, at most 10
-cycles to the cap and 14 to full sibling credits), oldest-first re-issue, an
-epoch drop, a flush of one thread, a core flush and a violation in one cycle
-(older, equal and younger ROB id, and of the other thread), and a reset in
-mid-traffic with inserts in the first cycle after it. Random phases with
-both threads, flushes and violations follow. The test runs at 72, 32 and
-96 LQ entries. The R6 phase needs 13 LQ entries per thread, so it does not
-run at 8.
+that obeys the credit rule and runs a split load as a lower and an upper
+half, together with the event sources, ``lq_epoch``, thread activity and
+flushes. It compares every output in every cycle against a reference model
+written from this note. Directed phases cover each reason and its wake, the
+caps with and without an active sibling, a sibling that becomes active while
+the other thread has loads in flight against a cap of 16 (at every occupancy
+from 4 to 14), the wait cap with parks, the hang case of design review
+finding R6, the bound above the cap (four waits and eight walk replays, no
+store data and no walk, at most 10 cycles to the cap and 14 to full sibling
+credits), oldest-first loading of the re-issue registers, an epoch drop, a
+flush of one thread, a core flush and a violation in one cycle (older, equal
+and younger ROB id, and of the other thread), and a reset in mid-traffic
+with inserts in the first cycle after it. Random phases with both threads,
+flushes and violations follow. The test runs at 72, 32 and 96 LQ entries.
+The R6 phase needs 13 LQ entries per thread, so it does not run at 8.
 
-The testbench also builds and passes in Verilator on seeds 1 to 3. The bound checker
-(``lk_rpl_chk``) asserts the caps, the wait cap, the flag above the cap
-from its own count and that no wait is inserted while it is set, that an
-insert always finds a free entry, that no killed or stale entry is woken or
-re-issued, and that a kill changes only its thread. The reference model is
-not independent of the RTL, because both were written from one reading of
-this note. No formal proof
-has been run on the unit.
+The testbench also builds and passes in Verilator on seeds 1 to 3. The
+bound checker (``lk_rpl_chk``) asserts the caps, the wait cap, the flag
+above the cap from its own count of entries and re-issues in flight (a split
+until its upper half has passed stage 4) and that no wait is inserted while
+it is set, that an insert always finds a free entry, that no killed or stale
+entry is woken or re-issued, and that a kill changes only its thread. The
+reference model is not independent of the RTL, because both were written
+from one reading of this note. No formal proof has been run on the unit.

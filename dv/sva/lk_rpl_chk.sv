@@ -32,6 +32,7 @@ module lk_rpl_chk #(
     input logic [1:0] rpl_rei_valid,
     input logic [1:0] agu_rei_ready,
     input logic [1:0] rpl_rei_thread,
+    input logic [1:0] rpl_rei_split,
     input logic [15:0] rpl_rei_rob,
     input logic [1:0] rpl_rei_epoch,
     input logic [7:0] rei_entry,
@@ -73,9 +74,12 @@ module lk_rpl_chk #(
   end
 
   // Sibling activity over this cycle and the seven before it, and the
-  // re-issues taken in the last four cycles, which may still insert again.
+  // re-issues taken in the last four cycles, which may still insert again. A
+  // split inserts from its upper half one cycle later, so its take counts for
+  // five cycles.
   logic [7:0] active_history[2];
   int takes[2][4];
+  int split_takes[2][5];
   int reissued[2];
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -83,22 +87,26 @@ module lk_rpl_chk #(
       active_history[0] <= '0;
       active_history[1] <= '0;
       takes <= '{default: 0};
+      split_takes <= '{default: 0};
     end else begin
       active_history[0] <= {active_history[0][6:0], thr_active[0]};
       active_history[1] <= {active_history[1][6:0], thr_active[1]};
       for (int thread = 0; thread < 2; thread++) begin
-        takes[thread][3] <= takes[thread][2];
-        takes[thread][2] <= takes[thread][1];
-        takes[thread][1] <= takes[thread][0];
+        for (int age = 3; age > 0; age--) takes[thread][age] <= takes[thread][age-1];
+        for (int age = 4; age > 0; age--) split_takes[thread][age] <= split_takes[thread][age-1];
         takes[thread][0] <= (rpl_rei_valid[0] && agu_rei_ready[0] && rpl_rei_thread[0] == thread) +
             (rpl_rei_valid[1] && agu_rei_ready[1] && rpl_rei_thread[1] == thread);
+        split_takes[thread][0] <=
+            (rpl_rei_valid[0] && agu_rei_ready[0] && rpl_rei_split[0] && rpl_rei_thread[0] == thread) +
+            (rpl_rei_valid[1] && agu_rei_ready[1] && rpl_rei_split[1] && rpl_rei_thread[1] == thread);
       end
     end
   end
 
   always_comb begin
     for (int thread = 0; thread < 2; thread++)
-      reissued[thread] = takes[thread][0] + takes[thread][1] + takes[thread][2] + takes[thread][3];
+      reissued[thread] = takes[thread][0] + takes[thread][1] + takes[thread][2] + takes[thread][3] +
+          split_takes[thread][4];
   end
 
   // OCCUPANCY COUNTED FOR CREDITS AND THE CAP FLAG

@@ -290,6 +290,7 @@ module lk_rpl #(
       .thr_active  (thr_active),
       .rei_take    (rpl_rei_valid & agu_rei_ready),
       .rei_thread  (rpl_rei_thread),
+      .rei_split   (rpl_rei_split),
       .entry_valid (entry_valid),
       .entry_thread(entry_thread),
       .ins_claim   (ins_claim),

@@ -6,6 +6,7 @@ module lk_rpl_credit (
     thr_active,
     rei_take,
     rei_thread,
+    rei_split,
     entry_valid,
     entry_thread,
     ins_claim,
@@ -25,6 +26,7 @@ module lk_rpl_credit (
   localparam SW = CW + 2;  // signed working width
   localparam WIDE_HISTORY = 6;  // cycles a load issued against a cap of 16 can still insert
   localparam TAKE_HISTORY = 3;  // earlier cycles whose re-issues are still in stages 1 to 4
+  localparam SPLIT_HISTORY = TAKE_HISTORY + 1;  // the upper half of a split is one cycle behind
   localparam P = LK_LD_PIPES;
   localparam XW = 4;
   localparam OW = CW + 1;  // entries and re-issues in flight
@@ -39,6 +41,7 @@ module lk_rpl_credit (
   input wire [T-1:0] thr_active;
   input wire [P-1:0] rei_take;
   input wire [P*LK_TID_W-1:0] rei_thread;
+  input wire [P-1:0] rei_split;
   input wire [N-1:0] entry_valid;
   input wire [N*LK_TID_W-1:0] entry_thread;
   input wire [P-1:0] ins_claim;
@@ -58,20 +61,31 @@ module lk_rpl_credit (
   // re-issues of this cycle leave the queue as they enter the pipes, so they
   // cancel out of every sum but the own occupancy and the wide bound, where
   // they are added last because the pipe's ready comes late.
+  // A split re-issue inserts from its upper half, which enters stage 1 one
+  // cycle after the take, so split takes are counted for one cycle more.
   reg [T*2-1:0] take_count;
+  reg [T*2-1:0] split_count;
   reg [T*TAKE_HISTORY*2-1:0] take_history_q;
+  reg [T*SPLIT_HISTORY*2-1:0] split_history_q;
   reg [T*XW-1:0] earlier_takes;
 
   always @(*) begin
-    take_count = {T * 2{1'b0}};
+    take_count  = {T * 2{1'b0}};
+    split_count = {T * 2{1'b0}};
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       if (rei_take[pipe]) begin
         if (rei_thread[pipe*LK_TID_W]) take_count[2+:2] = take_count[2+:2] + 1'b1;
         else take_count[0+:2] = take_count[0+:2] + 1'b1;
       end
+      if (rei_take[pipe] && rei_split[pipe]) begin
+        if (rei_thread[pipe*LK_TID_W]) split_count[2+:2] = split_count[2+:2] + 1'b1;
+        else split_count[0+:2] = split_count[0+:2] + 1'b1;
+      end
     end
     for (thread = 0; thread < T; thread = thread + 1) begin
-      earlier_takes[thread*XW+:XW] = {XW{1'b0}};
+      earlier_takes[thread*XW+:XW] = {
+        {(XW - 2) {1'b0}}, split_history_q[(thread*SPLIT_HISTORY+SPLIT_HISTORY-1)*2+:2]
+      };
       for (age = 0; age < TAKE_HISTORY; age = age + 1) begin
         earlier_takes[thread*XW+:XW] = earlier_takes[thread*XW+:XW] +
             {{(XW - 2) {1'b0}}, take_history_q[(thread*TAKE_HISTORY+age)*2+:2]};
@@ -80,11 +94,16 @@ module lk_rpl_credit (
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) take_history_q <= {T * TAKE_HISTORY * 2{1'b0}};
-    else begin
+    if (!rst_n) begin
+      take_history_q  <= {T * TAKE_HISTORY * 2{1'b0}};
+      split_history_q <= {T * SPLIT_HISTORY * 2{1'b0}};
+    end else begin
       for (thread = 0; thread < T; thread = thread + 1) begin
         take_history_q[thread*TAKE_HISTORY*2+:TAKE_HISTORY*2] <= {
           take_history_q[thread*TAKE_HISTORY*2+:(TAKE_HISTORY-1)*2], take_count[thread*2+:2]
+        };
+        split_history_q[thread*SPLIT_HISTORY*2+:SPLIT_HISTORY*2] <= {
+          split_history_q[thread*SPLIT_HISTORY*2+:(SPLIT_HISTORY-1)*2], split_count[thread*2+:2]
         };
       end
     end

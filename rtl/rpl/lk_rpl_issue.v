@@ -220,6 +220,7 @@ module lk_rpl_issue #(
       rpl_rei_rob <= {P * RW{1'b0}};
       rpl_rei_lq <= {P * IW{1'b0}};
       rpl_rei_epoch <= {P{1'b0}};
+      rpl_rei_split <= {P{1'b0}};
     end else begin
       if (both && (reg_free != {P{1'b0}})) rr_q <= !rr_q;
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin
@@ -230,6 +231,7 @@ module lk_rpl_issue #(
           rpl_rei_rob[pipe*RW+:RW] <= cand_rob[source[pipe]*RW+:RW];
           rpl_rei_lq[pipe*IW+:IW] <= cand_lq[source[pipe]*IW+:IW];
           rpl_rei_epoch[pipe] <= cand_epoch[source[pipe]];
+          rpl_rei_split[pipe] <= cand_split[source[pipe]];
         end else if (held_drop[pipe]) begin
           rpl_rei_valid[pipe] <= 1'b0;
         end
@@ -237,14 +239,14 @@ module lk_rpl_issue #(
     end
   end
 
-  // Access fields carry no control meaning and have no reset.
+  // Access fields carry no control meaning and have no reset. The split flag
+  // is reset with the control fields, because the credits count split takes.
   always @(posedge clk) begin
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       if (reg_free[pipe]) begin
         rpl_rei_va[pipe*LK_VA_W+:LK_VA_W] <= cand_va[source[pipe]*LK_VA_W+:LK_VA_W];
         rpl_rei_size[pipe*LK_SIZE_W+:LK_SIZE_W] <= cand_size[source[pipe]*LK_SIZE_W+:LK_SIZE_W];
         rpl_rei_signed[pipe] <= cand_signed[source[pipe]];
-        rpl_rei_split[pipe] <= cand_split[source[pipe]];
       end
     end
   end

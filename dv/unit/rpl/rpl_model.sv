@@ -5,6 +5,8 @@ package rpl_model_pkg;
   localparam int WAIT_MAX = 4;
   localparam int WIDE_CYCLES = 6;
   localparam int TAKE_CYCLES = 3;
+  localparam int SPLIT_TAKE_CYCLES = 4;  // a split inserts from its upper half, one cycle later
+  localparam int PROBE_SLOTS = 8;
   localparam int PIPE_CLAIMS = 10;  // loads in stages 1 to 4 of both pipes, and two inserts
 
   localparam bit [2:0] R_BANK = 0;
@@ -56,7 +58,7 @@ package rpl_model_pkg;
     bit drain_valid;
     bit drain_thread;
     bit [7:0] drain_rob;
-    bit [3:0] probe_done;
+    bit [PROBE_SLOTS-1:0] probe_done;
     bit [1:0] rei_ready;
     bit flush_valid;
     bit flush_thread;
@@ -100,7 +102,9 @@ package rpl_model_pkg;
     int wait_counted_next[2];
     bit cap16_history[2][$];  // per thread, most recent last
     int take_history[2][$];  // re-issues taken per thread in earlier cycles
+    int split_history[2][$];  // split re-issues among them, one cycle further back
     int takes_now[2];
+    int split_takes_now[2];
     in_t prev;  // events of the previous cycle
 
     // Results of the last evaluate()
@@ -136,6 +140,8 @@ package rpl_model_pkg;
         repeat (WIDE_CYCLES) cap16_history[t].push_back(1);
         take_history[t].delete();
         repeat (TAKE_CYCLES) take_history[t].push_back(0);
+        split_history[t].delete();
+        repeat (SPLIT_TAKE_CYCLES) split_history[t].push_back(0);
       end
     endfunction
 
@@ -156,7 +162,7 @@ package rpl_model_pkg;
         R_STDATA: return x.std_valid && x.std_thread == l.thread && x.std_rob == l.event_id;
         R_PARTIAL, R_ATOMIC:
         return x.drain_valid && x.drain_thread == l.thread && at_or_after(x.drain_rob, l.event_id);
-        R_PROBE: return x.probe_done[l.event_id[1:0]];
+        R_PROBE: return x.probe_done[l.event_id[$clog2(PROBE_SLOTS)-1:0]];
         default: return 0;
       endcase
     endfunction
@@ -311,7 +317,9 @@ package rpl_model_pkg;
 
       // CREDITS
       takes_now = '{0, 0};
+      split_takes_now = '{0, 0};
       for (int p = 0; p < 2; p++) if (take[p]) takes_now[rei[p].load.thread]++;
+      for (int p = 0; p < 2; p++) if (take[p] && rei[p].load.split) split_takes_now[rei[p].load.thread]++;
       for (int t = 0; t < 2; t++) cap16_now[t] = !x.active[1-t];
       // The occupancy counted for the credits is the entries held at the start
       // of the cycle, less the re-issues taken, plus the claims.
@@ -324,7 +332,7 @@ package rpl_model_pkg;
         int room;
         bit sib_wide = cap16_now[s];
         for (int k = 0; k < cap16_history[s].size(); k++) sib_wide |= cap16_history[s][k];
-        for (int k = 0; k < take_history[s].size(); k++) claim += take_history[s][k];
+        claim += take_sum(s);
         if (x.active[s]) begin
           if (sib_wide) bound = counted[s] + PIPE_CLAIMS;
           else bound = claim > SHARED_MAX ? claim : SHARED_MAX;
@@ -351,11 +359,14 @@ package rpl_model_pkg;
         void'(cap16_history[t].pop_front());
         take_history[t].push_back(takes_now[t]);
         void'(take_history[t].pop_front());
+        split_history[t].push_back(split_takes_now[t]);
+        void'(split_history[t].pop_front());
       end
     endfunction
 
+    // Re-issues of earlier cycles that can still insert
     function int take_sum(bit thread);
-      int c = 0;
+      int c = split_history[thread][0];
       for (int k = 0; k < take_history[thread].size(); k++) c += take_history[thread][k];
       return c;
     endfunction

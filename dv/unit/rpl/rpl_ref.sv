@@ -166,6 +166,7 @@ module rpl_ref #(
   bit above[2];
   int wait_count[2];  // waits counted for rule 3, from the cycle before
   int taken_hist[2][X_CYCLES];  // re-issues taken, [0] is the last cycle
+  int split_hist[2][X_CYCLES];
   bit inactive_hist[2][SOLO_CYCLES];  // [0] is the last cycle
   bit mshr_free_q[2];  // events of the cycle before, for inserts
   bit walk_done_q[2];
@@ -210,6 +211,7 @@ module rpl_ref #(
       mshr_free_q[t] = 0;
       walk_done_q[t] = 0;
       for (int k = 0; k < X_CYCLES; k++) taken_hist[t][k] = 0;
+      for (int k = 0; k < X_CYCLES; k++) split_hist[t][k] = 0;
       for (int k = 0; k < SOLO_CYCLES; k++) inactive_hist[t][k] = 1;
     end
     rr = 0;
@@ -243,6 +245,7 @@ module rpl_ref #(
     int ins_slot[2];
     bit taken[2];
     int taken_count[2];
+    int split_count[2];
     int held_start[2];
     int ins_would[2];
     int waits_given[2];
@@ -359,10 +362,12 @@ module rpl_ref #(
 
     // RE-ISSUE TRANSFERS
     for (int t = 0; t < 2; t++) taken_count[t] = 0;
+    for (int t = 0; t < 2; t++) split_count[t] = 0;
     for (int p = 0; p < 2; p++) begin
       taken[p] = rei_valid[p] && agu_rei_ready[p] === 1'b1;
       if (taken[p]) begin
         taken_count[entry[rei_entry[p]].thread]++;
+        if (entry[rei_entry[p]].split) split_count[entry[rei_entry[p]].thread]++;
         seen_reissues++;
       end
     end
@@ -437,6 +442,7 @@ module rpl_ref #(
       for (int i = 0; i < E; i++) if (entry[i].valid && entry[i].thread == t) counted[t]++;
       in_flight[t] = taken_count[t];
       for (int k = 0; k < X_CYCLES - 1; k++) in_flight[t] += taken_hist[t][k];
+      in_flight[t] += split_hist[t][X_CYCLES-1];
     end
     for (int t = 0; t < 2; t++) begin
       int s = 1 - t;
@@ -520,6 +526,8 @@ module rpl_ref #(
       wait_count[t] = held_start[t] + waits_given[t];
       for (int k = X_CYCLES - 1; k > 0; k--) taken_hist[t][k] = taken_hist[t][k-1];
       taken_hist[t][0] = taken_count[t];
+      for (int k = X_CYCLES - 1; k > 0; k--) split_hist[t][k] = split_hist[t][k-1];
+      split_hist[t][0] = split_count[t];
       for (int k = SOLO_CYCLES - 1; k > 0; k--) inactive_hist[t][k] = inactive_hist[t][k-1];
       inactive_hist[t][0] = !thr_active[t];
       mshr_free_q[t] = dc_mshr_free[t];

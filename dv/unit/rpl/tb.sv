@@ -45,7 +45,7 @@ module tb;
   logic sq_wake_drain_valid;
   logic sq_wake_drain_thread;
   logic [7:0] sq_wake_drain_rob;
-  logic [3:0] dis_probe_done;
+  logic [LK_PROBE_QUEUE-1:0] dis_probe_done;
   logic [LQ_ENTRIES-1:0] lq_epoch;
   wire [1:0] rpl_rei_valid;
   wire [1:0] rpl_rei_thread;
@@ -159,9 +159,12 @@ module tb;
   bit [LQ_ENTRIES-1:0] epoch_q;
   bit [7:0] next_rob[2];
 
-  // Pipe stages S1 to S4 (index 0 to 3) of both pipes
+  // Pipe stages S1 to S4 (index 0 to 3) of both pipes. A split load passes
+  // as its lower half and, one cycle behind in the same pipe, its upper half,
+  // which alone finishes or replays the load.
   bit stage_valid[2][4];
   int stage_lq[2][4];
+  bit stage_upper[2][4];
 
   // KNOBS
   int max_live[2];
@@ -219,11 +222,25 @@ module tb;
   bit [2:0] s4_reason[2];
   bit [7:0] s4_event[2];
 
-  // Loads in stages 1 to 3, and those in stage 4 that insert in this cycle.
+  function automatic bit lower_half(int p, int s);
+    return stage_valid[p][s] && split_of[stage_lq[p][s]] && !stage_upper[p][s];
+  endfunction
+
+  // The pass of a stage that finishes or replays the load
+  function automatic bit final_pass(int p, int s);
+    return stage_valid[p][s] && !lower_half(p, s);
+  endfunction
+
+  // Loads in stages 1 to 3, and those in stage 4 that insert in this cycle. A
+  // split counts once, by its lower half in stages 1 and 2 and by the half in
+  // stage 3, as the pipe control counts it.
   function automatic int inflight(bit t);
     int c = 0;
     for (int p = 0; p < 2; p++) begin
-      for (int s = 0; s < 3; s++) if (stage_valid[p][s] && thread_of(stage_lq[p][s]) == t) c++;
+      for (int s = 0; s < 3; s++) begin
+        if (stage_valid[p][s] && thread_of(stage_lq[p][s]) == t && (s == 2 || !stage_upper[p][s]))
+          c++;
+      end
       if (stage_valid[p][3] && s4_replay[p] && thread_of(stage_lq[p][3]) == t) c++;
     end
     return c;
@@ -313,7 +330,12 @@ module tb;
 
   function automatic void clear_environment();
     for (int lq = 0; lq < LQ_ENTRIES; lq++) free_load(lq);
-    for (int p = 0; p < 2; p++) for (int s = 0; s < 4; s++) stage_valid[p][s] = 0;
+    for (int p = 0; p < 2; p++) begin
+      for (int s = 0; s < 4; s++) begin
+        stage_valid[p][s] = 0;
+        stage_upper[p][s] = 0;
+      end
+    end
     s4_replay = '{0, 0};
   endfunction
 
@@ -342,7 +364,7 @@ module tb;
 
     // Stage 4 passes that finished
     for (int p = 0; p < 2; p++) begin
-      if (stage_valid[p][3] && !s4_replay[p] && state[stage_lq[p][3]] == L_FLIGHT)
+      if (final_pass(p, 3) && !s4_replay[p] && state[stage_lq[p][3]] == L_FLIGHT)
         state[stage_lq[p][3]] = L_DONE;
     end
 
@@ -353,11 +375,19 @@ module tb;
       for (int s = 3; s > 0; s--) begin
         stage_valid[p][s] = stage_valid[p][s-1];
         stage_lq[p][s] = stage_lq[p][s-1];
+        stage_upper[p][s] = stage_upper[p][s-1];
       end
       stage_valid[p][0] = 0;
+      stage_upper[p][0] = 0;
+      if (lower_half(p, 1)) begin
+        stage_valid[p][0] = 1;
+        stage_lq[p][0] = stage_lq[p][1];
+        stage_upper[p][0] = 1;
+      end
     end
     for (int p = 0; p < 2; p++) begin
-      if (model.take[p] && state[model.taken[p].lq] == L_QUEUED &&
+      if (model.take[p] && stage_upper[p][0]) mismatch("re-issue taken into an upper half slot");
+      else if (model.take[p] && state[model.taken[p].lq] == L_QUEUED &&
           rob_of[model.taken[p].lq] == model.taken[p].rob) begin
         stage_valid[p][0] = 1;
         stage_lq[p][0] = model.taken[p].lq;
@@ -421,7 +451,7 @@ module tb;
     // Stage 4 inputs
     for (int p = 0; p < 2; p++) begin
       s4_replay[p] = 0;
-      if (stage_valid[p][3]) begin
+      if (final_pass(p, 3)) begin
         int lq = stage_lq[p][3];
         bit t = thread_of(lq);
         s4_replay[p] = $urandom_range(0, 99) >= p_complete;
@@ -430,7 +460,7 @@ module tb;
           case (s4_reason[p])
             LK_RPL_STDATA, LK_RPL_PARTIAL, LK_RPL_ATOMIC:
             s4_event[p] = forced_reason[t] >= 0 ? forced_event[t] : store_rob();
-            LK_RPL_PROBE: s4_event[p] = $urandom_range(0, 3);
+            LK_RPL_PROBE: s4_event[p] = $urandom_range(0, LK_PROBE_QUEUE - 1);
             LK_RPL_MISS: s4_event[p] = $urandom_range(0, 11);
             default: s4_event[p] = 0;
           endcase
@@ -472,8 +502,11 @@ module tb;
       sq_wake_drain_thread = $urandom_range(0, 1);
       sq_wake_drain_rob = store_rob() + $urandom_range(0, 3) - 2;
     end
-    for (int slot = 0; slot < 4; slot++) dis_probe_done[slot] = $urandom_range(0, 99) < p_probe;
-    for (int p = 0; p < 2; p++) agu_rei_ready[p] = $urandom_range(0, 99) < p_rei_ready;
+    for (int slot = 0; slot < LK_PROBE_QUEUE; slot++)
+      dis_probe_done[slot] = $urandom_range(0, 99) < p_probe;
+    // The slot after a lower half belongs to its upper half.
+    for (int p = 0; p < 2; p++)
+      agu_rei_ready[p] = $urandom_range(0, 99) < p_rei_ready && !lower_half(p, 0);
 
     // Flushes and violations
     if ($urandom_range(0, 999) < p_flush || forced_flush >= 0) begin
@@ -623,11 +656,16 @@ module tb;
     end
   endtask
 
-  // Order of re-issues within a thread while order_check is set
+  // Order in which each thread's loads enter the re-issue registers while
+  // order_check is set. The takes themselves can pass each other, because a
+  // register waits while the slot of its pipe belongs to an upper half.
   always @(posedge clk) begin
+    bit loads[2];
     if (rst_n && order_check) begin
+      for (int p = 0; p < 2; p++) loads[p] = !rpl_rei_valid[p] || agu_rei_ready[p];
+      #1;
       for (int p = 0; p < 2; p++) begin
-        if (rpl_rei_valid[p] && agu_rei_ready[p]) begin
+        if (loads[p] && rpl_rei_valid[p]) begin
           if (!older(last_rei_rob[rpl_rei_thread[p]], rpl_rei_rob[p*8+:8])) order_errors++;
           last_rei_rob[rpl_rei_thread[p]] = rpl_rei_rob[p*8+:8];
         end
@@ -1003,7 +1041,7 @@ module tb;
     #1;
     for (int p = 0; p < 2; p++) begin
       if (model.take[p] && state[model.taken[p].lq] == L_QUEUED) state[model.taken[p].lq] = L_WAIT;
-      if (stage_valid[p][3] && !s4_replay[p] && state[stage_lq[p][3]] == L_FLIGHT)
+      if (final_pass(p, 3) && !s4_replay[p] && state[stage_lq[p][3]] == L_FLIGHT)
         state[stage_lq[p][3]] = L_DONE;
       s4_replay[p] = 0;
       for (int s = 0; s < 4; s++) begin
