@@ -40,8 +40,9 @@ stage 1 in c and writes back in c+3.
        write, replay insert, writeback
      - lower-half result of a split
 
-Stage 1 does no address work besides the add, which takes about 1.3 ns at
-the slow corner. Split detect uses only the low three sum bits and the size.
+Stage 1 does no address work besides the add. Only the low 12 bits are
+added, and the upper 52 bits are the base, the base plus one or the base
+minus one, picked by the low carry and the offset's sign. Split detect uses only the low three sum bits and the size.
 The upper half of a split computes its VA in its own stage 1 slot, from the
 lower half's stage 2 register, as ``(VA & ~7) + 8``. That is a 61-bit
 increment with no add in front of it.
@@ -567,6 +568,23 @@ Outputs to the TLB, forwarding search and LQ in stage 2 come straight from
 stage 2 registers, apart from the LQ's PA word, which is the TLB's PA. The
 kill compare runs in every stage in parallel with the stage work, and only
 gates the valid bit of the next stage.
+
+The base of a core load or store arrives at 40 % of the cycle, so the
+64-bit add is kept short. Only the 12 bits under the offset go through an
+adder. The bits above are the base's own bits, their increment or their
+decrement, all three formed beside the low add, and the low carry with the
+offset sign picks one: the increment for a carry out of a non-negative
+offset, the decrement for no carry with a negative one, and the base bits
+otherwise. Both load pipes and the store-address pipe form the VA this way.
+
+The ``ld_ready`` registers take their budget and MSHR quota room from
+registers only: the replay credits, the stage 2 to 4 counts and the L1's
+MSHR count. Each is compared with every amount from 0 to 7, and the
+cycle's own additions (stage 1 loads, which hold the core issue of the
+cycle, the LQ take and the re-issues entering) are summed on the side and
+only select a compare. The room for one or two loads is the smaller of the
+two rooms, so the two compares are simply ANDed. ``agu_lq_rei_ready`` takes
+its credit test from the same compares.
 
 Verification
 ------------

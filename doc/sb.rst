@@ -542,6 +542,15 @@ matrix, and a thread alternation. The AMO ALU has its own cycle (AMOEXEC)
 because a 64-bit add and compare with the doubleword select do not fit
 behind the lock answer.
 
+The release readies start from the L1's write-done report, which ends an
+entry's count in the same cycle. Each thread's kept entries and the free
+entries are counted by adder trees over the 16 entries. Every count is
+compared in advance with each amount the two stores can add (0 to 4, and one
+more for the pair ready), and the two needs only select among the results.
+The need of the store being applied comes from its line compares and picks
+by a shift, and the need of the store being taken comes from the SQ's offer,
+which arrives last, and picks by an index.
+
 Synthesis of the unit alone for the ASAP7 RVT cells at the slow corner, with
 a 3.125 ns clock and 600 ps of input and output delay, gave about 77,000
 cells (12,100 registers, most of them line data) and met the clock with

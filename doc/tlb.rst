@@ -309,6 +309,15 @@ the walker drives its response within the cycle. A response presented in
 cycle ``r`` acts in cycle ``r+1``, which this note calls its response cycle,
 and a leaf is installed at the end of the response cycle.
 
+The longest register-to-register path of the replacement runs from the entry
+flops through the victim select into the all-set test and the reference
+bits. The victim select finds the lowest entry of every candidate set side
+by side (invalid entries, unreferenced entries, and per thread its own
+unreferenced and its own entries), and the set flags, each a 48-input OR of
+flops, only pick among them. In the next-state logic the victim enters each
+reference bit and the all-set test once, as the last term, and the all-set
+test is an AND over the entries of a term formed without the victim.
+
 Lookup outcome and fault priority
 ---------------------------------
 
@@ -551,9 +560,9 @@ A trial synthesis of the unit alone at the slow corner, with the VA arriving
 the cycle by the synthesis estimate of the layout with a few picoseconds to
 spare. Apart from the PA, the longest paths run from the entry flops through
 the victim select to the reference bits and the per-thread limit flags. The
-victim select finds the lowest candidate of the preferred set and of the
-fallback set side by side, each by a log-depth OR prefix over the 48
-entries, and then picks one of the two. The unit has not been placed and
+victim select finds the lowest entry of every candidate set side by side,
+each by a log-depth OR prefix over the 48 entries, and the set flags only
+pick among them. The unit has not been placed and
 routed.
 
 Two inputs of the replacement state arrive late in the cycle: the install
@@ -582,7 +591,6 @@ more than 300 ps to spare, its worst path starting at ``sfence_va``. In the
 synthesis of the whole block, the reference bits missed by up to 31 ps on
 paths from ``xlat_satp`` through the install valid while a single outcome
 was formed. With the two outcomes, no path from a block input into the
-replacement state is among the 500 worst end points. The latest synthesis of
-the block still shows reference bits up to 44 ps short, on the
-register-to-register path from an entry's valid bit through the victim
-select and the all-set test.
+replacement state is among the 500 worst end points. With the victim entering the all-set test last, the
+register-to-register path from an entry's valid bit into the reference bits
+has about 250 ps to spare in the synthesis of the whole block.

@@ -458,8 +458,10 @@ module lk_agu #(
   );
 
   // LOAD READIES
+  wire [  P*T-1:0] s1_early;
+  wire [P*T*2-1:0] s1_quota;
   wire [P*T*2-1:0] count_early;
-  wire [P*T*3-1:0] count_quota;
+  wire [P*T*2-1:0] count_quota;
 
   lk_agu_ready #(
       .LQ_ENTRIES  (LQ_ENTRIES),
@@ -471,6 +473,8 @@ module lk_agu #(
       .rpl_credit     (rpl_credit),
       .dc_mshr_count  (dc_mshr_count),
       .thr_active     (thr_active),
+      .s1_early       (s1_early),
+      .s1_quota       (s1_quota),
       .count_early    (count_early),
       .count_quota    (count_quota),
       .ins_valid      (ins_valid_s4),
@@ -536,8 +540,10 @@ module lk_agu #(
           .kill_valid          (kill_valid),
           .kill_rob            (kill_rob),
           .s1_split_lower      (s1_split_lower[pipe]),
+          .s1_early            (s1_early[pipe*T+:T]),
+          .s1_quota            (s1_quota[pipe*T*2+:T*2]),
           .count_early         (count_early[pipe*T*2+:T*2]),
-          .count_quota         (count_quota[pipe*T*3+:T*3]),
+          .count_quota         (count_quota[pipe*T*2+:T*2]),
           .dc_ld_valid_s1      (dc_ld_valid_s1[pipe]),
           .dc_ld_index_s1      (dc_ld_index_s1[pipe*INDEX_W+:INDEX_W]),
           .tlb_lookup_valid_s2 (tlb_lookup_valid_s2[pipe]),

@@ -56,6 +56,7 @@ module lk_agu_issue #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam IW = LK_LQ_IDX_W;
   localparam P = LK_LD_PIPES;
@@ -114,18 +115,6 @@ module lk_agu_issue #(
 
   integer pipe;
 
-  function killed;
-    input [T-1:0] kill_valid_in;
-    input [T*LK_ROB_W-1:0] kill_rob_in;
-    input [LK_TID_W-1:0] thread_in;
-    input [LK_ROB_W-1:0] rob_in;
-    reg [LK_ROB_W-1:0] distance;
-    begin
-      distance = rob_in - kill_rob_in[thread_in*LK_ROB_W+:LK_ROB_W];
-      killed   = kill_valid_in[thread_in] && !distance[LK_ROB_W-1];
-    end
-  endfunction
-
   // REPLAY QUEUE TAKES
   // The slot after a lower half belongs to its upper half, and every other
   // slot is offered to the replay queue first.
@@ -158,6 +147,8 @@ module lk_agu_issue #(
   reg [P*LK_SIZE_W-1:0] rei_size_d;
   reg [P-1:0] rei_signed_d;
   reg [P-1:0] rei_split_d;
+  reg [LK_TID_W-1:0] next_thread;
+  reg next_killed;
 
   always @(*) begin
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
@@ -182,12 +173,10 @@ module lk_agu_issue #(
       end
 
       // A re-issue taken in a kill cycle of its range enters no stage.
-      rei_valid_d[pipe] = rei_next[pipe] && !killed(
-        kill_valid,
-        kill_rob,
-        rei_thread_d[pipe*LK_TID_W+:LK_TID_W],
-        rei_rob_d[pipe*LK_ROB_W+:LK_ROB_W]
-      );
+      next_thread = rei_thread_d[pipe*LK_TID_W+:LK_TID_W];
+      next_killed = kill_valid[next_thread] && lk_rob_at_or_after(
+          rei_rob_d[pipe*LK_ROB_W+:LK_ROB_W], kill_rob[next_thread*LK_ROB_W+:LK_ROB_W]);
+      rei_valid_d[pipe] = rei_next[pipe] && !next_killed;
     end
   end
 

@@ -34,6 +34,8 @@ module lk_agu_ld_pipe #(
     kill_rob,
 
     s1_split_lower,
+    s1_early,
+    s1_quota,
     count_early,
     count_quota,
 
@@ -108,12 +110,14 @@ module lk_agu_ld_pipe #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam IW = LK_LQ_IDX_W;
   localparam T = LK_THREADS;
   localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
   localparam INDEX_W = LK_PAGE_OFF_W - LK_WORD_OFF_W;
   localparam SLOT_W = $clog2(LK_PROBE_QUEUE);
+  localparam HIGH_W = LK_XLEN - LK_OFFSET_W;
 
   input wire clk;
   input wire rst_n;
@@ -149,8 +153,10 @@ module lk_agu_ld_pipe #(
 
   // STAGE 1 STATUS AND OCCUPANCY
   output wire s1_split_lower;
-  output reg [T*2-1:0] count_early;  // loads in stages 1 to 3
-  output reg [T*3-1:0] count_quota;  // halves that can still take an MSHR
+  output reg [T-1:0] s1_early;  // load in stage 1
+  output reg [T*2-1:0] s1_quota;  // stage 1 halves that can take an MSHR
+  output reg [T*2-1:0] count_early;  // loads in stages 2 and 3
+  output reg [T*2-1:0] count_quota;  // stage 2 and 3 halves that can still take an MSHR
 
   // STAGE 1 PORTS
   output wire dc_ld_valid_s1;
@@ -224,18 +230,6 @@ module lk_agu_ld_pipe #(
 
   integer thread;
 
-  function killed;
-    input [T-1:0] kill_valid_in;
-    input [T*LK_ROB_W-1:0] kill_rob_in;
-    input [LK_TID_W-1:0] thread_in;
-    input [LK_ROB_W-1:0] rob_in;
-    reg [LK_ROB_W-1:0] distance;
-    begin
-      distance = rob_in - kill_rob_in[thread_in*LK_ROB_W+:LK_ROB_W];
-      killed   = kill_valid_in[thread_in] && !distance[LK_ROB_W-1];
-    end
-  endfunction
-
   // STAGE REGISTERS
   reg valid_s2;
   reg [LK_TID_W-1:0] thread_s2;
@@ -267,11 +261,24 @@ module lk_agu_ld_pipe #(
   reg [LK_CAUSE_W-1:0] cause_s3;
   reg [LK_LINE_W-1:0] line_s3;
 
+  // CORE ADDRESS
+  // The bits above the 12-bit offset are the base's own bits plus one, minus one or unchanged,
+  // picked by the low carry and the offset sign. The increment and decrement run beside the
+  // low add rather than behind its carry, because the base arrives late in the cycle.
+  wire [LK_OFFSET_W:0] core_low = {1'b0, ld_base[LK_OFFSET_W-1:0]} + {1'b0, ld_offset};
+  wire [HIGH_W-1:0] base_high = ld_base[LK_XLEN-1:LK_OFFSET_W];
+  wire [HIGH_W-1:0] base_up = base_high + 1'b1;
+  wire [HIGH_W-1:0] base_down = base_high - 1'b1;
+  wire low_carry = core_low[LK_OFFSET_W];
+  wire offset_negative = ld_offset[LK_OFFSET_W-1];
+  wire [HIGH_W-1:0] core_high = (low_carry && !offset_negative) ? base_up :
+      (!low_carry && offset_negative) ? base_down : base_high;
+  wire [LK_XLEN-1:0] core_va = {core_high, core_low[LK_OFFSET_W-1:0]};
+
   // STAGE 1 SOURCE
   // The upper half of a split takes the lower half's fields from stage 2 and
   // steps its address to the next doubleword.
   wire core_accept = ld_valid && ld_ready[ld_thread];
-  wire [LK_XLEN-1:0] core_va = ld_base + {{(LK_XLEN - LK_OFFSET_W) {ld_offset[LK_OFFSET_W-1]}}, ld_offset};
   wire [LK_XLEN-1:0] rei_va_full = {{(LK_XLEN - LK_VA_W) {rei_va[LK_VA_W-1]}}, rei_va};
   wire [LK_XLEN-1:0] upper_va = {va_s2[LK_XLEN-1:LK_WORD_OFF_W] + 1'b1, {LK_WORD_OFF_W{1'b0}}};
 
@@ -351,14 +358,18 @@ module lk_agu_ld_pipe #(
   wire [2*LK_WORD_BYTES-1:0] window_mask = byte_ones << addr_s1;
   wire [LK_WORD_BYTES-1:0] mask_s1 = half_s1 ? window_mask[2*LK_WORD_BYTES-1:LK_WORD_BYTES] :
       window_mask[LK_WORD_BYTES-1:0];
-  wire kill_s1 = killed(kill_valid, kill_rob, thread_s1, rob_s1);
+  wire kill_s1 = kill_valid[thread_s1] && lk_rob_at_or_after(
+      rob_s1, kill_rob[thread_s1*LK_ROB_W+:LK_ROB_W]
+  );
 
   assign s1_split_lower = valid_s1 && split_s1 && !half_s1;
   assign dc_ld_valid_s1 = valid_s1;
   assign dc_ld_index_s1 = va_s1[LK_PAGE_OFF_W-1:LK_WORD_OFF_W];
 
   // STAGE 2
-  wire kill_s2 = killed(kill_valid, kill_rob, thread_s2, rob_s2);
+  wire kill_s2 = kill_valid[thread_s2] && lk_rob_at_or_after(
+      rob_s2, kill_rob[thread_s2*LK_ROB_W+:LK_ROB_W]
+  );
 
   assign tlb_lookup_valid_s2 = valid_s2;
   assign tlb_lookup_thread_s2 = thread_s2;
@@ -390,7 +401,9 @@ module lk_agu_ld_pipe #(
   assign agu_s2_split = split_s2;
 
   // STAGE 3
-  wire kill_s3 = killed(kill_valid, kill_rob, thread_s3, rob_s3);
+  wire kill_s3 = kill_valid[thread_s3] && lk_rob_at_or_after(
+      rob_s3, kill_rob[thread_s3*LK_ROB_W+:LK_ROB_W]
+  );
 
   assign fwd_ld_frame_s3 = line_s3[LK_LINE_W-1:LK_PAGE_OFF_W-LK_LINE_OFF_W];
   assign agu_flt_valid_s3 = valid_s3 && hit_s3;
@@ -463,12 +476,14 @@ module lk_agu_ld_pipe #(
 
   // OCCUPANCY
   // A split load counts once. Its upper half counts only in stage 3, where the
-  // lower half has already left.
+  // lower half has already left. Stage 1 is counted apart from the stage
+  // registers, because it holds this cycle's core issue.
   always @(*) begin
+    s1_early = {T{1'b0}};
     count_early = {T * 2{1'b0}};
     for (thread = 0; thread < T; thread = thread + 1) begin
-      count_early[thread*2+:2] = {1'b0, valid_s1 && !half_s1 && thread_s1 == thread[LK_TID_W-1:0]} +
-          {1'b0, valid_s2 && !half_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
+      s1_early[thread] = valid_s1 && !half_s1 && thread_s1 == thread[LK_TID_W-1:0];
+      count_early[thread*2+:2] = {1'b0, valid_s2 && !half_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
           {1'b0, valid_s3 && thread_s3 == thread[LK_TID_W-1:0]};
     end
   end
@@ -480,12 +495,13 @@ module lk_agu_ld_pipe #(
   // shows its tag hit. A half without a translation counts like any other,
   // as the L1 counts a pipe 0 tag miss against pipe 1's quota either way.
   always @(*) begin
-    count_quota = {T * 3{1'b0}};
+    s1_quota = {T * 2{1'b0}};
+    count_quota = {T * 2{1'b0}};
     for (thread = 0; thread < T; thread = thread + 1) begin
-      count_quota[thread*3+:3] = {2'b00, valid_s1 && thread_s1 == thread[LK_TID_W-1:0]} +
-          {2'b00, s1_split_lower && thread_s1 == thread[LK_TID_W-1:0]} +
-          {2'b00, valid_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
-          {2'b00, valid_s3 && !dc_ld_hit_s3 && thread_s3 == thread[LK_TID_W-1:0]};
+      s1_quota[thread*2+:2] = {1'b0, valid_s1 && thread_s1 == thread[LK_TID_W-1:0]} +
+          {1'b0, s1_split_lower && thread_s1 == thread[LK_TID_W-1:0]};
+      count_quota[thread*2+:2] = {1'b0, valid_s2 && thread_s2 == thread[LK_TID_W-1:0]} +
+          {1'b0, valid_s3 && !dc_ld_hit_s3 && thread_s3 == thread[LK_TID_W-1:0]};
     end
   end
 

@@ -10,6 +10,8 @@ module lk_agu_ready #(
     rpl_credit,
     dc_mshr_count,
     thr_active,
+    s1_early,
+    s1_quota,
     count_early,
     count_quota,
     ins_valid,
@@ -33,6 +35,8 @@ module lk_agu_ready #(
   localparam T = LK_THREADS;
   localparam CW = LK_RPL_IDX_W + 1;
   localparam SW = 7;  // signed room arithmetic
+  localparam LATE_W = 3;  // amounts of this cycle's issue, 0 to 7
+  localparam LATE_N = 8;
 
   input wire clk;
   input wire rst_n;
@@ -40,8 +44,10 @@ module lk_agu_ready #(
   input wire [T*CW-1:0] rpl_credit;
   input wire [T*LK_MSHR_IDX_W-1:0] dc_mshr_count;
   input wire [T-1:0] thr_active;
+  input wire [P*T-1:0] s1_early;
+  input wire [P*T*2-1:0] s1_quota;
   input wire [P*T*2-1:0] count_early;
-  input wire [P*T*3-1:0] count_quota;
+  input wire [P*T*2-1:0] count_quota;
   input wire [P-1:0] ins_valid;
   input wire [P*LK_TID_W-1:0] ins_thread;
 
@@ -71,46 +77,63 @@ module lk_agu_ready #(
   // A load in stage 4 claims a replay entry only when it inserts in this
   // cycle. Counting every stage 4 load would keep a thread at its cap of 8
   // from taking two loads in every cycle.
-  reg signed [SW-1:0] in_pipes;
-  reg signed [SW-1:0] early;
+  //
+  // The budget and the MSHR quota are formed from registers and compared
+  // with every amount that this cycle's stage 1 loads, LQ take and re-issues
+  // can add. Those amounts come from the core and queue handshakes late in
+  // the cycle, so they only select a compare. The smaller of the two rooms is
+  // above k exactly when both are.
+  reg signed [SW-1:0] held;
   reg signed [SW-1:0] candidates;
-  reg signed [SW-1:0] entering;
   reg signed [SW-1:0] budget;
   reg signed [SW-1:0] quota_room;
-  reg signed [SW-1:0] room;
+  reg [LATE_N-1:0] budget_over;  // bit k: budget above k
+  reg [LATE_N-1:0] quota_over;  // bit k: quota room above k
+  reg [LATE_W-1:0] early_late;
+  reg [LATE_W-1:0] room_late;
+  reg [LATE_W-1:0] quota_late;
   reg [T-1:0] room_one;
   reg [T-1:0] room_two;
+  integer amount;
 
   always @(*) begin
     for (thread = 0; thread < T; thread = thread + 1) begin
-      in_pipes = {SW{1'b0}};
-      early = {SW{1'b0}};
+      held = {SW{1'b0}};
       candidates = {SW{1'b0}};
-      entering = {SW{1'b0}};
-      quota_room = {SW{1'b0}};
+      early_late = {LATE_W{1'b0}};
+      quota_late = {LATE_W{1'b0}};
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin
-        early = early + $signed({{(SW - 2) {1'b0}}, count_early[(pipe*T+thread)*2+:2]});
-        candidates = candidates + $signed({{(SW - 3) {1'b0}}, count_quota[(pipe*T+thread)*3+:3]});
+        held = held + $signed({{(SW - 2) {1'b0}}, count_early[(pipe*T+thread)*2+:2]});
+        candidates = candidates + $signed({{(SW - 2) {1'b0}}, count_quota[(pipe*T+thread)*2+:2]});
         if (ins_valid[pipe] && ins_thread[pipe*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0])
-          in_pipes = in_pipes + 1;
+          held = held + 1;
+        early_late = early_late + {{(LATE_W - 1) {1'b0}}, s1_early[pipe*T+thread]};
+        quota_late = quota_late + {{(LATE_W - 2) {1'b0}}, s1_quota[(pipe*T+thread)*2+:2]};
         if (rei_next[pipe] && rei_next_thread[pipe*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0])
-          entering = entering + 1;
+          quota_late = quota_late + 1'b1;
       end
 
-      in_pipes = in_pipes + early;
-      if (first_q) budget = 2;
-      else budget = $signed({{(SW - CW) {1'b0}}, rpl_credit[thread*CW+:CW]}) - in_pipes;
-      lq_rei_room[thread] = budget > 0;
-
-      room = budget - $signed({{(SW - 1) {1'b0}}, lq_take[thread]});
-      if (thr_active[T-1-thread]) begin
-        quota_room = LK_MSHR_QUOTA_SHARED - $signed(
-            {{(SW - LK_MSHR_IDX_W) {1'b0}}, dc_mshr_count[thread*LK_MSHR_IDX_W+:LK_MSHR_IDX_W]}) -
-            candidates - entering;
-        if (quota_room < room) room = quota_room;
+      // The replay credits still read zero in the first cycle after reset.
+      if (first_q) begin
+        budget = 2;
+        early_late = {LATE_W{1'b0}};
+      end else begin
+        budget = $signed({{(SW - CW) {1'b0}}, rpl_credit[thread*CW+:CW]}) - held;
       end
-      room_one[thread] = room > 0;
-      room_two[thread] = room > 1;
+      quota_room = LK_MSHR_QUOTA_SHARED - $signed(
+          {{(SW - LK_MSHR_IDX_W) {1'b0}}, dc_mshr_count[thread*LK_MSHR_IDX_W+:LK_MSHR_IDX_W]}) -
+          candidates;
+      for (amount = 0; amount < LATE_N; amount = amount + 1) begin
+        budget_over[amount] = budget > $signed(amount[SW-1:0]);
+        quota_over[amount]  = quota_room > $signed(amount[SW-1:0]);
+      end
+
+      room_late = early_late + {{(LATE_W - 1) {1'b0}}, lq_take[thread]};
+      lq_rei_room[thread] = budget_over[early_late];
+      room_one[thread] = budget_over[room_late] &&
+          (!thr_active[T-1-thread] || quota_over[quota_late]);
+      room_two[thread] = budget_over[room_late+1'b1] &&
+          (!thr_active[T-1-thread] || quota_over[quota_late+1'b1]);
     end
   end
 

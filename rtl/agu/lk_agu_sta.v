@@ -71,10 +71,12 @@ module lk_agu_sta #(
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
   /* verilator lint_on UNUSEDPARAM */
+  `include "lk_rob_age.vh"
 
   localparam JW = LK_SQ_IDX_W;
   localparam T = LK_THREADS;
   localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
+  localparam HIGH_W = LK_XLEN - LK_OFFSET_W;
 
   input wire clk;
   input wire rst_n;
@@ -146,18 +148,6 @@ module lk_agu_sta #(
   output wire stc_except;
   output wire [LK_CAUSE_W-1:0] stc_cause;
   output wire [LK_XLEN-1:0] stc_tval;
-
-  function killed;
-    input [T-1:0] kill_valid_in;
-    input [T*LK_ROB_W-1:0] kill_rob_in;
-    input [LK_TID_W-1:0] thread_in;
-    input [LK_ROB_W-1:0] rob_in;
-    reg [LK_ROB_W-1:0] distance;
-    begin
-      distance = rob_in - kill_rob_in[thread_in*LK_ROB_W+:LK_ROB_W];
-      killed   = kill_valid_in[thread_in] && !distance[LK_ROB_W-1];
-    end
-  endfunction
 
   // SLOT OWNERS
   reg own_upper_q;
@@ -233,9 +223,21 @@ module lk_agu_sta #(
   reg [LK_CAUSE_W-1:0] lower_cause_s5;
   reg [LK_XLEN-1:0] lower_va_s5;
 
+  // CORE ADDRESS
+  // As in the load pipes, the bits above the offset take the base plus one, minus one or
+  // unchanged, formed beside the low add.
+  wire [LK_OFFSET_W:0] core_low = {1'b0, sta_base[LK_OFFSET_W-1:0]} + {1'b0, sta_offset};
+  wire [HIGH_W-1:0] base_high = sta_base[LK_XLEN-1:LK_OFFSET_W];
+  wire [HIGH_W-1:0] base_up = base_high + 1'b1;
+  wire [HIGH_W-1:0] base_down = base_high - 1'b1;
+  wire low_carry = core_low[LK_OFFSET_W];
+  wire offset_negative = sta_offset[LK_OFFSET_W-1];
+  wire [HIGH_W-1:0] core_high = (low_carry && !offset_negative) ? base_up :
+      (!low_carry && offset_negative) ? base_down : base_high;
+  wire [LK_XLEN-1:0] core_va = {core_high, core_low[LK_OFFSET_W-1:0]};
+
   // S1 SOURCE
   wire core_accept = sta_valid && sta_ready[sta_thread];
-  wire [LK_XLEN-1:0] core_va = sta_base + {{(LK_XLEN - LK_OFFSET_W) {sta_offset[LK_OFFSET_W-1]}}, sta_offset};
   wire [LK_XLEN-1:0] rei_va_full = {{(LK_XLEN - LK_VA_W) {rei_va_q[LK_VA_W-1]}}, rei_va_q};
   wire [LK_XLEN-1:0] upper_va = {va_s2[LK_XLEN-1:LK_WORD_OFF_W] + 1'b1, {LK_WORD_OFF_W{1'b0}}};
 
@@ -313,7 +315,9 @@ module lk_agu_sta #(
   wire [LK_WORD_BYTES-1:0] mask_s1 = half_s1 ? window_mask[2*LK_WORD_BYTES-1:LK_WORD_BYTES] :
       window_mask[LK_WORD_BYTES-1:0];
 
-  wire kill_s1 = killed(kill_valid, kill_rob, thread_s1, rob_s1);
+  wire kill_s1 = kill_valid[thread_s1] && lk_rob_at_or_after(
+      rob_s1, kill_rob[thread_s1*LK_ROB_W+:LK_ROB_W]
+  );
   wire split_lower_s1 = valid_s1 && split_s1 && !half_s1;
 
   assign sta_s1_valid = valid_s1 && !half_s1 && !kill_s1;
@@ -326,7 +330,9 @@ module lk_agu_sta #(
   // SLOT OWNERS AND READY
   assign sq_rei_ready = !split_lower_s1;
   wire rei_take = sq_rei_valid && sq_rei_ready;
-  wire rei_kill = killed(kill_valid, kill_rob, sq_rei_thread, rei_rob);
+  wire rei_kill = kill_valid[sq_rei_thread] && lk_rob_at_or_after(
+      rei_rob, kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W]
+  );
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -352,7 +358,9 @@ module lk_agu_sta #(
   // S2 LOOKUP
   // An upper half after a faulting lower half looks nothing up and writes
   // nothing, because the lower fault is the one reported.
-  wire kill_s2 = killed(kill_valid, kill_rob, thread_s2, rob_s2);
+  wire kill_s2 = kill_valid[thread_s2] && lk_rob_at_or_after(
+      rob_s2, kill_rob[thread_s2*LK_ROB_W+:LK_ROB_W]
+  );
   wire lower_fault_now = half_s2 && fault_s3;
   wire lower_miss_now = half_s2 && miss_s3;
   wire fault_s2 = misaligned_s2 || tlb_fault_s2;
@@ -379,7 +387,9 @@ module lk_agu_sta #(
   assign sta_s2_frame = tlb_pa_s2[LK_PA_W-1:LK_PAGE_OFF_W];
 
   // S3 STORE PROBE
-  wire kill_s3 = killed(kill_valid, kill_rob, thread_s3, rob_s3);
+  wire kill_s3 = kill_valid[thread_s3] && lk_rob_at_or_after(
+      rob_s3, kill_rob[thread_s3*LK_ROB_W+:LK_ROB_W]
+  );
 
   assign agu_sta_valid_s3 = valid_s3 && hit_s3 && write_s3;
   assign agu_sta_thread_s3 = thread_s3;
@@ -389,7 +399,9 @@ module lk_agu_sta #(
   assign agu_sta_word_s3 = word_s3;
   assign agu_sta_mask_s3 = mask_s3;
 
-  wire kill_s4 = killed(kill_valid, kill_rob, thread_s4, rob_s4);
+  wire kill_s4 = kill_valid[thread_s4] && lk_rob_at_or_after(
+      rob_s4, kill_rob[thread_s4*LK_ROB_W+:LK_ROB_W]
+  );
 
   // S5 STORE COMPLETE
   wire final_s5 = valid_s5 && (!split_s5 || half_s5);

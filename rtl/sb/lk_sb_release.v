@@ -69,6 +69,8 @@ module lk_sb_release #(
   localparam DATA_W = 8 * LK_LINE_BYTES;
   localparam CNT_W = LK_SB_IDX_W + 1;
   localparam [CNT_W-1:0] THREAD_MAX = LK_SB_THREAD_MAX;
+  localparam ROOM_N = 6;  // amounts 0 to 5
+  localparam ROOM_W = 3;
 
   input wire clk;
   input wire rst_n;
@@ -128,7 +130,29 @@ module lk_sb_release #(
   output wire [B*B-1:0] same_line;
 
   integer i;
+  integer slot;
   genvar e;
+
+  // Pairwise adder tree, so that no count ripples through one adder per entry. B is a power
+  // of two.
+  function [CNT_W-1:0] count_ones;
+    input [B-1:0] bits;
+    reg [B*CNT_W-1:0] partial;
+    integer width;
+    integer index;
+    begin
+      partial = {B * CNT_W{1'b0}};
+      for (index = 0; index < B; index = index + 1)
+      partial[index*CNT_W+:CNT_W] = {{(CNT_W - 1) {1'b0}}, bits[index]};
+      for (width = B >> 1; width > 0; width = width >> 1) begin
+        for (index = 0; index < width; index = index + 1) begin
+          partial[index*CNT_W+:CNT_W] = partial[2*index*CNT_W+:CNT_W] +
+              partial[(2*index+1)*CNT_W+:CNT_W];
+        end
+      end
+      count_ones = partial[CNT_W-1:0];
+    end
+  endfunction
 
   // RELEASE REGISTER
   reg [WORD_W-1:0] r1_word0;
@@ -276,15 +300,22 @@ module lk_sb_release #(
   // Each thread's readies for the next cycle count the store being applied now and the
   // one taken now at their real need. The ready leaves room for one more entry and the
   // pair ready for two, which only a store across two lines needs.
+  //
+  // The entry counts come from adder trees, and every compare they feed is made for each
+  // amount the two stores can add (0 to 5 entries with the pair's extra one). The needs
+  // arrive last, so they only pick among the results: the applied store's need by a shift,
+  // then the incoming store's need by an index.
+  wire [B-1:0] kept = ent_valid & ~done;
+  wire [CNT_W-1:0] kept_free = count_ones(~kept);
+  reg [B-1:0] kept_thread[0:LK_THREADS-1];
   reg [CNT_W-1:0] kept_count[0:LK_THREADS-1];
-  reg [CNT_W-1:0] kept_free;
 
   always @(*) begin
-    for (i = 0; i < LK_THREADS; i = i + 1) kept_count[i] = {CNT_W{1'b0}};
-    kept_free = {CNT_W{1'b0}};
-    for (i = 0; i < B; i = i + 1) begin
-      if (ent_valid[i] && !done[i]) kept_count[ent_thread[i]] = kept_count[ent_thread[i]] + 1'b1;
-      else kept_free = kept_free + 1'b1;
+    for (i = 0; i < LK_THREADS; i = i + 1) begin
+      for (slot = 0; slot < B; slot = slot + 1) begin
+        kept_thread[i][slot] = kept[slot] && (ent_thread[slot] == i[0]);
+      end
+      kept_count[i] = count_ones(kept_thread[i]);
     end
   end
 
@@ -293,18 +324,35 @@ module lk_sb_release #(
       (sq_rel_word1[WORD_W-1:3] != sq_rel_word0[WORD_W-1:3]);
   wire [1:0] in_need = (release_fire && sq_rel_kind != LK_KIND_FENCE) ?
       (in_split ? 2'd2 : 2'd1) : 2'd0;
-  wire [CNT_W-1:0] taken = {{(CNT_W - 2) {1'b0}}, r1_need} + {{(CNT_W - 2) {1'b0}}, in_need};
-  reg [CNT_W-1:0] count_after[0:LK_THREADS-1];
+
+  // ROOM FOR EACH AMOUNT
+  reg [ROOM_N-1:0] free_room;  // bit k: more than k entries free
+  reg [ROOM_N-1:0] thread_room[0:LK_THREADS-1];  // bit k: k more stay under the cap
+  integer amount;
+
+  always @(*) begin
+    for (amount = 0; amount < ROOM_N; amount = amount + 1) begin
+      free_room[amount] = kept_free > amount[CNT_W-1:0];
+      for (i = 0; i < LK_THREADS; i = i + 1) begin
+        thread_room[i][amount] = kept_count[i] + amount[CNT_W-1:0] < THREAD_MAX;
+      end
+    end
+  end
+
+  // LATE SELECT
+  wire [ROOM_N-1:0] free_after_r1 = free_room >> r1_need;
+  reg [ROOM_N-1:0] thread_after_r1;
+  wire [ROOM_W-1:0] in_amount = {1'b0, in_need};
+  reg [ROOM_W-1:0] in_add;
   reg [LK_THREADS-1:0] ready_d;
   reg [LK_THREADS-1:0] pair_ready_d;
 
   always @(*) begin
     for (i = 0; i < LK_THREADS; i = i + 1) begin
-      count_after[i] = kept_count[i] +
-          ((r1_thread == i[LK_TID_W-1:0]) ? {{(CNT_W - 2) {1'b0}}, r1_need} : {CNT_W{1'b0}}) +
-          ((sq_rel_thread == i[LK_TID_W-1:0]) ? {{(CNT_W - 2) {1'b0}}, in_need} : {CNT_W{1'b0}});
-      ready_d[i] = (kept_free > taken) && (count_after[i] < THREAD_MAX);
-      pair_ready_d[i] = (kept_free > taken + 1'b1) && (count_after[i] + 1'b1 < THREAD_MAX);
+      thread_after_r1 = thread_room[i] >> ((r1_thread == i[LK_TID_W-1:0]) ? r1_need : 2'd0);
+      in_add = (sq_rel_thread == i[LK_TID_W-1:0]) ? in_amount : {ROOM_W{1'b0}};
+      ready_d[i] = free_after_r1[in_amount] && thread_after_r1[in_add];
+      pair_ready_d[i] = free_after_r1[in_amount+1'b1] && thread_after_r1[in_add+1'b1];
     end
   end
 

@@ -78,37 +78,41 @@ module lk_tlb_repl (
 
   // VICTIM PER THREAD
   // Both threads' victims come from flops only, so the walker response
-  // merely selects one.
+  // merely selects one. The lowest entry of every candidate set is found
+  // side by side, and the set flags, each a wide OR of flops, only pick
+  // among them, so no flag waits in front of a prefix.
   wire [ENTRIES-1:0] invalid = ~entry_valid;
+  wire [ENTRIES-1:0] unreferenced = ~ref_q;
+  wire [ENTRIES-1:0] lowest_invalid = lowest(invalid);
+  wire [ENTRIES-1:0] lowest_unreferenced = lowest(unreferenced);
   wire any_invalid = |invalid;
+  wire any_unreferenced = |unreferenced;
   reg [LK_THREADS-1:0] at_limit_q;
   reg [ENTRIES*LK_THREADS-1:0] victim;
   reg [ENTRIES-1:0] own;
-  reg [ENTRIES-1:0] preferred;
-  reg [ENTRIES-1:0] fallback;
+  reg [ENTRIES-1:0] own_unreferenced;
   integer thread;
   integer entry;
 
   always @(*) begin
     victim = {ENTRIES * LK_THREADS{1'b0}};
     own = {ENTRIES{1'b0}};
-    preferred = {ENTRIES{1'b0}};
-    fallback = {ENTRIES{1'b0}};
+    own_unreferenced = {ENTRIES{1'b0}};
     for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
       for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
         own[entry] = entry_valid[entry] && (entry_thread[entry*LK_TID_W+:LK_TID_W] == thread[LK_TID_W-1:0]);
       end
+      own_unreferenced = own & unreferenced;
       if (at_limit_q[thread]) begin
-        preferred = own & ~ref_q;
-        fallback  = own;
+        victim[thread*ENTRIES+:ENTRIES] = (|own_unreferenced) ? lowest(own_unreferenced) :
+            lowest(own);
       end else if (any_invalid) begin
-        preferred = invalid;
-        fallback  = invalid;
+        victim[thread*ENTRIES+:ENTRIES] = lowest_invalid;
+      end else if (any_unreferenced) begin
+        victim[thread*ENTRIES+:ENTRIES] = lowest_unreferenced;
       end else begin
-        preferred = ~ref_q;
-        fallback  = {ENTRIES{1'b1}};
+        victim[thread*ENTRIES+:ENTRIES] = {{(ENTRIES - 1) {1'b0}}, 1'b1};
       end
-      victim[thread*ENTRIES+:ENTRIES] = (|preferred) ? lowest(preferred) : lowest(fallback);
     end
   end
 
@@ -133,10 +137,8 @@ module lk_tlb_repl (
   reg [ENTRIES-1:0] ref_d[0:1];  // without, with the install
   reg [LK_THREADS-1:0] at_limit_d[0:1];
   reg [ENTRIES-1:0] placed;
-  reg [ENTRIES-1:0] valid_kept;
-  reg [ENTRIES-1:0] ref_kept;
-  reg [ENTRIES-1:0] fenced_out;
-  reg [ENTRIES-1:0] valid_next;
+  reg [ENTRIES-1:0] stays;  // valid after the overlap kills, install aside
+  reg [ENTRIES-1:0] settled;  // no bar to the all-set test, install aside
   reg [ENTRIES-1:0] staying;  // of the counted thread
   reg [COUNT_W-1:0] kept;
   reg all_set;
@@ -148,13 +150,13 @@ module lk_tlb_repl (
 
   always @(*) begin
     for (outcome = 0; outcome < 2; outcome = outcome + 1) begin
+      // The victim is on the longest path, so it enters each term once, at the end.
       placed = (outcome == 1) ? victim_onehot : {ENTRIES{1'b0}};
-      valid_kept = (outcome == 1) ? (entry_valid & ~entry_overlap) | placed : entry_valid;
-      ref_kept = ref_q | entry_touch | placed;
-      fenced_out = entry_fenced & ~placed;
-      valid_next = valid_kept & ~fenced_out;
-      all_set = &(ref_kept | ~valid_kept | fenced_out);
-      ref_d[outcome] = all_set ? (entry_touch | placed) & valid_next : ref_kept & valid_next;
+      stays = (outcome == 1) ? entry_valid & ~entry_overlap : entry_valid;
+      settled = ref_q | entry_touch | ~stays | entry_fenced;
+      all_set = &(settled | placed);
+      ref_d[outcome] = placed |
+          (stays & ~entry_fenced & (entry_touch | (ref_q & {ENTRIES{!all_set}})));
 
       for (counted = 0; counted < LK_THREADS; counted = counted + 1) begin
         for (slot = 0; slot < ENTRIES; slot = slot + 1) begin
