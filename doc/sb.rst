@@ -283,6 +283,11 @@ done, and an acquire (aq) has performed at that point and waits for its line
 searches as a fence does. The entry is freed and reported on ``sb_drain_*``
 like a store.
 
+The atomic unit keeps the op's fields and its entry number until the ordered
+completion is sent, so the next atomic of either thread is picked only after
+that. An atomic released into the freed entry in the meantime is not offered
+to the pick, because it would otherwise pass for the running one.
+
 Reservation
 ~~~~~~~~~~~
 
@@ -628,7 +633,10 @@ after its report), LR/SC
 success, SC without a reservation, the sibling's store breaking a
 reservation, every AMO operation on a doubleword and on both words, an SC
 that succeeds because the hold keeps a snoop away, a hold expiring with a
-waiting snoop and repeated LRs, stores across a page into two frames, and a
+waiting snoop and repeated LRs, an LR, SC or AMO of thread 1 released into
+the entry that an acquire AMO of thread 0 freed while the acquire waits for
+its searches (twelve times, zero to three cycles after the drained event),
+stores across a page into two frames, and a
 reset in the middle of traffic followed by a release in the first cycle
 after it. A streaming phase offers a doubleword store of each thread in turn
 in every cycle, 200 per thread, each thread to eight owned lines in turn so

@@ -371,9 +371,12 @@ class lk_env;
   endfunction
 
   // RESETS IN MID-TRAFFIC
+  // Faults and the ops lost at a reset can leave fewer commits than planned, so a
+  // reset still pending when the programs are done comes at once.
   function bit reset_due();
+    bit programs_done = gen.done(0) && gen.done(1) && core.idle();
     if (resets_done >= reset_after.size() || !core.driving) return 0;
-    if (core.ops_committed < reset_after[resets_done]) return 0;
+    if (core.ops_committed < reset_after[resets_done] && !programs_done) return 0;
     resets_done++;
     return 1;
   endfunction

@@ -227,6 +227,7 @@ module lk_sb #(
   wire [B*LK_BANKS-1:0] ent_banks;  // doublewords with any byte
   wire [B*LK_BANKS-1:0] ent_partial;  // doublewords with some but not all bytes
   wire [B-1:0] ent_idle;
+  wire [B-1:0] drain_idle;
   wire [B-1:0] ent_inflight;
   wire [B-1:0] ent_locked;  // lock requested or granted, write not sent
 
@@ -407,6 +408,10 @@ module lk_sb #(
       assign ent_atomic[e] = (kind != LK_KIND_STORE);
       assign ent_lr[e] = (kind == LK_KIND_LR);
       assign ent_idle[e] = ent_valid[e] && (state == SB_IDLE);
+
+      // Hold back an atomic that took the entry of the one whose result waits to be sent,
+      // because the drain pick would take it for the running atomic.
+      assign drain_idle[e] = ent_idle[e] && !(ent_atomic[e] && amo_result && (amo_entry == e));
       assign ent_inflight[e] = ent_valid[e] && ((state == SB_LOCKREQ) || (state == SB_WRREADY) ||
           (state == SB_WRWAIT) || (state == SB_AMOEXEC));
       assign ent_locked[e] = ent_valid[e] && ((state == SB_LOCKREQ) || (state == SB_WRREADY));
@@ -440,7 +445,7 @@ module lk_sb #(
       .ent_lr              (ent_lr),
       .ent_banks           (ent_banks),
       .ent_partial         (ent_partial),
-      .ent_idle            (ent_idle),
+      .ent_idle            (drain_idle),
       .ent_inflight        (ent_inflight),
       .older               (older),
       .same_line           (same_line),

@@ -1594,6 +1594,28 @@ module tb;
     evict_rate = 1;
   endtask
 
+  // While an acquire AMO of thread 0 waits for its searches, an atomic of thread 1 is released
+  // into the entry the AMO has just freed. It must wait for the AMO's completion and then run.
+  task automatic scenario_atomic_reuse();
+    bit [2:0] kinds[3] = '{LK_KIND_LR, LK_KIND_SC, LK_KIND_AMO};
+    bit [LW-1:0] line_a = line_of(frame_a, 52);
+    bit [LW-1:0] line_b = line_of(frame_a, 53);
+    bit [LW-1:0] lines[$];
+    lines.push_back(line_a);
+    lines.push_back(line_b);
+    own_lines(lines);
+    probe_stream = 2'b01;
+    repeat (SEARCH_LIFE_MAX) @(negedge clk);
+    for (int gap = 0; gap < 12; gap++) begin
+      push(0, make_atomic(LK_KIND_AMO, LK_AMO_ADD, 1'b1, line_a, gap, 1'b0, 1'b1));
+      do @(negedge clk); while (!(sb_drain_valid && sb_drain_thread == 1'b0));
+      repeat (gap % 4) @(negedge clk);
+      push(1, make_atomic(kinds[gap%3], LK_AMO_SWAP, 1'b0, line_b, gap, 1'b0, 1'b1));
+      wait_idle(1000, "atomic in the freed entry of a waiting acquire");
+    end
+    probe_stream = 2'b00;
+  endtask
+
   task automatic scenario_page_cross();
     bit [LW-1:0] last = line_of(frame_a, 63);
     bit [LW-1:0] first = next_line(last);
@@ -1658,6 +1680,7 @@ module tb;
     scenario_lr_sc();
     scenario_amo();
     scenario_hold();
+    scenario_atomic_reuse();
     scenario_page_cross();
 
     // reset in the middle of traffic, then a release in the first cycle after it
