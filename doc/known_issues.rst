@@ -18,19 +18,25 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Timing at 320 MHz
      - ``make synth`` of the whole block at the slow corner, with inputs
        arriving at 40 % of the period and outputs due at 60 %, misses the
-       clock: worst slack -407 ps and total negative slack -29,570 ps over 259
-       end points on the synthesis path report (the layout estimate of the same
-       netlist meets with 2 ps to spare). The worst paths run from
-       ``alloc_thread`` into the LQ free-entry picks of ``lk_alloc``
-       (188 end points), from ``sfence_thread`` into the TLB replacement state
-       (49), and into the filter-mode registers of ``lk_dis`` (-87 ps). Two
-       rounds of fixes were made. The first (allocation picks, TLB victim
-       search, SQ flush) took the block without the disambiguation unit from
-       -292 ps to -145 ps, the best figure so far. The second (replay credits
-       and claims, violation select, register counters) cleared those units,
-       but the latest run, with the disambiguation unit and the larger probe
-       queue in the block, shows the misses above, the largest in the next-pick
-       registers that the first round added. Nothing is placed or routed.
+       clock. On the latest RTL the synthesis path report gives worst slack
+       -208.4 ps and total negative slack -147,785 ps (the layout estimate of
+       the same netlist meets with 2 ps to spare). Nearly all of it is in the
+       L1, from ``u_dc.u_svc.line_q`` into the writeback buffer's line and set
+       and the line state, where synthesis left one register output driving
+       64 loads without a buffer. The best whole-block figure so far,
+       -149.7 ps and -6,688 ps, came from the RTL before the AGU add, store
+       buffer release and TLB victim paths were shortened. That change took
+       those paths from -88, -221 and -44 ps to -11, +389 and +247 ps, and
+       equivalence runs found it logically unchanged.
+       The remaining paths outside the L1 run from the probe queue's search
+       slot into the LQ's line CAM outputs (about -166 ps), from
+       ``flt_walk_ready`` into the LQ removal walk (about -122 ps), and from
+       ``reg_write`` into the register read data (about -50 ps). The merged
+       flush kill drives fan-outs of 136 and 146 before any unit sees it.
+       Three rounds of fixes have been made (allocation picks, TLB victim,
+       SQ flush; replay credits, violation select, counters; filter mode,
+       LQ park and wake, SQ allocation, AGU add, readies, release counts).
+       Nothing is placed or routed.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap

@@ -68,7 +68,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 90.7 % and 90.9 % | `make perf` (`top_isolation`) |
 | Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
-| Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | -407 ps (missed, see doc/known_issues.rst) | `make synth` |
+| Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | -208.4 ps (missed, see doc/known_issues.rst) | `make synth` |
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
