@@ -95,7 +95,7 @@ entry. The store buffer write event is the L1's report of the first written
 doubleword, which is the first cycle in which a stage 3 read could see the new
 data, because the L1 grants no write to a line that a stage 2 load reads in
 the same cycle. ``sb_lev_*`` of the store buffer comes after the whole write
-and is not used.
+and ends the entry's hold (see `Probe and search`_).
 
 Entries and snapshots
 ~~~~~~~~~~~~~~~~~~~~~
@@ -126,8 +126,19 @@ gets ``dis_probe_replay_s3`` with the lowest such slot on
 ``dis_probe_slot_s3``, and ``dis_probe_pending`` of the thread is high. An
 entry ends when the filter misses, when its search finds nothing or names a
 killed load, or when its violation has been reported or covered (see
-`Violations`_). ``dis_probe_done[s]`` is high in the cycle after slot ``s``
-ended, which is also the first cycle in which the slot can take a new event.
+`Violations`_).
+
+A store buffer write entry is also held until its write is complete, because
+the L1 writes the banks of one entry over several cycles and the search can
+end before the last one. The entry is marked writing when it arrives, and
+``sb_lev_*`` with the writing thread and the entry's line clears the mark. That
+report comes two cycles after the last bank write, so every load of the thread
+whose stage 3 falls between the first and the last bank write replays. A search
+that ends while its entry is writing is remembered, and the entry ends in the
+cycle in which both are over.
+
+``dis_probe_done[s]`` is high in the cycle after slot ``s`` ended, which is
+also the first cycle in which the slot can take a new event.
 ``dis_probe_busy`` shows per thread the slots in use and those written in
 the cycle. The store buffer records them when a fence or acquire has
 performed and holds its completion until each of those slots is done.
@@ -282,6 +293,10 @@ the low bits.
      - 1, 1, 8
      - in
      - store buffer write request to the L1, observed
+   * - ``sb_lev_valid``, ``sb_lev_thread``, ``sb_lev_line``
+     - 1, 1, 34
+     - in
+     - store buffer write complete (store buffer)
    * - ``dis_sb_ready``
      - 1
      - out

@@ -42,17 +42,13 @@ the run. A listed test that passes is reported so that its row can be removed.
        flight for one more cycle, the rule the unit note gained when the cap
        failures were traced to it. That change was written by the unit's
        designer, so this one rule of the model is not independent.
-   * - top_random_s116
-     - A load reads a line part-way through the other thread's multi-word
-       store buffer write with no PROBE replay and no violation: t0's write
-       of line 0x8_0020_0000 runs from cycle 125 to 134, t1's younger load
-       rob 0x51 reads the old value in its stage 3 at 130 while the older
-       rob 0x4f later reads the new one, and the reference model rejects the
-       pair. The rule is the one the "Multi-word drain event" row says is not
-       model-checked.
-   * - top_random_s108
-     - As ``top_random_s116`` at LQ 96 and SQ 64, with the load also ordered by
-       an older FENCE of its thread that has not yet performed.
+   * - Store buffer write report for one line
+     - A probe queue entry of a store buffer write stays until the store
+       buffer reports the write complete on ``sb_lev_*``, and a report clears
+       every such entry of that thread and line. Two writes of one thread to
+       one line are taken to never overlap, because the drain takes a line's
+       younger entry only after the older one has left. That has been
+       reasoned, not checked.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.

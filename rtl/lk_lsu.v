@@ -633,7 +633,6 @@ module lk_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_outputs = ^{
     tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
-    sb_lev_valid, sb_lev_thread, sb_lev_line,
     lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob,
     dis_probe_pending
   };
@@ -1186,6 +1185,9 @@ module lk_lsu #(
       .sb_dc_wr_valid     (sb_dc_wr_valid),
       .dc_sb_wr_ready     (dc_sb_wr_ready),
       .sb_dc_wr_banks     (sb_dc_wr_banks),
+      .sb_lev_valid       (sb_lev_valid),
+      .sb_lev_thread      (sb_lev_thread),
+      .sb_lev_line        (sb_lev_line),
       .dis_sb_ready       (dis_sb_ready),
       .lsnap_valid        (lsnap_valid),
       .lsnap_thread       (lsnap_thread),

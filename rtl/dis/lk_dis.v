@@ -54,6 +54,9 @@ module lk_dis #(
     sb_dc_wr_valid,
     dc_sb_wr_ready,
     sb_dc_wr_banks,
+    sb_lev_valid,
+    sb_lev_thread,
+    sb_lev_line,
     dis_sb_ready,
     lsnap_valid,
     lsnap_thread,
@@ -156,6 +159,9 @@ module lk_dis #(
   input wire sb_dc_wr_valid;
   input wire dc_sb_wr_ready;
   input wire [LK_BANKS-1:0] sb_dc_wr_banks;
+  input wire sb_lev_valid;
+  input wire [LK_TID_W-1:0] sb_lev_thread;
+  input wire [LW-1:0] sb_lev_line;
   output wire dis_sb_ready;
   output wire [Q-1:0] lsnap_valid;
   output wire [Q*LK_TID_W-1:0] lsnap_thread;
@@ -351,6 +357,9 @@ module lk_dis #(
       .sb_dc_wr_valid     (sb_dc_wr_valid),
       .dc_sb_wr_ready     (dc_sb_wr_ready),
       .sb_dc_wr_banks     (sb_dc_wr_banks),
+      .sb_lev_valid       (sb_lev_valid),
+      .sb_lev_thread      (sb_lev_thread),
+      .sb_lev_line        (sb_lev_line),
       .dis_lev_ready      (dis_lev_ready),
       .dis_sb_ready       (dis_sb_ready),
       .lsnap_valid        (lsnap_valid),

@@ -16,6 +16,9 @@ module lk_dis_queue #(
     sb_dc_wr_valid,
     dc_sb_wr_ready,
     sb_dc_wr_banks,
+    sb_lev_valid,
+    sb_lev_thread,
+    sb_lev_line,
     dis_lev_ready,
     dis_sb_ready,
 
@@ -78,6 +81,9 @@ module lk_dis_queue #(
   input wire sb_dc_wr_valid;
   input wire dc_sb_wr_ready;
   input wire [LK_BANKS-1:0] sb_dc_wr_banks;
+  input wire sb_lev_valid;
+  input wire [LK_TID_W-1:0] sb_lev_thread;
+  input wire [LW-1:0] sb_lev_line;
   output wire dis_lev_ready;
   output wire dis_sb_ready;
 
@@ -116,6 +122,8 @@ module lk_dis_queue #(
   // ENTRIES
   reg [Q-1:0] valid_q;
   reg [Q-1:0] waiting_q;  // not yet probed
+  reg [Q-1:0] writing_q;  // store buffer write not yet complete
+  reg [Q-1:0] searched_q;  // search over, held for the write
   reg [LK_TID_W-1:0] thread_q[0:Q-1];
   reg [LW-1:0] line_q[0:Q-1];
   reg [HALF_IDX_W-1:0] idx_q[0:Q-1];
@@ -261,14 +269,30 @@ module lk_dis_queue #(
   end
 
   // FINISH
-  // A filter miss ends the entry in the search stage. Searches that ran end
+  // A filter miss ends the search in the search stage. Searches that ran end
   // when the violation logic has reported or dropped their result.
+  reg [Q-1:0] search_end;
+  reg [Q-1:0] write_end;
   reg [Q-1:0] finish;
 
   always @(*) begin
-    finish = line_done;
+    search_end = line_done;
     for (slot = 0; slot < Q; slot = slot + 1)
-    if (search_valid_q && !search_hit_q && search_slot_q == slot[SLOT_W-1:0]) finish[slot] = 1'b1;
+    if (search_valid_q && !search_hit_q && search_slot_q == slot[SLOT_W-1:0])
+      search_end[slot] = 1'b1;
+  end
+
+  // A store buffer write entry stays until the store buffer reports the whole
+  // write on sb_lev, the cycle after the L1's done. Its search can end long
+  // before the last word is written, and a load of this thread that reads the
+  // line in between would otherwise see part of the write.
+  always @(*) begin
+    for (slot = 0; slot < Q; slot = slot + 1) begin
+      write_end[slot] = sb_lev_valid && writing_q[slot] &&
+          thread_q[slot] == ~sb_lev_thread && line_q[slot] == sb_lev_line;
+      finish[slot] = valid_q[slot] && (search_end[slot] || searched_q[slot]) &&
+          !(writing_q[slot] && !write_end[slot]);
+    end
   end
 
   // ENTRY UPDATE
@@ -276,12 +300,16 @@ module lk_dis_queue #(
     if (!rst_n) begin
       valid_q <= {Q{1'b0}};
       waiting_q <= {Q{1'b0}};
+      writing_q <= {Q{1'b0}};
+      searched_q <= {Q{1'b0}};
       older_q <= {Q * Q{1'b0}};
       dis_probe_done <= {Q{1'b0}};
     end else begin
       valid_q <= (valid_q & ~finish) | write_hot;
       waiting_q <= (waiting_q & ~probe_hot) | write_hot;
-      dis_probe_done <= finish & valid_q;
+      writing_q <= (writing_q & ~write_end & ~write_hot) | arr_hot[T];
+      searched_q <= (searched_q | (search_end & valid_q)) & ~finish & ~write_hot;
+      dis_probe_done <= finish;
       for (arrival = 0; arrival < ARRIVALS; arrival = arrival + 1) begin
         for (slot = 0; slot < Q; slot = slot + 1) begin
           if (arr_hot[arrival][slot]) begin

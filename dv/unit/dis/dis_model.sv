@@ -45,6 +45,9 @@ package dis_model_pkg;
     bit wr_valid;
     bit wr_ready;
     bit [7:0] wr_banks;
+    bit sb_lev_valid;
+    bit sb_lev_thread;
+    bit [33:0] sb_lev_line;
     bit lcam_hit;
     bit [7:0] lcam_ld_rob;
     bit [47:0] lcam_ld_pc;
@@ -136,6 +139,8 @@ package dis_model_pkg;
     // probe queue
     bit q_valid[SLOTS];
     bit q_waiting[SLOTS];
+    bit q_writing[SLOTS];  // store buffer write not yet reported complete
+    bit q_searched[SLOTS];  // search over, held for the write
     bit q_thread[SLOTS];
     bit [33:0] q_line[SLOTS];
     int q_a[SLOTS];
@@ -153,6 +158,8 @@ package dis_model_pkg;
     bit wr_valid_prev;
     bit wr_ready_prev;
     bit running;
+    int reports_first;  // writes reported complete before their search ended
+    int searches_first;  // searches that ended while their write went on
 
     // store pipe
     bit s4_valid;
@@ -197,6 +204,8 @@ package dis_model_pkg;
       for (int s = 0; s < SLOTS; s++) begin
         q_valid[s] = 0;
         q_waiting[s] = 0;
+        q_writing[s] = 0;
+        q_searched[s] = 0;
         done_prev[s] = 0;
       end
       for (int h = 0; h < 2 * RM_LANES; h++) rm_late_valid[h] = 0;
@@ -239,7 +248,10 @@ package dis_model_pkg;
       int fires[THREADS];
       int removes[THREADS];
       bit finish[SLOTS];
+      bit write_end[SLOTS];
+      bit ends[SLOTS];
       int arr_thread[$];
+      bit arr_write[$];
       bit [33:0] arr_line[$];
       int free_slots[$];
       int probe_slot;
@@ -309,12 +321,15 @@ package dis_model_pkg;
       if (in.lev_valid && in.lev_inv) begin
         arr_thread.push_back(0);
         arr_line.push_back(in.lev_line);
+        arr_write.push_back(0);
         arr_thread.push_back(1);
         arr_line.push_back(in.lev_line);
+        arr_write.push_back(0);
       end
       if (in.sbw_valid) begin
         arr_thread.push_back(!in.sbw_thread);
         arr_line.push_back(in.sbw_line);
+        arr_write.push_back(1);
       end
       occupied = 0;
       for (int s = 0; s < SLOTS; s++) begin
@@ -431,6 +446,16 @@ package dis_model_pkg;
         out.lsnap_thread[s] = arr_thread[k];
       end
 
+      // A store buffer write entry ends once its search is over and the
+      // writing thread has reported the line complete, in either order.
+      for (int s = 0; s < SLOTS; s++) begin
+        write_end[s] = in.sb_lev_valid && q_valid[s] && q_writing[s] &&
+            q_thread[s] != in.sb_lev_thread && q_line[s] == in.sb_lev_line;
+        ends[s] = q_valid[s] && (finish[s] || q_searched[s]) && (!q_writing[s] || write_end[s]);
+        if (write_end[s] && !finish[s] && !q_searched[s]) reports_first++;
+        if (finish[s] && q_writing[s] && !write_end[s]) searches_first++;
+      end
+
       // END OF CYCLE
       // store pipe
       s5_valid = s4_valid;
@@ -457,13 +482,22 @@ package dis_model_pkg;
       s_hit = probe_hit;
       if (probe_slot >= 0) q_waiting[probe_slot] = 0;
       for (int s = 0; s < SLOTS; s++) begin
-        done_prev[s] = finish[s] && q_valid[s];
-        if (finish[s]) q_valid[s] = 0;
+        done_prev[s] = ends[s];
+        if (ends[s]) begin
+          q_valid[s] = 0;
+          q_writing[s] = 0;
+          q_searched[s] = 0;
+        end else if (q_valid[s]) begin
+          if (finish[s]) q_searched[s] = 1;
+          if (write_end[s]) q_writing[s] = 0;
+        end
       end
       for (int k = 0; k < arr_thread.size() && k < free_slots.size(); k++) begin
         int s = free_slots[k];
         q_valid[s] = 1;
         q_waiting[s] = 1;
+        q_writing[s] = arr_write[k];
+        q_searched[s] = 0;
         q_thread[s] = arr_thread[k];
         q_line[s] = arr_line[k];
         q_a[s] = h3(0, arr_line[k], index_w);

@@ -49,6 +49,9 @@ module dis_ref #(
     sb_dc_wr_valid,
     dc_sb_wr_ready,
     sb_dc_wr_banks,
+    sb_lev_valid,
+    sb_lev_thread,
+    sb_lev_line,
     dis_sb_ready,
     lsnap_valid,
     lsnap_thread,
@@ -59,6 +62,7 @@ module dis_ref #(
     lcam_ld_rob,
     lcam_ld_pc,
     dis_probe_pending,
+    dis_probe_busy,
     dis_probe_done,
     kill_valid,
     kill_rob,
@@ -137,6 +141,9 @@ module dis_ref #(
   input logic sb_dc_wr_valid;
   input logic dc_sb_wr_ready;
   input logic [LK_BANKS-1:0] sb_dc_wr_banks;
+  input logic sb_lev_valid;
+  input logic sb_lev_thread;
+  input logic [LW-1:0] sb_lev_line;
   input logic dis_sb_ready;
   input logic [Q-1:0] lsnap_valid;
   input logic [Q-1:0] lsnap_thread;
@@ -147,6 +154,7 @@ module dis_ref #(
   input logic [7:0] lcam_ld_rob;
   input logic [LK_PC_W-1:0] lcam_ld_pc;
   input logic [1:0] dis_probe_pending;
+  input logic [2*Q-1:0] dis_probe_busy;
   input logic [Q-1:0] dis_probe_done;
   input logic [1:0] kill_valid;
   input logic [15:0] kill_rob;
@@ -218,6 +226,8 @@ module dis_ref #(
   int q_b[Q];
   longint q_age[Q];
   bit q_probed[Q];
+  bit q_writing[Q];  // store buffer write entry, write not yet complete
+  bit q_search_over[Q];  // search ended while the write went on
   longint next_age;
   bit search_valid;
   bit search_hit;
@@ -244,6 +254,7 @@ module dis_ref #(
   int seen_search = 0;
   int seen_replay = 0;
   int seen_mode = 0;
+  int seen_write_hold = 0;
 
   function automatic void mismatch(input string what);
     mismatches++;
@@ -269,9 +280,11 @@ module dis_ref #(
     s4_valid = 0;
     s5_valid = 0;
     for (int s = 0; s < Q; s++) begin
-      q_valid[s]  = 0;
+      q_valid[s] = 0;
       q_probed[s] = 0;
-      done_q[s]   = 0;
+      q_writing[s] = 0;
+      q_search_over[s] = 0;
+      done_q[s] = 0;
     end
     next_age = 0;
     search_valid = 0;
@@ -318,6 +331,8 @@ module dis_ref #(
     bit [Q-1:0] exp_snap;
     bit [Q-1:0] exp_snap_thread;
     bit [Q-1:0] ends;
+    bit [Q-1:0] write_done;
+    bit [Q-1:0] over;
     int in_use;
     int arrivals;
     int writes_now;
@@ -478,6 +493,17 @@ module dis_ref #(
             $sformatf(
             "thread %0d dis_probe_pending %b, expected %b", t, dis_probe_pending[t], exp_pending[t]
             ));
+      for (int s = 0; s < Q; s++) begin
+        bit exp_busy = (q_valid[s] && q_thread[s] == t) || (exp_snap[s] && exp_snap_thread[s] == t);
+        if (dis_probe_busy[t*Q+s] !== exp_busy)
+          mismatch($sformatf(
+                   "thread %0d slot %0d dis_probe_busy %b, expected %b",
+                   t,
+                   s,
+                   dis_probe_busy[t*Q+s],
+                   exp_busy
+                   ));
+      end
     end
     for (int p = 0; p < 2; p++) begin
       int slot = -1;
@@ -719,9 +745,24 @@ module dis_ref #(
     search_hit   = probe_hits;
     search_slot  = probe_slot;
     if (probe_slot >= 0) q_probed[probe_slot] = 1;
+    // A store buffer write entry also waits for the store buffer's report of
+    // the writing thread and its line. The search may end first or last.
     for (int s = 0; s < Q; s++) begin
-      done_q[s] = ends[s];
-      if (ends[s]) q_valid[s] = 0;
+      write_done[s] = q_valid[s] && q_writing[s] && sb_lev_valid &&
+          sb_lev_thread == !q_thread[s] && sb_lev_line == q_line[s];
+      over[s] = q_valid[s] && (ends[s] || q_search_over[s]) && (!q_writing[s] || write_done[s]);
+      if (q_valid[s] && ends[s] && q_writing[s] && !write_done[s]) seen_write_hold++;
+    end
+    for (int s = 0; s < Q; s++) begin
+      done_q[s] = over[s];
+      if (over[s]) begin
+        q_valid[s] = 0;
+        q_writing[s] = 0;
+        q_search_over[s] = 0;
+      end else if (q_valid[s]) begin
+        if (ends[s]) q_search_over[s] = 1;
+        if (write_done[s]) q_writing[s] = 0;
+      end
     end
     for (int k = 0; k < 3; k++) begin
       if (arrive_slot[k] >= 0) begin
@@ -733,6 +774,8 @@ module dis_ref #(
         q_b[s] = h3(LK_H3_MATRIX_B, arrive_line[k]);
         q_age[s] = next_age++;
         q_probed[s] = 0;
+        q_writing[s] = k == 2;
+        q_search_over[s] = 0;
       end
     end
     writes_out = writes_now;
@@ -771,8 +814,9 @@ module dis_ref #(
     if (mismatches > 0) $error("dis_ref: %0d mismatches with the reference model", mismatches);
     else $display("dis_ref: %0d cycles without a mismatch", cycle);
     $display(
-        "dis_ref: %0d store and %0d line violations, %0d held, %0d line searches, %0d probe replays, %0d mode entries",
-        seen_store_viol, seen_line_viol, seen_held, seen_search, seen_replay, seen_mode);
+        "dis_ref: %0d store and %0d line violations, %0d held, %0d line searches, %0d probe replays, %0d mode entries, %0d searches held for a write",
+        seen_store_viol, seen_line_viol, seen_held, seen_search, seen_replay, seen_mode,
+        seen_write_hold);
   end
 
 endmodule

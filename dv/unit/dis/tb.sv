@@ -68,6 +68,9 @@ module tb;
   logic sb_dc_wr_valid;
   logic dc_sb_wr_ready;
   logic [7:0] sb_dc_wr_banks;
+  logic sb_lev_valid;
+  logic sb_lev_thread;
+  logic [33:0] sb_lev_line;
   wire dis_sb_ready;
   wire [LK_PROBE_QUEUE-1:0] lsnap_valid;
   wire [LK_PROBE_QUEUE-1:0] lsnap_thread;
@@ -144,6 +147,9 @@ module tb;
       .sb_dc_wr_valid     (sb_dc_wr_valid),
       .dc_sb_wr_ready     (dc_sb_wr_ready),
       .sb_dc_wr_banks     (sb_dc_wr_banks),
+      .sb_lev_valid       (sb_lev_valid),
+      .sb_lev_thread      (sb_lev_thread),
+      .sb_lev_line        (sb_lev_line),
       .dis_sb_ready       (dis_sb_ready),
       .lsnap_valid        (lsnap_valid),
       .lsnap_thread       (lsnap_thread),
@@ -257,6 +263,21 @@ module tb;
   bit [33:0] req_line;
   bit [7:0] req_banks;
 
+  // Store buffer completion reports, one per write event and in event order.
+  // The delay is random, so that a report can come before or after the
+  // event's search ends.
+  localparam REPORT_DELAY_MAX = 12;
+  typedef struct {
+    int due;
+    bit thread;
+    bit [33:0] line;
+  } sb_report_t;
+  sb_report_t reports[$];
+  int last_report_due;
+  bit sblev_next;
+  bit sblev_next_thread;
+  bit [33:0] sblev_next_line;
+
   // COVERAGE OF THE CASES THE PLAN NAMES
   int cov_lev_blocked = 0;
   int cov_sb_blocked = 0;
@@ -307,6 +328,9 @@ module tb;
     dc_sbw_valid = 1'b0;
     dc_sbw_thread = 1'b0;
     dc_sbw_line = '0;
+    sb_lev_valid = 1'b0;
+    sb_lev_thread = 1'b0;
+    sb_lev_line = '0;
     kill_valid = '0;
     kill_rob = '0;
     for (int e = 0; e < N; e++) e_taken[e] = 0;
@@ -350,6 +374,9 @@ module tb;
     dc_sbw_valid = sbw_next;
     dc_sbw_thread = sbw_next_thread;
     dc_sbw_line = sbw_next_line;
+    sb_lev_valid = sblev_next;
+    sb_lev_thread = sblev_next_thread;
+    sb_lev_line = sblev_next_line;
     sb_dc_wr_valid = req_valid;
     sb_dc_wr_banks = req_banks;
     dc_sb_wr_ready = pick(70);
@@ -540,6 +567,9 @@ module tb;
     in.wr_valid = sb_dc_wr_valid;
     in.wr_ready = dc_sb_wr_ready;
     in.wr_banks = sb_dc_wr_banks;
+    in.sb_lev_valid = sb_lev_valid;
+    in.sb_lev_thread = sb_lev_thread;
+    in.sb_lev_line = sb_lev_line;
     in.lcam_hit = lcam_hit;
     in.lcam_ld_rob = lcam_ld_rob;
     in.lcam_ld_pc = lcam_ld_pc;
@@ -717,10 +747,28 @@ module tb;
         sbw_next = 1;
         sbw_next_thread = dcq[0].thread;
         sbw_next_line = dcq[0].line;
+        begin
+          sb_report_t r;
+          r.due = cycle + 1 + 1 + int'($urandom % REPORT_DELAY_MAX);
+          if (r.due <= last_report_due) r.due = last_report_due + 1;
+          r.thread = dcq[0].thread;
+          r.line = dcq[0].line;
+          last_report_due = r.due;
+          reports.push_back(r);
+        end
       end else if (dcq[0].started || dcq[0].banks == 0) begin
         dcq[0].left--;
         if (dcq[0].left <= 0) void'(dcq.pop_front());
       end
+    end
+
+    // the store buffer's completion reports
+    sblev_next = 0;
+    if (reports.size() > 0 && reports[0].due <= cycle + 1) begin
+      sblev_next = 1;
+      sblev_next_thread = reports[0].thread;
+      sblev_next_line = reports[0].line;
+      void'(reports.pop_front());
     end
 
     // the store buffer's request register
@@ -770,6 +818,9 @@ module tb;
     dcq.delete();
     req_valid = 0;
     sbw_next = 0;
+    reports.delete();
+    last_report_due = 0;
+    sblev_next = 0;
     inv_next = 0;
     want_inv = 0;
     scam_asked = 0;
@@ -887,7 +938,8 @@ module tb;
     reg_full_search = 2'b11;
     for (int k = 0; k < 200; k++) begin
       finish_cycle(0);
-      if (k > 8 && dcq.size() == 0 && !req_valid && !sbw_next && dis_probe_busy == '0 &&
+      if (k > 8 && dcq.size() == 0 && !req_valid && !sbw_next && reports.size() == 0 &&
+          !sblev_next && dis_probe_busy == '0 &&
           !scam_asked && !lcam_asked && dut.u_viol.hold_valid_q == 2'b00)
         break;
     end
@@ -1050,10 +1102,13 @@ module tb;
              cov_needless, cov_replay);
     $display("coverage: store violations %0d, line violations %0d, mode in %0d out %0d",
              cov_viol_store, cov_viol_line, cov_mode_entered, cov_mode_left);
+    $display("coverage: writes reported before the search ended %0d, after %0d",
+             model.reports_first, model.searches_first);
     if (cov_lev_blocked == 0 || cov_sb_blocked == 0 || cov_queue_full == 0 ||
         cov_three_arrivals == 0 || cov_held == 0 || cov_needless == 0 || cov_replay == 0 ||
         cov_viol_store == 0 || cov_viol_line == 0 || cov_mode_entered == 0 ||
-        cov_mode_left == 0 || cov_inv_and_sbw == 0)
+        cov_mode_left == 0 || cov_inv_and_sbw == 0 || model.reports_first == 0 ||
+        model.searches_first == 0)
       fail("a planned case was not reached");
     for (int s = 0; s < LK_PROBE_QUEUE; s++) if (cov_slot_used[s] == 0) fail($sformatf("slot %0d never used", s));
 
