@@ -451,7 +451,12 @@ every counter, the modes and resident counts, and computes the hashes from the
 H3 matrices by columns. The environment keeps loads with their lines, records
 inserts as the LQ does and returns them on removal lanes, answers each CAM
 search with a random result in the next cycle, sends invalidations only after
-a ready and store buffer writes under the two-write limit. In every cycle it
+a ready and store buffer writes under the two-write limit, and reports each
+write complete on ``sb_lev_*`` 1 to 12 cycles after its event, so that reports
+come both before and after the entry's search ends. A directed bench of the
+probe queue alone (``dv/unit/dis_hold``) checks the hold for a long write, a
+single-bank write, a search ending after the write, and reports of another
+line or thread. In every cycle it
 checks that every resident half's counters are non-zero, and every 32 cycles
 that all counters equal the model's.
 
