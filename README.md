@@ -38,7 +38,7 @@ The top-level testbench drives `lk_lsu` through its ports only and checks every 
 | Load queue | `lk_lq` | `lq`, including the protocol-model line-search cases |
 | Store queue | `lk_sq` | `sq` at SQ 56, 24, 64 and 6 |
 | Forwarding network | `lk_fwd` | `fwd_directed`, and `fwd_ref` written independently from the unit note |
-| Disambiguation | `lk_dis` | `dis` at 512, 256 and 2,048 counters, against a reference model and a second one written independently from the unit note |
+| Disambiguation | `lk_dis` | `dis` at 512, 256 and 2,048 counters, against a reference model and a second one written independently from the unit note, and `dis_hold` for the probe queue's hold of a store buffer write |
 | Memory dependence predictor | `lk_mdp` | `mdp`, against a reference model |
 | Replay queue and flush controller | `lk_rpl` | `rpl`, against a reference model and a second one written independently from the unit note |
 | Committed store buffer | `lk_sb` | `sb`, with an L1 ownership model |
