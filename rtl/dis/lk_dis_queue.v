@@ -118,6 +118,7 @@ module lk_dis_queue #(
   integer other;
   integer arrival;
   integer pipe;
+  integer thread;
 
   // ENTRIES
   reg [Q-1:0] valid_q;
@@ -400,14 +401,13 @@ module lk_dis_queue #(
   // in the same cycle and would otherwise let a load that the fence ordered at the event commit
   // before its search.
   always @(*) begin
-    dis_probe_pending = {T{1'b0}};
     dis_probe_busy = {T * Q{1'b0}};
     for (slot = 0; slot < Q; slot = slot + 1) begin
-      if (valid_q[slot]) dis_probe_pending[thread_q[slot]] = 1'b1;
-      if (lsnap_valid[slot]) dis_probe_pending[lsnap_thread[slot*LK_TID_W+:LK_TID_W]] = 1'b1;
       if (valid_q[slot]) dis_probe_busy[thread_q[slot]*Q+slot] = 1'b1;
       if (lsnap_valid[slot]) dis_probe_busy[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*Q+slot] = 1'b1;
     end
+    for (thread = 0; thread < T; thread = thread + 1)
+    dis_probe_pending[thread] = |dis_probe_busy[thread*Q+:Q];
   end
 
 endmodule
