@@ -64,3 +64,13 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
+   * - ``top_isolation_s3``
+     - With thread 1 running a stream of 75 % stores on L1 hits (``+STORE_SHARE=75``),
+       thread 0 keeps 50.9 % of its solo throughput (2.945 and 1.498 loads and
+       stores per cycle), against the 85 % that the isolation runs are held to.
+       Thread 0's solo stream already completes 0.98 stores per cycle, and both
+       threads together complete 1.0 store per cycle in the shared window, the
+       limit of the one store-kind alloc lane and the one store-address pipe that
+       they share. Every store of thread 1 is therefore taken from thread 0.
+       Meeting the figure would need more store bandwidth or a priority between
+       the threads, which the specification does not give.

@@ -171,6 +171,7 @@ class lk_env;
   int load_to_use = -1;
   real isolation_solo = -1.0;
   real isolation_shared = -1.0;
+  bit store_sibling;  // thread 1 runs the store stream instead of the miss stream
   real needless_pct = -1.0;
   longint filter_probes;
   longint filter_needless;
@@ -301,6 +302,8 @@ class lk_env;
     max_cycles = knob("MAX_CYCLES", int'(max_cycles));
     perf_cycles = knob("PERF_CYCLES", perf_cycles);
     gen.perf_store_every = knob("PERF_STORE_EVERY", gen.perf_store_every);
+    store_sibling = knob("STORE_SHARE", 0) != 0;
+    gen.store_share = knob("STORE_SHARE", gen.store_share);
     mdp_iterations = knob("ITERATIONS", mdp_iterations);
     mdp_store_delay = knob("STORE_DELAY", mdp_store_delay);
     mdp_enable = knob("MDP", 1) != 0;
@@ -574,7 +577,7 @@ class lk_env;
   endtask
 
   // Thread 0 runs the perf stream alone, then again while thread 1 misses on
-  // every load.
+  // every load, or with +STORE_SHARE while thread 1 runs the store stream.
   task isolation();
     while (!core.driving && !finished) @(posedge core_vif.clk);
     gen.perf_thread = '{1, 0};
@@ -586,17 +589,20 @@ class lk_env;
     wait_idle();
     repeat (drain_cycles) @(posedge core_vif.clk);
 
-    gen.miss_stream = 1;
+    if (store_sibling) gen.store_stream = 1;
+    else gen.miss_stream = 1;
     repeat (1000) @(posedge core_vif.clk);
     $display("isolation: thread 1 holds %0d ops, %0d loads missed so far", core.live[1].size(),
              gen.miss_lines);
     begin
       longint thread1_loads = core.loads_by[1];
+      longint thread1_stores = core.stores_by[1];
       thread0_rate(isolation_shared);
-      $display("isolation: thread 1 completed %0d loads during the shared window",
-               core.loads_by[1] - thread1_loads);
+      $display("isolation: thread 1 completed %0d loads and %0d stores during the shared window",
+               core.loads_by[1] - thread1_loads, core.stores_by[1] - thread1_stores);
     end
-    gen.miss_stream = 0;
+    gen.miss_stream  = 0;
+    gen.store_stream = 0;
     wait_idle();
     repeat (drain_cycles) @(posedge core_vif.clk);
     finished = 1;
@@ -821,8 +827,9 @@ class lk_env;
     end
     if (test == "isolation") begin
       real ratio = isolation_solo > 0 ? isolation_shared / isolation_solo : 0.0;
-      $display("PERF isolation_solo=%0.3f isolation_shared=%0.3f isolation_ratio=%0.3f",
-               isolation_solo, isolation_shared, ratio);
+      string name = store_sibling ? "isolation_store" : "isolation";
+      $display("PERF %s_solo=%0.3f %s_shared=%0.3f %s_ratio=%0.3f", name, isolation_solo, name,
+               isolation_shared, name, ratio);
       if (ratio < 0.85)
         fail($sformatf("thread 0 keeps %0.1f %% of its solo throughput, below 85 %%", ratio * 100));
     end

@@ -57,6 +57,12 @@ class lk_gen;
   bit miss_stream;
   longint miss_lines;
 
+  // STORE STREAM (bare)
+  // Thread 1 runs on its own perf lines, all L1 hits, with store_share percent
+  // of its ops stores, so that it presses the store lanes, the SQ and the drain.
+  bit store_stream;
+  int store_share = 75;
+
   // FILTER POOLS (bare)
   // Line n of a pool sits in L1 set n, so that no pool line evicts another, and
   // takes a random tag, so that the filter hashes see random line addresses.
@@ -262,6 +268,10 @@ class lk_gen;
   // thread.
   function lk_op perf_op(int t);
     bit store = perf_store_every != 0 && made[t] % perf_store_every == perf_store_every - 1;
+    return perf_access(t, store);
+  endfunction
+
+  function lk_op perf_access(int t, bit store);
     int line = $urandom_range(store ? PERF_STORE_LINES - 1 : PERF_LOAD_LINES - 1);
     bit [63:0] va = perf_line(t, store, line) + 64'($urandom_range(7) * 8);
     bit [63:0] data = {$urandom, $urandom};
@@ -366,7 +376,7 @@ class lk_gen;
 
   // NEXT OP
   function bit done(int t);
-    return queued[t].size() == 0 && !perf_stream && !miss_stream &&
+    return queued[t].size() == 0 && !perf_stream && !miss_stream && !store_stream &&
         (!thread_on[t] || made[t] >= ops_per_thread);
   endfunction
 
@@ -380,7 +390,11 @@ class lk_gen;
       made[t]++;
       return miss_op(t);
     end
-    if (perf_stream || miss_stream) return null;
+    if (store_stream && t == 1) begin
+      made[t]++;
+      return perf_access(t, $urandom_range(99) < store_share);
+    end
+    if (perf_stream || miss_stream || store_stream) return null;
     if (!thread_on[t] || made[t] >= ops_per_thread) return null;
     made[t]++;
     return random_op(t);
