@@ -179,6 +179,7 @@ class lk_core;
   int flush_per_mille = 0;
   int alloc_pct = 100;
   bit perf_banks = 0;  // keep the two loads of a cycle on different banks
+  bit viol_transfers = 0;  // a thread keeps its transfers and flush in its violation cycle
   bit xlat = 0;
   bit [63:0] satp[2];
   bit [43:0] root[2];
@@ -497,8 +498,10 @@ class lk_core;
     take_predictions(0);
 
     // A thread with a violation in this cycle gets no transfers, so that none
-    // names an op that the violation discards.
-    for (int t = 0; t < 2; t++) blocked[t] = vif.viol_valid === 1'b1 && vif.viol_thread == t;
+    // names an op that the violation discards. A case that tests such transfers
+    // turns this off (+VIOL_TRANSFERS).
+    for (int t = 0; t < 2; t++)
+    blocked[t] = !viol_transfers && vif.viol_valid === 1'b1 && vif.viol_thread == t;
     choose_flush(now, blocked);
     if (drv_flush) blocked[drv_flush_thread] = 1;
     if (drv_flush) begin

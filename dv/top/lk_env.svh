@@ -288,6 +288,7 @@ class lk_env;
     gen.max_delay = knob("DELAY", gen.max_delay);
     core.dis = knob("DIS", 1);
     core.follow_pred = knob("PRED", 1);
+    core.viol_transfers = knob("VIOL_TRANSFERS", 0) != 0;
     core.flush_per_mille = knob("FLUSH", core.flush_per_mille);
     core.watchdog = knob("WATCHDOG", 5000);
     l2.latency = knob("L2_LAT", l2.latency);
@@ -378,6 +379,7 @@ class lk_env;
   // reset still pending when the programs are done comes at once.
   function bit reset_due();
     bit programs_done = gen.done(0) && gen.done(1) && core.idle();
+    if (script != null && script.reset_length != 0) return 1;
     if (resets_done >= reset_after.size() || !core.driving) return 0;
     if (core.ops_committed < reset_after[resets_done] && !programs_done) return 0;
     resets_done++;
@@ -385,7 +387,9 @@ class lk_env;
   endfunction
 
   function int reset_cycles();
-    return $urandom_range(20, 2);
+    int length = script != null ? script.reset_length : 0;
+    if (script != null) script.reset_length = 0;
+    return length != 0 ? length : $urandom_range(20, 2);
   endfunction
 
   // RUN

@@ -483,6 +483,7 @@ class lk_case;
   longint completions[bit [8:0]][$];  // {thread, ROB id}: ordered completion cycles
   lk_op walk_waiters[$];  // loads whose latest pass replayed for a TLB miss
   bit show_ports;  // print the port events of the run (+CASE_PORTS=1)
+  int reset_length;  // cycles of rst_n low asked by a reset line, 0 for none
 
   function new(string name, lk_mem mem, lk_l2_model l2);
     int given;
@@ -666,7 +667,7 @@ class lk_case;
       event_.words = words;
       if (!is_expect && !(event_.verb inside {"alloc", "issue", "commit", "flush", "snoop", "reg",
                                                "l2", "write", "level", "sfence", "map",
-                                               "walkfault"})) begin
+                                               "walkfault", "reset"})) begin
         fail($sformatf("line %0d: unknown transaction: %s", line_number, line));
         continue;
       end
@@ -789,9 +790,13 @@ class lk_case;
   endfunction
 
   // RUNNING
+  // Called in the first cycle after every reset. Snoops still open at a reset
+  // are dropped with it and get no answer.
   function void start(longint now);
     if (base < 0 && xlat != null) xlat.attach();
     if (base < 0) base = now;
+    snoop_lines.delete();
+    snoop_answers.delete();
   endfunction
 
   function void apply_level(lk_case_event e);
@@ -811,6 +816,13 @@ class lk_case;
       // The core drives the levels before this step, so a level line is taken
       // one cycle early to be on the port in its own cycle.
       if (e.verb == "level" && !e.done && e.at <= at + 1) apply_level(e);
+      // The testbench lowers rst_n 3 ns after the edge that follows this step, so
+      // a reset line is also taken one cycle early. The first cycle after it is
+      // its own cycle plus its length plus 3.
+      if (e.verb == "reset" && !e.done && e.at <= at + 1) begin
+        e.done = 1;
+        reset_length = field(e.words, "cycles", value) ? int'(number(value)) : 2;
+      end
       if (e.done || e.at > at) continue;
       if (e.verb == "alloc") begin
         e.done = 1;
@@ -1116,6 +1128,7 @@ class lk_case;
         "reg": check_reg(e);
         "drain", "fill": ;  // judged a cycle later, once the event is recorded
         "answer": check_answer(e);
+        "ready": check_ready(e);
         default: fail($sformatf("line %0d: the testbench cannot check: %s", e.number, e.line));
       endcase
     end
@@ -1368,6 +1381,18 @@ class lk_case;
     end
     if (core.vif.reg_rdata !== 32'(number(value)))
       fail($sformatf("line %0d: reg_rdata 0x%08h: %s", e.number, core.vif.reg_rdata, e.line));
+  endfunction
+
+  // The thread's alloc_ready in this cycle.
+  function void check_ready(lk_case_event e);
+    int t = thread_of(e.words);
+    bit high = has_word(e.words, "high");
+    checked++;
+    if (!high && !has_word(e.words, "low"))
+      fail($sformatf("line %0d: a ready expect line needs high or low: %s", e.number, e.line));
+    else if (core.vif.alloc_ready[t] !== high)
+      fail($sformatf("line %0d: alloc_ready[%0d] is %b: %s", e.number, t, core.vif.alloc_ready[t],
+                     e.line));
   endfunction
 
   function void check_drain(lk_case_event e);
