@@ -93,7 +93,7 @@ Plan review
        have drained, and the core retires it only then. Alloc carries aq and
        rl, and an acquire orders younger loads until it completes.
      - ``dir_fence_litmus`` with a sibling writer and an outside writer,
-       ``dir_acquire_amo`` (planned)
+       ``dir_acquire_amo`` (exist)
    * - R8
      - A walk that read an old PTE returned after SFENCE.VMA and installed
        the revoked translation. A held fault outlived the fence, and a late
@@ -201,4 +201,5 @@ Second reading
      - medium
      - A two-flop synchronizer at the top with asynchronous assertion and
        release two edges after ``rst_n`` rises. Every flop uses its output.
-     - ``reset_sync`` unit test (exists), ``top_reset`` (exists)
+     - ``reset_sync`` unit test (exists), ``top_reset`` and ``dir_reset``
+       (exist)

@@ -97,7 +97,12 @@ The testbench (dv/top) contains:
 
 Transactions use the language of the interface specification and can be
 read from files in ``dv/tests/cases/``, so a directed test is a case file
-plus the generic testbench.
+plus the generic testbench. A case file can also reset the block (``reset
+cycles=N``, with ``rst_n`` low from its own cycle) and check ``alloc_ready``
+of a thread in one cycle (``expect C ready t0 low``). With
+``+VIOL_TRANSFERS=1`` the core model keeps driving a thread in the cycle of
+its own violation, and with ``+FIRST_PORTS=7`` it offers an SFENCE.VMA, a
+register read and a snoop in the first cycle after every reset.
 
 In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
 ``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the
@@ -145,9 +150,13 @@ dir_split_between_halves exists  a store resolves between the halves of a split 
 dir_fill_pinned_set      exists  a fill into a set whose other ways have an UPGRADE pending,
                                  an LR hold and a read-modify-write lock (R4)
 dir_replay_credit        exists  the R6 sequence at LQ 32 and the default
-dir_fence_litmus         planned fenced store buffering with a sibling writer and an outside
-                                 writer (R7)
-dir_acquire_amo          planned loads after ``amoswap.w.aq`` that ran ahead (R7)
+dir_fence_litmus         exists  fenced store buffering with a sibling writer, first with one
+                                 side's store written long before the other's and then with
+                                 both in two cycles, and with an outside writer before and after
+                                 the FENCE performs (R7)
+dir_acquire_amo          exists  loads after ``amoswap.w.aq`` that ran ahead, named by a sibling
+                                 or an outside write before the AMO executes, and not named
+                                 without aq or once the AMO has completed (R7)
 dir_sfence_walk          exists  walker response delayed past SFENCE.VMA of each form and
                                  past a change of SUM and of satp, with the page remapped
                                  during the walk, so that only a second walk gives the
@@ -166,9 +175,13 @@ dir_probe_commit         exists  a delayed line search with an older same-line l
                                  PROBE and a fence waiting (S4)
 dir_lr_spin_snoop        exists  the core spins on LR and the snoop is answered within 64
                                  cycles of the first hold (S5)
-dir_reset                planned reset alone, in mid-traffic with every queue busy, release
-                                 timing, and an access of every port in the first cycle after
-                                 reset (S6)
+dir_reset                exists  reset alone, and in mid-traffic with the LQ, SQ, store buffer,
+                                 replay and probe queues, MSHRs, a writeback buffer, an open walk
+                                 and an LR hold busy. In the first cycle after each reset all four
+                                 alloc lanes, a snoop, an SFENCE.VMA and a register read, and the
+                                 issue ports in the cycle after. The L1 and TLB miss again, a lost
+                                 committed store reads the old value, an SC finds no reservation
+                                 and a snoop of the held line is answered at once (S6)
 ======================== ======= ============================================================
 
 Line searches against loads that replay in the event cycle, and ordered
@@ -200,19 +213,27 @@ The remaining cases of the interface specification:
 ================= ======= ============================================================
 Test              Status  Case
 ================= ======= ============================================================
-dir_bank          planned two loads in one bank on the same row and on different rows,
-                          and an urgent background request
-dir_fwd_rules     planned partial and data-less older stores, an atomic in the SQ, a
-                          fence in the SQ, partial store buffer overlap
-dir_flush_rules   planned commit and flush of different threads in one cycle, a core
+dir_bank          exists  two loads in one bank on the same row (also two lines of one set)
+                          and on different rows, a split load's upper half against the
+                          other pipe with the split in either pipe, and a store buffer write
+                          that takes its bank after waiting 8 cycles, replaying both loads
+dir_fwd_rules     exists  partial and data-less older stores, the youngest store deciding
+                          over an older one, sub-word extraction, an AMO in the SQ, a fence
+                          in the SQ, the sibling's store and a younger store ignored, store
+                          buffer forwarding, partial overlap and an AMO in the store buffer,
+                          store data in the load's stage 2, 3 or 4
+dir_flush_rules   exists  commit and flush of different threads in one cycle, a core
                           flush in the cycle of a violation with an older, equal and
-                          younger ROB id, and transfers in the violation cycle
-dir_alloc_limits  planned full queue, cap, miss cap, and the reservation held against
-                          a sibling that has used the shared pool
+                          younger ROB id, a flush of the other thread in that cycle,
+                          transfers in the violation cycle, a flush before the store's
+                          check, and responses in the cycle of their flush
+dir_alloc_limits  exists  cap, full SQ, miss cap, the reservation held against a sibling
+                          that has used the shared pool, and the ready after a flush
 dir_snoop         planned a snoop meets an UPGRADE, a writeback buffer, a
                           read-modify-write and an LR hold. Both snoop kinds on every
                           line state
-dir_atomics       planned LR, SC and every AMO operation at both sizes, aq and rl
+dir_atomics       exists  LR, SC and every AMO operation at both sizes, aq and rl, SC without
+                          a reservation and to another line
 ================= ======= ============================================================
 
 The exception paths of the TLB, each cause and tval worked out by hand from the
