@@ -103,7 +103,7 @@ Plan review
        any change of satp or privilege. Stale walks install and raise
        nothing, and their waiters walk again.
      - ``tlb_directed`` and ``tlb_ref`` unit tests (exist),
-       ``dir_sfence_walk`` (planned)
+       ``dir_sfence_walk`` (exists)
    * - R9
      - A load forwarded from a store in SQ entry 3, that store committed and
        entry 3 went to a younger store, then an older store resolved onto the
@@ -111,8 +111,8 @@ Plan review
        raised no violation.
      - high
      - Forwarded-from names the store by ROB id, never by SQ index.
-     - ``lq`` unit test (exists), ``dir_fwd_reuse`` at the default (exists),
-       at SQ 24 (planned)
+     - ``lq`` unit test (exists), ``dir_fwd_reuse`` at the default and at
+       SQ 24 (exists)
    * - R10
      - Three allocation lanes of at most 2 loads and 1 store pack two
        random streams at 1.80 loads and 0.88 stores per cycle, below the
