@@ -377,6 +377,9 @@ perf_throughput      both threads, random L1 hits without bank conflicts,     ``
                      cycle
 perf_isolation       thread 1 misses on every load at 40-cycle L2 latency:    ``make perf``
                      thread 0 keeps at least 85 % of its solo throughput
+perf_isolation_store thread 1 runs L1 hits of which 75 % are stores           ``make perf``
+                     (``+STORE_SHARE=75``): thread 0 keeps at least 85 % of
+                     its solo throughput
 perf_filter          36 random-line loads per thread in flight: at most 4 %   ``make perf``
                      of filter probes trigger a needless search, read from
                      the register block counters

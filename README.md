@@ -66,6 +66,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Both threads, random L1 hits free of bank conflicts, 20,000 cycles | at least 1.85 loads and 0.9 stores per cycle | 1.963 loads and 0.981 stores per cycle | `make perf` (`top_perf`) |
 | Load-to-use latency on an idle pipe | 4 cycles | 4 cycles | `make perf` (`top_perf`) |
 | Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 90.6 % and 91.0 % | `make perf` (`top_isolation`) |
+| Thread 0 while thread 1 runs L1 hits of which 75 % are stores | at least 85 % of its solo throughput | 50.9 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
 | Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
 | Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | -208.4 ps (missed, see doc/known_issues.rst) | `make synth` |
