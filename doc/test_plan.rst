@@ -226,7 +226,8 @@ dir_flush_rules   exists  commit and flush of different threads in one cycle, a 
                           flush in the cycle of a violation with an older, equal and
                           younger ROB id, a flush of the other thread in that cycle,
                           transfers in the violation cycle, a flush before the store's
-                          check, and responses in the cycle of their flush
+                          check, responses in the cycle of their flush, and violations of
+                          both threads from one snoop
 dir_alloc_limits  exists  cap, full SQ, miss cap, the reservation held against a sibling
                           that has used the shared pool, and the ready after a flush
 dir_snoop         planned a snoop meets an UPGRADE, a writeback buffer, a
