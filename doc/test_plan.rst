@@ -177,9 +177,9 @@ dir_lr_spin_snoop        exists  the core spins on LR and the snoop is answered 
                                  cycles of the first hold (S5)
 dir_reset                exists  reset alone, and in mid-traffic with the LQ, SQ, store buffer,
                                  replay and probe queues, MSHRs, a writeback buffer, an open walk
-                                 and an LR hold busy. In the first cycle after each reset all four
-                                 alloc lanes, a snoop, an SFENCE.VMA and a register read, and the
-                                 issue ports in the cycle after. The L1 and TLB miss again, a lost
+                                 and an LR hold busy. The first cycle after each reset carries all
+                                 four alloc lanes, a snoop, an SFENCE.VMA and a register read, and
+                                 the next one the issue ports. The L1 and TLB miss again, a lost
                                  committed store reads the old value, an SC finds no reservation
                                  and a snoop of the held line is answered at once (S6)
 ======================== ======= ============================================================
