@@ -752,6 +752,16 @@ cycles that loads leave. A background request that has waited
 ``LK_URGENT_WAIT`` (8) cycles takes its bank, and every load to that bank in
 that cycle replays with ``LK_RPL_BANK``.
 
+A load that misses also replays with ``LK_RPL_BANK`` instead of taking an
+MSHR in three cases:
+
+- both pipes miss on one line in the same cycle and no MSHR holds it, so the
+  load in pipe 0 takes the MSHR and the one in pipe 1 replays,
+- an MSHR holds the line, its fill is installed, and its GRANTACK has not yet
+  been sent (a load in the cycle in which the fill completes still takes the
+  MSHR and waits for it),
+- an ownership request of the store buffer is being allocated for the line.
+
 Line events and line searches
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 

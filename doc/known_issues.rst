@@ -74,11 +74,3 @@ the run. A listed test that passes is reported so that its row can be removed.
        they share. Every store of thread 1 is therefore taken from thread 0.
        Meeting the figure would need more store bandwidth or a priority between
        the threads, which the specification does not give.
-   * - Two misses on one line in one cycle
-     - When both load pipes miss on one line in the same cycle, in different
-       banks, pipe 1 replays with ``LK_RPL_BANK``, as the miss table of the L1
-       note gives. The interface specification names BANK only for two loads in
-       one bank on different rows and for an urgent background request, and
-       leaves the reason of this case open. We found it with a probe case, and
-       the directed tests keep such loads in different cycles. The
-       specification should state the case.
