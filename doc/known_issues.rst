@@ -57,9 +57,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        install that must evict still waits while the probe queue has no room
        for its line event, as the event rule requires. The Murphi model takes
        one snoop at a time, so the overlap of two snoops is not model-checked.
-   * - L1 replacement observed only by a directed test
-     - The independent ``dc`` bench does not check the victim choice. The PLRU
-       order is checked by the replacement phase of ``dc_smoke`` only.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the

@@ -64,7 +64,11 @@ dc             exists  independent class-based bench: both load ports, the drain
                        port and the L2 channels against an L2 directory model with
                        snoops and outside writes, every byte checked against a
                        memory model, pinned ways (R4), leaving lines (S1), LR spin
-                       (S5), GRANTACK channel, reset in mid-traffic
+                       (S5), GRANTACK channel, reset in mid-traffic, and every
+                       victim of 160 random rounds on one set against its own PLRU
+                       model (hits on one or both pipes, fills by loads and stores,
+                       invalid ways after SNPINV, the PLRU way held by an LR hold or
+                       a drain lock)
 dc_smoke       exists  directed miss, hit, dirty eviction and snoop
 mdp            exists  predictions checked every cycle against a reference model,
                        training, flush of one thread, same-cycle same-set lanes,

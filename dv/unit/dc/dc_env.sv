@@ -32,6 +32,7 @@ class dc_env;
   bit quota_stable[2];
   int max_mshr_count[2];
   int evictions;
+  bit [33:0] eviction_lines[$];
   int snoop_levs;
   longint snp_offer_since;
 
@@ -195,6 +196,7 @@ class dc_env;
       else begin
         dc_l2_line entry = l2.line_of(line);
         evictions++;
+        eviction_lines.push_back(line);
         // A snoop event and an eviction event of one line can come in either order.
         if (!snoop_near(line)) begin
           if (entry.l1 == 0)

@@ -689,3 +689,173 @@ task automatic phase_own_race();
     end
   flush_all("ownership race");
 endtask
+
+// REPLACEMENT AGAINST THE PLRU MODEL
+// One set of its own, one access at a time, so that every touch and victim
+// choice happens in an order the model knows. A load that replays BANK may or
+// may not have touched the tree, so the set is refilled after one.
+localparam bit [7:0] PLRU_SET = 8'h3b;
+
+int plru_tag = 200;
+int plru_victims[4];  // invalid way, PLRU way, after a pinned PLRU way, other
+int plru_touches;
+
+function automatic bit [33:0] plru_new_line();
+  return make_line(PLRU_SET, plru_tag++);
+endfunction
+
+// A random valid way, or -1 once snoops have emptied the set.
+function automatic int plru_valid_way(dc_plru_set set);
+  int ways[$];
+  for (int w = 0; w < 4; w++) if (set.valid[w]) ways.push_back(w);
+  return ways.size() == 0 ? -1 : ways[$urandom_range(0, ways.size() - 1)];
+endfunction
+
+function automatic int plru_hits(dc_load load, dc_plru_set set);
+  int hits = 0;
+  foreach (load.outcomes[i]) begin
+    if (load.outcomes[i] == 0) hits++;
+    if (load.outcomes[i] == 2) set.known = 0;
+  end
+  if (!load.done) dc_log::error($sformatf("replacement: load %0d of line %h never completed", load.serial, load.line));
+  return hits;
+endfunction
+
+// A fill of a new line, from a load or a store, with the ways in pinned held
+// by the caller. The line event of the victim must name the way the model picks.
+task automatic plru_miss(dc_plru_set set, bit by_store, bit pinned[4], string what);
+  bit [33:0] line = plru_new_line();
+  int way = set.victim(pinned);
+  int kind;
+  dc_load load;
+
+  if (way < 0) begin
+    dc_log::error("replacement: every way pinned");
+    return;
+  end
+  kind = !set.valid[way] ? 0 : way == set.plru_way() ? 1 : pinned[set.plru_way()] ? 2 : 3;
+  env.eviction_lines.delete();
+  if (by_store) store_word(0, line, $urandom_range(0, 7), {$urandom(), $urandom()});
+  else load = env.ld.add($urandom_range(0, 1), line, $urandom_range(0, 7));
+  quiesce("replacement");
+
+  if (set.valid[way] && !(env.eviction_lines.size() == 1 && env.eviction_lines[0] == set.line[way]) ||
+      !set.valid[way] && env.eviction_lines.size() != 0) begin
+    dc_log::error($sformatf("replacement, %s: fill of %h evicted %p, expected %s (%s, pinned %p)", what, line,
+                            env.eviction_lines, set.valid[way] ? $sformatf("%h from way %0d", set.line[way], way) :
+                            $sformatf("nothing, way %0d invalid", way), set.describe(), pinned));
+    set.known = 0;
+    return;
+  end
+  plru_victims[kind]++;
+  set.install(way, line);
+  if (!by_store) repeat (plru_hits(load, set)) set.touch(way);
+endtask
+
+// Every resident line of the set is snooped out and four new lines fill it in
+// way order. The four install touches leave the tree at zero whatever it held.
+task automatic plru_refill(dc_plru_set set);
+  bit none[4] = '{0, 0, 0, 0};
+  foreach (env.l2.lines[line]) if (line[7:0] == PLRU_SET) env.l2.push_op(line, OP_OUT_SNOOP, dc_log::cycle, 1);
+  quiesce("replacement refill");
+  set.valid = '{0, 0, 0, 0};
+  set.known = 1;
+  for (int w = 0; w < 4 && set.known; w++) plru_miss(set, 0, none, "refill");
+endtask
+
+// One or two hits in one cycle, on two banks, touched in pipe order.
+task automatic plru_hit(dc_plru_set set, int count);
+  dc_load loads[2];
+  int ways[2];
+  int words[2];
+  longint at = dc_log::cycle + 2;
+
+  words[0] = $urandom_range(0, 7);
+  words[1] = (words[0] + $urandom_range(1, 7)) % 8;
+  for (int p = 0; p < count; p++) begin
+    ways[p] = plru_valid_way(set);
+    if (ways[p] < 0) return;
+    loads[p] = env.ld.add_fixed(p, $urandom_range(0, 1), set.line[ways[p]], words[p], at);
+  end
+  quiesce("replacement hits");
+  for (int p = 0; p < count; p++) begin
+    int hits = plru_hits(loads[p], set);
+    if (loads[p].outcomes.size() == 0 || loads[p].outcomes[0] != 0 && loads[p].outcomes[0] != 2)
+      dc_log::error($sformatf("replacement: resident line %h did not hit", set.line[ways[p]]));
+    repeat (hits) set.touch(ways[p]);
+    plru_touches += hits;
+  end
+endtask
+
+// The PLRU way, or another valid way, is held by an LR hold or a drain lock
+// while a fill picks its victim.
+task automatic plru_pinned_miss(dc_plru_set set);
+  bit pinned[4] = '{0, 0, 0, 0};
+  int way = set.plru_way();
+  bit by_lock = $urandom_range(0, 1);
+  dc_sb_entry entry;
+  bit ready = 0;
+
+  if (!set.valid[way] || $urandom_range(0, 3) == 0) way = plru_valid_way(set);
+  if (way < 0) return;
+  if (by_lock) begin
+    entry = env.sb.add_random_store(0, set.line[way]);
+    entry.write_delay = 150;
+  end else entry = env.sb.add_lr(0, set.line[way], $urandom_range(0, 7), 64);
+  for (int wait_cycles = 0; wait_cycles < 200 && !ready; wait_cycles++) begin
+    tick();
+    ready = by_lock ? env.sb.locked(set.line[way]) : env.sb.held(set.line[way]);
+  end
+  if (!ready) begin
+    dc_log::error($sformatf("replacement: %s of line %h never in place", by_lock ? "drain lock" : "LR hold",
+                            set.line[way]));
+    quiesce("replacement pin");
+    set.known = 0;
+    return;
+  end
+  pinned[way] = 1;
+  plru_miss(set, $urandom_range(0, 1), pinned, by_lock ? "way under a drain lock" : "way under an LR hold");
+  while (env.sb.hold_on[0]) tick();
+endtask
+
+task automatic phase_replacement();
+  dc_plru_set set = new();
+  bit none[4] = '{0, 0, 0, 0};
+  int latency = env.l2.latency;
+  int grant_s = env.l2.grant_s_pct;
+  int kill = env.ld.kill_pct;
+
+  // Lines come in E, so no UPGRADE or second fill touches the set, and the
+  // short latency lands every fill inside a 64-cycle hold.
+  env.l2.latency = 8;
+  env.l2.grant_s_pct = 0;
+  env.ld.kill_pct = 0;
+  set.known = 0;
+  for (int round = 0; round < 160; round++) begin
+    int pick = $urandom_range(0, 99);
+    if (!set.known) plru_refill(set);
+    if (pick < 30) plru_hit(set, $urandom_range(1, 2));
+    else if (pick < 55) plru_miss(set, pick < 40, none, "unpinned");
+    else if (pick < 75) plru_pinned_miss(set);
+    else if (pick < 85) begin
+      int way = plru_valid_way(set);
+      if (way < 0) continue;
+      env.l2.push_op(set.line[way], OP_OUT_SNOOP, dc_log::cycle, 1);
+      quiesce("replacement snoop");
+      set.invalidate(set.line[way]);
+    end else begin
+      int way = plru_valid_way(set);
+      if (way < 0) continue;
+      store_word($urandom_range(0, 1), set.line[way], $urandom_range(0, 7), {$urandom(), $urandom()});
+      quiesce("replacement store");
+    end
+  end
+  $display("replacement: victims %0d invalid, %0d PLRU, %0d after a pinned PLRU way, %0d other pinned; %0d touches",
+           plru_victims[0], plru_victims[1], plru_victims[2], plru_victims[3], plru_touches);
+  if (plru_victims[0] == 0 || plru_victims[1] == 0 || plru_victims[2] == 0 || plru_touches == 0)
+    dc_log::error("replacement: a kind of victim choice was never checked");
+  env.l2.latency = latency;
+  env.l2.grant_s_pct = grant_s;
+  env.ld.kill_pct = kill;
+  flush_all("replacement");
+endtask

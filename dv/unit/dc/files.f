@@ -9,5 +9,6 @@ dv/unit/dc/dc_mem.sv
 dv/unit/dc/dc_l2.sv
 dv/unit/dc/dc_sb_agent.sv
 dv/unit/dc/dc_ld_agent.sv
+dv/unit/dc/dc_plru.sv
 dv/unit/dc/dc_env.sv
 dv/unit/dc/tb.sv

@@ -205,6 +205,8 @@ module tb;
     phase_own_quota();
     $display("cycle %0d: ownership race", dc_log::cycle);
     phase_own_race();
+    $display("cycle %0d: replacement", dc_log::cycle);
+    phase_replacement();
     $display("cycle %0d: random", dc_log::cycle);
     phase_random();
 
