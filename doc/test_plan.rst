@@ -34,7 +34,9 @@ h3_hash        exists  hash table at 256, 512 and 2048 counters
 regs           exists  register block fields, reset values, counters
 lq             exists  rings, age matrix, store CAM, line CAM against snapshots,
                        the forwarded-from reuse case (R9), flush of one thread,
-                       removal walk
+                       removal walk, and all eight snapshot slots held at once
+                       for both threads, each searched and compared with the
+                       load it must name
 sq             exists  S1 and S2 writes, misses and faults, re-issue after a walk,
                        store data, commit, release order, flush, at 56, 24, 64 and
                        6 entries

@@ -1659,6 +1659,86 @@ module tb;
     step();
   endtask
 
+  // Eight snapshots held at once. Three loads per thread sit on line 0x2000 and
+  // the youngest two of each thread read one by one between the captures, so the
+  // slots, written in the order 5 2 7 0 3 6 1 4 and up to three in a cycle,
+  // each name a known load or none. Every slot is then searched on the line, in
+  // another order, and four of them also on a line no load is on.
+  task automatic case_all_slots();
+    int slot_load[8] = '{5, 1, -1, 2, 4, -1, 5, 2};  // case load named by each slot, -1 none
+    bit [7:0] slot_rob[8] = '{8'h62, 8'h41, 8'h00, 8'h42, 8'h61, 8'h00, 8'h62, 8'h42};
+    int search_order[8] = '{4, 1, 6, 3, 0, 7, 2, 5};
+
+    case_start(6);
+    for (int k = 0; k < 3; k++) begin
+      put_alloc(k, k, 8'h40 + 8'(k));
+      alloc_thread[k] = 0;
+    end
+    step();
+    for (int k = 0; k < 3; k++) begin
+      put_alloc(k, 3 + k, 8'h60 + 8'(k));
+      alloc_thread[k] = 1;
+    end
+    step();
+    for (int k = 0; k < 6; k += 2) begin
+      put_s2(0, k, LINE_2000);
+      put_s2(1, k + 1, LINE_2000);
+      step();
+    end
+    step();
+
+    // nothing read: slot 5 of thread 0 and slot 2 of thread 1
+    lsnap_valid = 8'b0010_0100;
+    lsnap_thread = 8'b0000_0100;
+    step();
+    put_s4(0, 2, 1);
+    step();
+    // thread 0 has read 0x42
+    lsnap_valid = 8'b1000_0000;
+    lsnap_thread = 8'b0000_0000;
+    step();
+    put_s4(1, 5, 1);
+    step();
+    // thread 1 has read 0x62: slots 0 and 6 of thread 1 and slot 3 of thread 0
+    lsnap_valid = 8'b0100_1001;
+    lsnap_thread = 8'b0100_0001;
+    step();
+    put_s4(0, 1, 1);
+    put_s4(1, 4, 1);
+    step();
+    // 0x41 and 0x61 have read too
+    lsnap_valid = 8'b0001_0010;
+    lsnap_thread = 8'b0001_0000;
+    step();
+    step();
+
+    foreach (search_order[i]) begin
+      int slot = search_order[i];
+      put_search(slot, LINE_2000);
+      step();
+      expect_slot_search($sformatf("all_slots slot %0d", slot), slot, slot_load[slot], slot_rob[slot]);
+    end
+    for (int slot = 0; slot < 8; slot += 2) begin
+      put_search(slot, LINE_3000);
+      step();
+      expect_slot_search($sformatf("all_slots slot %0d other line", slot), slot, -1, 0);
+    end
+    step();
+  endtask
+
+  // As expect_search, for a load of either thread. The slot's thread is the one
+  // named on a hit.
+  task automatic expect_slot_search(input string name, input int slot, input int load, input bit [7:0] rob);
+    if (load < 0) begin
+      if (lcam_hit) fail($sformatf("%s: search named lq %0d rob %h, expected none", name, lcam_lq, lcam_ld_rob));
+      else cover_case_clear++;
+    end else if (!(lcam_hit && lcam_lq == case_entry[load] && lcam_ld_rob == rob &&
+                   lcam_thread == m.snap_thread[slot]))
+      fail($sformatf("%s: search gave hit %b lq %0d rob %h thread %0d, expected lq %0d rob %h", name, lcam_hit,
+                     lcam_lq, lcam_ld_rob, lcam_thread, case_entry[load], rob));
+    else cover_case_hit++;
+  endtask
+
   // Split load 0x58 has its lower half on line 0x1000 and its upper half on the next line. Its
   // lower half takes its data and its upper half does not, so the load is issued again and
   // only its lower half's executed bit is left. Load 0x59 has read line 0x1000. At a later
@@ -1856,6 +1936,7 @@ module tb;
     case_replay_in_event();
     case_read_in_event();
     case_split_replay();
+    case_all_slots();
     case_fence_between();
     case_fence_stream();
     case_fence_full();
