@@ -144,8 +144,11 @@ The design review findings and the second reading:
 ======================== ======= ============================================================
 Test                     Status  Case
 ======================== ======= ============================================================
-dir_line_snapshot        planned both R2 cases with the probe queue held busy, and a sibling
-                                 drain that writes several words of the line
+dir_line_snapshot        exists  both R2 cases with the probe queue held busy by snoops of
+                                 three other lines, and a sibling drain that writes every
+                                 word of a line while loads hold bank 7, so that a younger
+                                 load issued after the search replays PROBE until the
+                                 whole write is reported
 dir_page_cross_store     exists  a page-crossing store drains to two frames (R3)
 dir_split_between_halves exists  a store resolves between the halves of a split load (R3)
 dir_fill_pinned_set      exists  a fill into a set whose other ways have an UPGRADE pending,
@@ -215,9 +218,10 @@ dir_flush_rules   planned commit and flush of different threads in one cycle, a 
                           younger ROB id, and transfers in the violation cycle
 dir_alloc_limits  planned full queue, cap, miss cap, and the reservation held against
                           a sibling that has used the shared pool
-dir_snoop         planned a snoop meets an UPGRADE, a writeback buffer, a
+dir_snoop         exists  a snoop meets an UPGRADE, a writeback buffer, a
                           read-modify-write and an LR hold. Both snoop kinds on every
-                          line state
+                          line state. A second snoop taken behind the one held by the
+                          LR hold is answered after it
 dir_atomics       planned LR, SC and every AMO operation at both sizes, aq and rl
 ================= ======= ============================================================
 
@@ -262,7 +266,9 @@ Each counterexample of the protocol models is a case file in
 name: ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
 ``dir_fill_pinned_set``, ``dir_fwd_sb_age``, ``dir_grantack_channel``,
 ``dir_lr_spin_snoop``, ``dir_probe_commit``, ``dir_probe_commit_backward``,
-``dir_probe_other_line``, ``dir_probe_stage2`` and ``dir_sta_ld_race``. A
+``dir_probe_other_line``, ``dir_probe_stage2`` and ``dir_sta_ld_race``. The
+multi-word write case is the first part of ``dir_line_snapshot`` and the snoop
+overlap case the LR hold part of ``dir_snoop``. A
 case file holds one transaction per line, led by the cycle in which the
 testbench drives it, and ``expect`` lines with the outcomes the test checks,
 given a cycle where the outcome is exact. A directed test may add cycles and
@@ -404,9 +410,9 @@ cycle against the values RVWMO allows, and that no violation names a
 committed load. The notes *L1 protocol model* and *Pipeline ordering model*
 give what each model leaves out and the choices it settled. What they leave
 out is covered here by directed tests: fences and acquires against pending
-searches (``dir_probe_commit``, ``dir_fence_litmus``), the sibling's write
-to a reserved line (``dir_lr_sibling``), multi-word drains
-(``dir_line_snapshot``) and reset (``dir_reset``).
+searches (``dir_probe_commit``, ``dir_line_snapshot``, ``dir_fence_litmus``),
+the sibling's write to a reserved line (``dir_lr_sibling``) and reset
+(``dir_reset``).
 
 Coverage and mutants
 --------------------
