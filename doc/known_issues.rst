@@ -11,10 +11,6 @@ the run. A listed test that passes is reported so that its row can be removed.
 
    * - Test or item
      - Reason
-   * - Multi-word drain event
-     - A store buffer entry written over several cycles is one line event whose
-       search stays pending until after its last word. The pipeline model drains
-       one word per entry, so this rule is not model-checked.
    * - Timing at 320 MHz
      - ``make synth`` of the whole block at the slow corner, with inputs
        arriving at 40 % of the period and outputs due at 60 %, misses the

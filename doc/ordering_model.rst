@@ -48,13 +48,18 @@ older has committed.
      - A snoop invalidation (new value in memory, line invalid) or a
        sibling store buffer write (new value written into the line). An
        invalidated line keeps its data for loads that passed a stage 2 hit.
-       A sibling write is granted no bank in a cycle in which a load in
-       stage 3 reads the line.
+       A line has two words. A sibling write is one event, in the cycle of
+       its first word, and writes its second word in any later cycle. Each
+       word write waits while a load in stage 3 reads the line. The store
+       buffer reports the write complete two cycles after the last word,
+       and only one sibling write is in progress at a time.
    * - Probe queue
      - Two entries. Each takes the snapshot in the event cycle and is
        searched 1 to 3 cycles later, chosen at the event, which stands for
-       the wait behind other searches. The filter is probed when the entry
-       is searched.
+       the wait behind other searches. Only the oldest entry not yet searched
+       counts down. The filter is probed when the entry is searched. The
+       entry of a sibling write stays after its search until the write is
+       reported complete, and loads of the line replay for it meanwhile.
    * - Core
      - Issues in any order, commits up to two ops per cycle in order, each
        op only once it has executed or completed.
@@ -74,14 +79,16 @@ Checks
 
 Every check is an assertion in the model. At commit of a load, a reference
 check recomputes the value that RVWMO allows from the program and the order
-of writes:
+of writes. Each word of the line is judged on its own, because a load that
+reads during a sibling write can see the new first word and the old second
+one, which RVWMO allows:
 
 - a load that forwarded must have forwarded from the youngest older store
   on its line,
-- a load that read the cache must have read at or after the write of that
-  store,
-- a load that read the cache must not have read an older write than an
-  older load on the same line that also read the cache.
+- a load that read the cache must have read each word at or after the
+  write of that store,
+- a load that read the cache must not have read an older write of any word
+  than an older load on the same line that also read the cache.
 
 The model also asserts that a violation never names a committed load, that
 a stage 3 PA compare never meets a store whose PA is not yet written, and,
@@ -186,6 +193,19 @@ The one for ``SNAPSHOT_READ`` 1 needs two line events, so it was found with
        event cycle. A load in stage 3 that hits or forwards in that cycle
        has read, and one that replays in it has not.
      - ``dir_probe_forward_event``
+   * - ``HOLD_WRITE``
+     - The younger load L1 is in stage 2 when a sibling write lands the
+       first word of its line, so the snapshot has no load that had read,
+       and the search, one cycle later, names nothing and ends. L1 reads in
+       the next cycle the new first word and the old second word. The second
+       word is written a cycle later, and the older L0, issued after the
+       event, then reads both new words. Both commit, and L0 has read a
+       newer second word than L1.
+     - The probe queue entry of a sibling write stays pending, after its
+       search, until the store buffer reports the whole write, so every
+       load of the line whose stage 3 falls between the first word and the
+       report replays ``LK_RPL_PROBE``.
+     - the multi-word part of ``dir_line_snapshot``
    * - ``SNAPSHOT_READ`` 2
      - If a load in stage 2 in the event cycle also counts as having read,
        L0 in stage 2 hides that the younger L1 read the old value. L0 then
@@ -209,7 +229,15 @@ Decisions
   that cycle.
 - A store buffer drain and a sibling write yield the bank to a load in
   stage 3 on the same line, so no load reads a line in the cycle it is
-  written.
+  written. A word of a sibling write that yields is written in a later
+  cycle, so the write stretches over several cycles.
+- The hold of a sibling write's entry ends with the write-complete report.
+  The model also passes (``PROGRESS`` false) with the report in the cycle
+  after the last word write, the least that the interface specification
+  allows, and it fails as above when the entry ends with its search.
+- While a sibling write is in progress on a line, no snoop invalidation of
+  the line and no drain of the thread's own store into it is taken, because
+  the L1 holds the line locked for the write.
 
 What the model leaves out
 -------------------------
@@ -227,21 +255,25 @@ What the model leaves out
 - Filter saturation and sticky full-search mode, and the two-per-cycle
   removal walk after a flush (removal is immediate).
 - Evictions, which act like a snoop invalidation without a new value.
+- More than two words per line, two sibling writes in progress at once, and
+  two writes of one thread to one line that overlap. The thread's own
+  drains write the whole line in one cycle.
 - More than one line event per program in ``make model``. With ``EVENTS``
-  2 the search alone takes about 90 s on an idle machine, but the liveness
-  proof does not finish in five minutes, so that configuration runs with
-  ``PROGRESS`` false (see Run).
+  2 the search alone took about 90 s on an idle machine before the
+  multi-word write was added, but the liveness proof does not finish in
+  five minutes, so that configuration runs with ``PROGRESS`` false (see
+  Run).
 - Core flushes other than violations, and reset.
 
 Run
 ---
 
 ``make model`` builds and runs the model with one line event and the
-liveness check. We also ran it with ``EVENTS`` 2 and ``PROGRESS`` false,
-which checks every assertion with two events but not progress. The last
-runs of the fixed design on this machine, which was shared with other jobs
-(8 cores), are below. The search itself takes about 14 s of the first run,
-and the rest goes to the liveness proof.
+liveness check. The runs below were made while the machine (8 cores) was
+shared with other jobs at a load average of about 40, so their wall times
+are far above those of a quiet machine, where the model before the
+multi-word sibling write took 48 to 92 s. The ``PROGRESS`` false runs check
+every assertion but not progress.
 
 .. list-table::
    :header-rows: 1
@@ -251,13 +283,19 @@ and the rest goes to the liveness proof.
      - Rules fired
      - Time
      - Result
-   * - ``make model`` (``EVENTS`` 1, ``PROGRESS`` true)
-     - 641,733
-     - 1,224,090
-     - 48 to 92 s
+   * - ``make model`` settings (``EVENTS`` 1, ``PROGRESS`` true), beside the
+       L1 model
+     - 1,058,084
+     - 2,058,934
+     - 798 s (224 s of CPU)
      - no error, liveness proved
-   * - ``EVENTS`` 2, ``PROGRESS`` false
-     - 7,134,963
-     - 17,017,950
-     - 135 s
+   * - ``REPORT_DELAY`` 0, ``PROGRESS`` false
+     - 982,891
+     - 1,949,117
+     - 85 s
      - no error
+   * - ``HOLD_WRITE`` false
+     - 394,951
+     - 557,932
+     - 42 s
+     - the counterexample above

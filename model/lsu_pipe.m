@@ -6,6 +6,7 @@ const
   SAME_LINE_ORDER : true;    -- a line search needs an older pending load on the same line
   SNAPSHOT_READ : 0;         -- read at the event: 0 data by the end of the cycle,
                              -- 1 past a stage 2 hit, 2 also in a stage 2 hit
+  HOLD_WRITE : true;         -- a sibling write's entry is held until its write-complete report
 
   OPS : 3;
   LINES : 2;
@@ -16,6 +17,8 @@ const
   PROGRESS : true;           -- liveness check, too slow with two events
   MAX_DELAY : 3;             -- cycles from line event to line search
   PROBE_DEPTH : 2;
+  WORDS : 2;                 -- words of a line
+  REPORT_DELAY : 2;          -- cycles from the last word write to the write-complete report
 
 type
   OpId : 0..OPS-1;
@@ -24,6 +27,8 @@ type
   Seq : 0..(OPS-1)*GAP;
   Rob : 0..ROB_SPACE-1;
   Pos : 0..OPS+EVENTS;
+  Word : 0..WORDS-1;
+  Words : array[Word] of Pos;   -- per word, the write that wrote it last
   Kind : enum {Load, Store};
   Source : enum {NoSource, FromCache, FromSq, FromSb};
 
@@ -41,7 +46,7 @@ type
     sbMatch : OpOrNone;      -- youngest store buffer entry found at stage 2
     read : boolean;
     source : Source;
-    readPos : Pos;
+    readPos : Words;
     fwdStore : OpId;
     fwdRob : Rob;
     inFilter : boolean;
@@ -60,13 +65,25 @@ type
     delay : 1..MAX_DELAY;
     readSet : array[OpId] of boolean;
     pending : array[OpId] of boolean;
+    searched : boolean;
+    writing : boolean;       -- held for a sibling write until its report
+  end;
+
+  -- Memory holds write memPos in every word but those a sibling write has
+  -- still to write, which hold the write before it.
+  SiblingWrite : record
+    active : boolean;
+    line : Line;
+    next : 1..WORDS;         -- next word to write, WORDS once all are in
+    report : 0..REPORT_DELAY;
   end;
 
 var
   op : array[OpId] of Op;
   memPos : array[Line] of Pos;   -- writes so far, in coherence order
   present : array[Line] of boolean;
-  cachePos : array[Line] of Pos; -- data array contents, kept after invalidation
+  cacheWords : array[Line] of Words; -- data array contents, kept after invalidation
+  sibling : SiblingWrite;
   filter : array[Line] of 0..OPS;
   probeCount : 0..PROBE_DEPTH;
   probe : array[0..PROBE_DEPTH-1] of ProbeEntry;
@@ -129,14 +146,38 @@ begin
   undefine op[i].victim;
 end;
 
+procedure EndSiblingWrite();
+begin
+  sibling.active := false;
+  undefine sibling.line;
+  undefine sibling.next;
+  undefine sibling.report;
+end;
+
+procedure FillLine(x : Line);
+begin
+  for w : Word do cacheWords[x][w] := memPos[x]; end;
+end;
+
+function SiblingBusy(x : Line) : boolean;
+begin
+  return sibling.active & sibling.line = x;
+end;
+
+function LoadInStage3(x : Line) : boolean;
+begin
+  return exists l : OpId do op[l].kind = Load & op[l].stage = 3 & op[l].line = x end;
+end;
+
 procedure Init();
 begin
   for x : Line do
     memPos[x] := 0;
     present[x] := true;
-    cachePos[x] := 0;
     filter[x] := 0;
+    FillLine(x);
   end;
+  EndSiblingWrite();
   probeCount := 0;
   undefine probe;
   events := 0;
@@ -187,13 +228,17 @@ begin
     assert s != OPS & op[i].fwdStore = s
       "stale load committed: forwarded from the wrong store";
   else
-    assert s = OPS | (op[s].drained & op[s].writePos <= op[i].readPos)
-      "stale load committed: read memory before an older store";
+    for w : Word do
+      assert s = OPS | (op[s].drained & op[s].writePos <= op[i].readPos[w])
+        "stale load committed: read memory before an older store";
+    end;
     for j : OpId do
       if op[j].kind = Load & op[j].committed & op[j].line = op[i].line
          & op[j].seq < op[i].seq & op[j].source = FromCache then
-        assert op[j].readPos <= op[i].readPos
-          "stale load committed: same-address loads went backward";
+        for w : Word do
+          assert op[j].readPos[w] <= op[i].readPos[w]
+            "stale load committed: same-address loads went backward";
+        end;
       end;
     end;
   end;
@@ -239,7 +284,8 @@ end;
 
 -- A cycle is two rule firings: the issue choice, then the clock with the
 -- other inputs (a line event with its search delay, the number of ops the
--- core commits, and whether the store buffer drains).
+-- core commits, whether the store buffer drains, and whether a sibling write
+-- writes its next word).
 ruleset load0 : OpOrNone; load1 : OpOrNone; store : OpOrNone do
 rule "issue"
   !inputsReady
@@ -255,13 +301,15 @@ begin
 end;
 end;
 
-ruleset event : 0..2*LINES; delay : 1..MAX_DELAY; commits : 0..2; drain : boolean do
+ruleset event : 0..2*LINES; delay : 1..MAX_DELAY; commits : 0..2; drain : boolean;
+        word : boolean do
 rule "clock"
   inputsReady
   & (event = 0 | events < EVENTS)
   & (event != 0 | delay = 1)
-  & (event <= LINES
-     | forall l : OpId do !(op[l].kind = Load & op[l].stage = 3 & op[l].line = event - 1 - LINES) end)
+  & (event = 0 | !SiblingBusy((event - 1) % LINES))
+  & (event <= LINES | (!sibling.active & !LoadInStage3(event - 1 - LINES)))
+  & (!word | (sibling.active & sibling.next < WORDS & !LoadInStage3(sibling.line)))
   & (!drain | exists s : OpId do op[s].kind = Store & op[s].committed & !op[s].drained end)
   & (commits = 0 | exists i : OpId do !op[i].committed & op[i].done
                    & forall j : OpId do op[j].committed | op[j].seq >= op[i].seq end end)
@@ -272,7 +320,8 @@ var
   oldProbeCount : 0..PROBE_DEPTH;
   oldProbe : array[0..PROBE_DEPTH-1] of ProbeEntry;
   oldPresent : array[Line] of boolean;
-  oldCachePos : array[Line] of Pos;
+  oldCacheWords : array[Line] of Words;
+  oldSibling : SiblingWrite;
   victim : OpOrNone;
   best : OpOrNone;
   stale : boolean;
@@ -282,13 +331,16 @@ var
   drainStore : OpOrNone;
   searchProbe : boolean;
   bankBusy : boolean;
+  slot : 0..PROBE_DEPTH;
+  kept : 0..PROBE_DEPTH;
 begin
   old := op;
   oldFilter := filter;
   oldProbeCount := probeCount;
   oldProbe := probe;
   oldPresent := present;
-  oldCachePos := cachePos;
+  oldCacheWords := cacheWords;
+  oldSibling := sibling;
   victim := OPS;
 
   -- STORE PIPE
@@ -398,13 +450,13 @@ begin
         elsif old[l].hit then
           op[l].read := true;
           op[l].source := FromCache;
-          op[l].readPos := oldCachePos[old[l].line];
+          op[l].readPos := oldCacheWords[old[l].line];
           op[l].stage := 4;
         else
           -- a miss fills the line at the end of this cycle
           ClearLoad(l);
           present[old[l].line] := true;
-          cachePos[old[l].line] := memPos[old[l].line];
+          FillLine(old[l].line);
         end;
         undefine op[l].hit;
         undefine op[l].sqMatch;
@@ -436,8 +488,10 @@ begin
             op[head].inFilter := false;
             for p := 0 to PROBE_DEPTH-1 do
               if p < probeCount then
-                probe[p].readSet[head] := false;
-                probe[p].pending[head] := false;
+                if !probe[p].searched then
+                  probe[p].readSet[head] := false;
+                  probe[p].pending[head] := false;
+                end;
               end;
             end;
           end;
@@ -447,18 +501,26 @@ begin
   end;
 
   -- LINE SEARCH
-  if oldProbeCount > 0 then
-    if oldProbe[0].delay > 1 then
-      probe[0].delay := oldProbe[0].delay - 1;
+  -- Only the oldest entry not yet searched counts down. A searched entry of a
+  -- sibling write stays, and keeps loads replaying, until the write's report.
+  slot := PROBE_DEPTH;
+  for p := 0 to PROBE_DEPTH-1 do
+    if p < oldProbeCount & slot = PROBE_DEPTH then
+      if !oldProbe[p].searched then slot := p; end;
+    end;
+  end;
+  if slot < PROBE_DEPTH then
+    if oldProbe[slot].delay > 1 then
+      probe[slot].delay := oldProbe[slot].delay - 1;
     else
       best := OPS;
-      if oldFilter[oldProbe[0].line] > 0 then
+      if oldFilter[oldProbe[slot].line] > 0 then
         for l : OpId do
-          if oldProbe[0].readSet[l] then
+          if oldProbe[slot].readSet[l] then
             older := false;
             for m : OpId do
-              if oldProbe[0].pending[m] & old[m].seq < old[l].seq
-                 & (!SAME_LINE_ORDER | old[m].line = oldProbe[0].line) then
+              if oldProbe[slot].pending[m] & old[m].seq < old[l].seq
+                 & (!SAME_LINE_ORDER | old[m].line = oldProbe[slot].line) then
                 older := true;
               end;
             end;
@@ -467,12 +529,48 @@ begin
         end;
       end;
       victim := Older(victim, best);
-      for p := 0 to PROBE_DEPTH-2 do
-        if p + 1 < probeCount then probe[p] := probe[p+1]; end;
-      end;
-      probeCount := probeCount - 1;
-      undefine probe[probeCount];
+      probe[slot].searched := true;
+      undefine probe[slot].delay;
+      undefine probe[slot].readSet;
+      undefine probe[slot].pending;
     end;
+  end;
+
+  -- WRITE COMPLETE REPORT
+  if oldSibling.active & oldSibling.next = WORDS then
+    if oldSibling.report <= 1 then
+      for p := 0 to PROBE_DEPTH-1 do
+        if p < probeCount then
+          if probe[p].line = oldSibling.line then probe[p].writing := false; end;
+        end;
+      end;
+      EndSiblingWrite();
+    else
+      sibling.report := oldSibling.report - 1;
+    end;
+  end;
+
+  -- ENDED ENTRIES
+  kept := 0;
+  for p := 0 to PROBE_DEPTH-1 do
+    if p < probeCount then
+      if !(probe[p].searched & !probe[p].writing) then
+        if kept != p then probe[kept] := probe[p]; end;
+        kept := kept + 1;
+      end;
+    end;
+  end;
+  for p := 0 to PROBE_DEPTH-1 do
+    if p >= kept then undefine probe[p]; end;
+  end;
+  probeCount := kept;
+
+  -- WORD WRITE
+  -- The last word starts the count to the write-complete report.
+  if word then
+    cacheWords[sibling.line][sibling.next] := memPos[sibling.line];
+    sibling.next := sibling.next + 1;
+    if sibling.next = WORDS then sibling.report := REPORT_DELAY; end;
   end;
 
   -- LINE EVENT
@@ -484,6 +582,8 @@ begin
     assert probeCount < PROBE_DEPTH "probe queue overflow";
     probe[probeCount].line := eventLine;
     probe[probeCount].delay := delay;
+    probe[probeCount].searched := false;
+    probe[probeCount].writing := HOLD_WRITE & event > LINES;
     for l : OpId do
       probe[probeCount].readSet[l] := false;
       probe[probeCount].pending[l] := false;
@@ -499,12 +599,21 @@ begin
     end;
     probeCount := probeCount + 1;
     events := events + 1;
-    memPos[eventLine] := memPos[eventLine] + 1;
     if event <= LINES then
+      memPos[eventLine] := memPos[eventLine] + 1;
       present[eventLine] := false;
     else
-      present[eventLine] := true;
-      cachePos[eventLine] := memPos[eventLine];
+      -- a sibling write owns the line, and writes word 0 in the event cycle
+      if !present[eventLine] then
+        FillLine(eventLine);
+        present[eventLine] := true;
+      end;
+      memPos[eventLine] := memPos[eventLine] + 1;
+      cacheWords[eventLine][0] := memPos[eventLine];
+      sibling.active := true;
+      sibling.line := eventLine;
+      sibling.next := 1;
+      if WORDS = 1 then sibling.report := REPORT_DELAY; end;
     end;
   end;
 
@@ -524,8 +633,10 @@ begin
         end;
         for p := 0 to PROBE_DEPTH-1 do
           if p < probeCount then
-            probe[p].readSet[i] := false;
-            probe[p].pending[i] := false;
+            if !probe[p].searched then
+              probe[p].readSet[i] := false;
+              probe[p].pending[i] := false;
+            end;
           end;
         end;
       end;
@@ -543,7 +654,7 @@ begin
         end;
       end;
     end;
-    if drainStore != OPS then
+    if drainStore != OPS & !SiblingBusy(old[drainStore].line) then
       bankBusy := false;
       for l : OpId do
         if old[l].kind = Load & old[l].stage = 3 & old[l].line = old[drainStore].line then
@@ -552,10 +663,10 @@ begin
       end;
       if !bankBusy then
         memPos[old[drainStore].line] := memPos[old[drainStore].line] + 1;
+        FillLine(old[drainStore].line);
         op[drainStore].drained := true;
         op[drainStore].writePos := memPos[old[drainStore].line];
         present[old[drainStore].line] := true;
-        cachePos[old[drainStore].line] := memPos[old[drainStore].line];
       end;
     end;
   end;
