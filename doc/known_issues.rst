@@ -51,8 +51,17 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - L1 snoops and fill installs
      - The snoop engine and the fill installer each hold two lines. A fill
        install that must evict still waits while the probe queue has no room
-       for its line event, as the event rule requires. The Murphi model takes
-       one snoop at a time, so the overlap of two snoops is not model-checked.
+       for its line event, as the event rule requires.
+   * - Protocol model run time
+     - ``make model`` allows each model five minutes. With the snoop engine,
+       the outside core and the multi-word sibling write in the models, the
+       last runs on the shared machine (load average about 40 on 8 cores)
+       took 770 s for ``l1_mesi.m`` and 798 s for ``lsu_pipe.m`` (274 s and
+       224 s of CPU), and ``make model`` cut ``l1_mesi.m`` off in its
+       liveness proof. Both found no error and proved liveness in the full
+       runs. Under the same load the models as they were before took 328 s
+       for ``l1_mesi.m``, also past the limit. Neither model has been timed
+       on a quiet machine since the extensions.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the

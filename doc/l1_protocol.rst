@@ -11,8 +11,8 @@ protocol is ``model/l1_mesi.m``.
 We check the protocol at the smallest size at which requests collide. The
 L1 has one set with one way and two lines that compete for it, so a fill
 of one line must first evict the other if it is resident. A peer cache
-shares line 0 with the L1, and the L2 is a blocking directory for both
-lines. Data values are one bit, and every write stores the inverse of the
+shares line 0 with the L1, an outside core writes line 1, and the L2 is a
+blocking directory for both lines. Data values are one bit, and every write stores the inverse of the
 latest value, so a lost write always shows up as a wrong value.
 
 Agents
@@ -28,6 +28,12 @@ Agents
        S copy was lost), a fill buffer for Data not yet installed, a
        writeback buffer entry, a two-step copy-out for a dirty eviction or a
        dirty snoop, and the leaving mark.
+   * - Snoop engine
+     - Two slots, kept in the order the snoops were taken. Each slot looks
+       up its line, changes it and has its answer on its own, and a dirty
+       line is copied first. A dirty snoop waits while the other slot
+       copies. Answers leave in order, so a slot that is done waits for the
+       older one.
    * - Store buffer
      - One entry of one thread: a store, an LR or an SC. A store drains in
        two steps (lock and read, then write and unlock), which is the
@@ -39,13 +45,20 @@ Agents
    * - Peer cache
      - Reads, writes, GetS, GetM, silent clean eviction and PutM with its
        own writeback entry. It never sends Upgrade.
+   * - Outside core
+     - Writes line 1 through the L2 whenever the L1 holds it. The L2 first
+       takes the line from the L1 with SnpInv and writes the new value once
+       the answer is in.
    * - L2
      - Per line: owner, sharers, data, and a busy state (waiting for a
        snoop response or for GrantAck). It serves one transaction per line
        at a time and takes a request only when its line is idle.
 
 Channels are FIFOs per agent and direction. The L1 takes every response and
-every snoop response is taken by the L2 at once. A cache sends a new request
+every snoop response is taken by the L2 at once. A snoop for the L1 goes
+straight into a slot of its engine, which always has room, because the L2
+has at most one snoop open per line. Snoop answers carry no line, and the L2
+takes each one as the answer of its oldest open snoop to that cache. A cache sends a new request
 only while its request channel has room, and a dirty eviction takes the room
 for its PutM before the copy starts.
 
@@ -72,6 +85,8 @@ Checks
        since the LR.
    * - LR hold bound
      - Invariant: a snoop waits for at most one hold of its line.
+   * - Snoop engine
+     - Assertion: the engine never holds two snoops of one line.
    * - Unexpected messages
      - Every receiver fails on a message that its state does not expect
        (Data without a miss, UpgradeAck without an S copy, PutAck without a
@@ -164,6 +179,16 @@ as a case file in ``dv/tests/cases/``.
        busy lines inside, would also break the cycle, but the model does not
        check that form.
      - ``dir_grantack_channel``
+   * - ``ANSWER_IN_ORDER``
+     - The L1 holds line 1 in E, and line 0 is no longer in the L1 but the
+       L2 still lists it as owner. The outside core's write of line 1 puts
+       SnpInv line 1 into slot 0, and the peer's GetS of line 0 puts
+       SnpShared line 0 into slot 1. Slot 1 finds line 0 absent and answers
+       Ack first. The L2 takes that Ack as the answer for line 1 and writes
+       the outside value while the L1 still holds line 1 in E (data value).
+     - A slot's answer leaves only after the answers of every older slot,
+       as in the RTL, so a younger snoop that is done waits.
+     - the LR hold part of ``dir_snoop``
 
 We also removed the pending Upgrade from the pinned ways (design review
 R4) to check that the model catches that fault. A local eviction drops the
@@ -196,6 +221,13 @@ to make. The RTL and the L2 model of the testbench must keep them.
 - The L2 answers a PutM from an L1 that is not the owner with PutAck and
   drops its data. An Upgrade from an L1 that the L2 no longer lists as a
   sharer is served as a GetM.
+- Two snoops of one line never meet in the snoop engine, because the L2
+  sends the second only after the answer to the first. The RTL rule that a
+  younger snoop of the same line waits for the older answer is therefore
+  never used against such an L2, and the model asserts that it is not.
+- The RTL answers LEAVING to a lock of a line whose snoop waits in the
+  engine. The model lets the drain lock such a line and the snoop then waits
+  for the write, so it checks both orders.
 
 What the model leaves out
 -------------------------
@@ -210,12 +242,11 @@ What the model leaves out
 - One store buffer entry and one thread, so no write combining, no fence
   epochs, no sibling thread and no AMO. The sibling's write to a reserved
   line is not modelled.
-- The L1 serves only the snoop at the head of its channel. The RTL keeps
-  two snoops in flight and answers them in the order they were taken, and a
-  second snoop of the same line waits for the answer of the first. The
-  overlap of two snoops of different lines is not model-checked. It changes
-  no line's order of events, because the L2 serializes each line and the
-  two snoops touch different lines.
+- Two snoops overlap only on different lines, one from the peer on line 0
+  and one from the outside core on line 1. The outside core never reads, so
+  SnpShared comes only from the peer, and the peer never snoops line 1.
+- The snoop engine takes a snoop as soon as the L2 sends it, so the snoop
+  channel's back-pressure is not modelled.
 - One data word per line, and a message moves in one step. The copy-out of
   eight words is two steps (first read, then done), which is enough to
   expose a write between them.
@@ -227,22 +258,33 @@ What the model leaves out
 Run
 ---
 
-``make model`` builds and runs the model. The last runs of the fixed design
-on this machine, which was shared with other jobs (8 cores), are below. The
-search itself takes about 11 s, and the rest goes to the liveness proof.
-Both models together took 55 s under ``make -j2 model`` with the machine
-lightly loaded, and up to 129 s under heavy load.
+``make model`` builds and runs the model. The runs below were made while
+the machine (8 cores) was shared with other jobs at a load average of about
+40, so their wall times are far above those of a quiet machine, and the CPU
+time is the better guide. Under the same load the model as it stood before
+the snoop engine and the outside core took 328 s (98 s of CPU), against 36
+to 70 s on a lightly loaded machine.
 
 .. list-table::
    :header-rows: 1
 
-   * - Model
+   * - Run
      - States
      - Rules fired
      - Time
      - Result
-   * - ``l1_mesi.m``, every constant true
-     - 2,318,344
-     - 11,744,840
-     - 36 to 70 s
+   * - ``l1_mesi.m``, every constant true, beside the pipeline model
+     - 5,587,676
+     - 28,871,796
+     - 770 s (274 s of CPU)
      - no error, liveness proved
+   * - the same under ``make model``, alone
+     - all, as above
+     - not printed
+     - search done in 153 s, cut off at 300 s in the liveness proof
+     - no error in the search, liveness not proved
+   * - ``ANSWER_IN_ORDER`` false
+     - 14,829
+     - 48,156
+     - under 1 s
+     - the counterexample above

@@ -4,6 +4,7 @@ const
   BOUNDED_HOLD : true;   -- a repeated LR never restarts a running hold
   ACK_AFTER_INSTALL : true;  -- GrantAck leaves only after the fill has set the state
   GRANTACK_WITH_ACKS : true; -- GrantAck travels with snoop responses, not requests
+  ANSWER_IN_ORDER : true;    -- snoop answers leave in the order the snoops were taken
 
   LINES : 2;
   WAYS : 1;
@@ -13,6 +14,8 @@ const
   RSP_DEPTH : 4;
   SNP_DEPTH : 2;
   ACK_DEPTH : 4;
+  SNP_SLOTS : 2;             -- snoops held by the L1's snoop engine
+  OUTSIDE : true;            -- an outside core writes the lines the peer does not share
 
 type
   Line : 0..LINES-1;
@@ -52,6 +55,16 @@ type
     wbValue : Value;
   end;
 
+  SlotPhase : enum {Lookup, Copy, Answer};
+  SnoopSlot : record
+    phase : SlotPhase;
+    kind : SnpKind;
+    line : Line;
+    ack : AckKind;           -- answer, once known
+    value : Value;
+    waited : 0..HOLD_TICKS+1;  -- hold ticks spent in lookup
+  end;
+
   SbState : enum {SbEmpty, SbOpen, SbLocked};
   SbKind : enum {Store, Lr, Sc};
   StoreBuffer : record
@@ -79,7 +92,11 @@ type
     busy : DirBusy;
     requester : Agent;
     kind : ReqKind;          -- GetS, GetM, or Upgrade answered by UpgradeAck
+    outside : boolean;       -- the snoop round is for the outside core
   end;
+
+  -- snoops sent to one agent and not yet answered, oldest first
+  SnoopOrder : record count : 0..LINES; line : array[0..LINES-1] of Line; end;
 
 var
   reqQ : array[Agent] of ReqQueue;
@@ -94,10 +111,12 @@ var
   resBroken : boolean;       -- the peer wrote the reserved line
   hold : 0..HOLD_TICKS;
   holdLine : Line;
-  snoopWaitTicks : 0..HOLD_TICKS+2;
+  engineCount : 0..SNP_SLOTS;
+  engine : array[0..SNP_SLOTS-1] of SnoopSlot;
 
   peer : array[Line] of PeerLine;
   dir : array[Line] of DirLine;
+  sent : array[Agent] of SnoopOrder;
 
   latest : array[Line] of Value;  -- last write in coherence order
 
@@ -142,8 +161,26 @@ begin
   undefine rspQ[a].slot[rspQ[a].count];
 end;
 
+-- A snoop for the L1 goes straight into a slot of its snoop engine, which has
+-- room for one snoop per line.
 procedure SendSnp(a : Agent; k : SnpKind; x : Line);
 begin
+  sent[a].line[sent[a].count] := x;
+  sent[a].count := sent[a].count + 1;
+  if a = LSU then
+    assert engineCount < SNP_SLOTS "snoop engine overflow";
+    for i := 0 to SNP_SLOTS-1 do
+      if i < engineCount then
+        assert engine[i].line != x "two snoops of one line in the engine";
+      end;
+    end;
+    engine[engineCount].phase := Lookup;
+    engine[engineCount].kind := k;
+    engine[engineCount].line := x;
+    engine[engineCount].waited := 0;
+    engineCount := engineCount + 1;
+    return;
+  end;
   assert snpQ[a].count < SNP_DEPTH "snoop channel overflow";
   snpQ[a].slot[snpQ[a].count].kind := k;
   snpQ[a].slot[snpQ[a].count].line := x;
@@ -175,6 +212,21 @@ begin
   end;
   ackQ[a].count := ackQ[a].count - 1;
   undefine ackQ[a].slot[ackQ[a].count];
+end;
+
+-- The L2 takes a snoop answer as the answer of its oldest open snoop.
+function OldestSnoop(a : Agent) : Line;
+begin
+  return sent[a].line[0];
+end;
+
+procedure PopSent(a : Agent);
+begin
+  for i := 0 to LINES-2 do
+    if i + 1 < sent[a].count then sent[a].line[i] := sent[a].line[i+1]; end;
+  end;
+  sent[a].count := sent[a].count - 1;
+  undefine sent[a].line[sent[a].count];
 end;
 
 -- Every line may owe one GrantAck, so new requests leave that much room. A
@@ -235,16 +287,22 @@ begin
        | (sb.state = SbLocked & sb.line = x);
 end;
 
+function SnoopWaiting(x : Line) : boolean;
+begin
+  return exists i : 0..SNP_SLOTS-1 do
+           i < engineCount & engine[i].phase = Lookup & engine[i].line = x end;
+end;
+
+function EngineCopying() : boolean;
+begin
+  return exists i : 0..SNP_SLOTS-1 do i < engineCount & engine[i].phase = Copy end;
+end;
+
 -- A line whose copy-out has started is not owned for drains and atomics.
 function Owned(x : Line) : boolean;
 begin
   return (lsu[x].state = M | lsu[x].state = E)
        & !(MARK_LEAVING & lsu[x].leaving);
-end;
-
-function SnoopWaiting(x : Line) : boolean;
-begin
-  return snpQ[LSU].count > 0 & snpQ[LSU].slot[0].line = x;
 end;
 
 procedure ClearReservation(x : Line);
@@ -325,12 +383,15 @@ begin
     peer[x].state := I; peer[x].miss := NoMiss; peer[x].wbBusy := false;
     dir[x].ownerValid := false;
     dir[x].sharer[LSU] := false; dir[x].sharer[PEER] := false;
-    dir[x].value := 0; dir[x].busy := Idle;
+    dir[x].value := 0; dir[x].busy := Idle; dir[x].outside := false;
     latest[x] := 0;
   end;
   undefine sb; sb.state := SbEmpty;
   resValid := false; undefine resLine; resBroken := false;
-  hold := 0; undefine holdLine; snoopWaitTicks := 0;
+  hold := 0; undefine holdLine;
+  engineCount := 0; undefine engine;
+  undefine sent;
+  for a : Agent do sent[a].count := 0; end;
 end;
 
 -- LSU LOADS
@@ -439,7 +500,6 @@ begin
   ClearReservation(sb.line);
   hold := 0;
   undefine holdLine;
-  snoopWaitTicks := 0;
   CloseSb();
 end;
 
@@ -449,8 +509,12 @@ rule "lr hold tick"
   hold > 0
 ==>
 begin
-  if SnoopWaiting(holdLine) then
-    snoopWaitTicks := snoopWaitTicks + 1;
+  for i := 0 to SNP_SLOTS-1 do
+    if i < engineCount then
+      if engine[i].phase = Lookup & engine[i].line = holdLine then
+        engine[i].waited := engine[i].waited + 1;
+      end;
+    end;
   end;
   hold := hold - 1;
   if hold = 0 then undefine holdLine; end;
@@ -552,23 +616,92 @@ end;
 
 -- LSU SNOOPS
 
-rule "lsu snoop"
-  snpQ[LSU].count > 0
-  & lsu[snpQ[LSU].slot[0].line].copy != EvictCopy
-  & !(sb.state = SbLocked & sb.line = snpQ[LSU].slot[0].line)
-  & !(hold > 0 & holdLine = snpQ[LSU].slot[0].line)
-==>
-var x : Line; k : SnpKind; done : boolean;
+procedure SendAnswer(i : 0..SNP_SLOTS-1);
 begin
-  x := snpQ[LSU].slot[0].line;
-  k := snpQ[LSU].slot[0].kind;
-  done := true;
-  if ACK_AFTER_INSTALL & lsu[x].filled then
-    error "snoop between grant and GrantAck";
+  if engine[i].ack = AckData then
+    SendAck(LSU, AckData, engine[i].line, engine[i].value);
+  else
+    SendAck(LSU, Ack, engine[i].line, 0);
   end;
-  if lsu[x].copy = SnoopCopy then
-    SendAck(LSU, AckData, x, lsu[x].copied);
-    if k = SnpInv then
+  for j := 0 to SNP_SLOTS-2 do
+    if j >= i & j + 1 < engineCount then engine[j] := engine[j+1]; end;
+  end;
+  engineCount := engineCount - 1;
+  undefine engine[engineCount];
+end;
+
+-- The oldest slot answers at once, and takes the answers of younger slots
+-- that were done before it with it.
+procedure SnoopAnswer(i : 0..SNP_SLOTS-1; k : AckKind; v : Value);
+begin
+  engine[i].phase := Answer;
+  engine[i].ack := k;
+  if k = AckData then engine[i].value := v; end;
+  undefine engine[i].waited;
+  if i = 0 | !ANSWER_IN_ORDER then
+    SendAnswer(i);
+    if ANSWER_IN_ORDER then
+      for j := 1 to SNP_SLOTS-1 do
+        if engineCount > 0 then
+          if engine[0].phase = Answer then SendAnswer(0); end;
+        end;
+      end;
+    end;
+  end;
+end;
+
+-- A slot looks up its line and changes it on its own. Only a dirty line is
+-- copied, and the two slots share the copy reads.
+ruleset i : 0..SNP_SLOTS-1 do
+
+  rule "lsu snoop lookup"
+    i < engineCount & engine[i].phase = Lookup
+    & lsu[engine[i].line].copy != EvictCopy
+    & !(sb.state = SbLocked & sb.line = engine[i].line)
+    & !(hold > 0 & holdLine = engine[i].line)
+    & !(lsu[engine[i].line].state = M & EngineCopying())
+  ==>
+  var x : Line; k : SnpKind;
+  begin
+    x := engine[i].line;
+    k := engine[i].kind;
+    if ACK_AFTER_INSTALL & lsu[x].filled then
+      error "snoop between grant and GrantAck";
+    end;
+    if lsu[x].state = M then
+      lsu[x].leaving := true;
+      lsu[x].copy := SnoopCopy;
+      lsu[x].copied := lsu[x].value;
+      engine[i].phase := Copy;
+      undefine engine[i].waited;
+    elsif lsu[x].state = I then
+      if lsu[x].wbBusy then
+        SnoopAnswer(i, AckData, lsu[x].wbValue);
+      else
+        SnoopAnswer(i, Ack, 0);
+      end;
+    else
+      SnoopAnswer(i, Ack, 0);
+      if k = SnpInv then
+        LsuInvalidate(x);
+        ClearReservation(x);
+        if lsu[x].miss = MissUpgrade then
+          lsu[x].miss := MissUpgradeLost;
+        end;
+      else
+        lsu[x].state := S;
+      end;
+    end;
+  end;
+
+  rule "lsu snoop copy done"
+    i < engineCount & engine[i].phase = Copy
+  ==>
+  var x : Line; v : Value;
+  begin
+    x := engine[i].line;
+    v := lsu[x].copied;
+    if engine[i].kind = SnpInv then
       LsuInvalidate(x);
       ClearReservation(x);
     else
@@ -577,33 +710,9 @@ begin
     lsu[x].leaving := false;
     lsu[x].copy := NoCopy;
     undefine lsu[x].copied;
-  elsif lsu[x].state = M then
-    lsu[x].leaving := true;
-    lsu[x].copy := SnoopCopy;
-    lsu[x].copied := lsu[x].value;
-    done := false;
-  elsif lsu[x].state = I then
-    if lsu[x].wbBusy then
-      SendAck(LSU, AckData, x, lsu[x].wbValue);
-    else
-      SendAck(LSU, Ack, x, 0);
-    end;
-  else
-    SendAck(LSU, Ack, x, 0);
-    if k = SnpInv then
-      LsuInvalidate(x);
-      ClearReservation(x);
-      if lsu[x].miss = MissUpgrade then
-        lsu[x].miss := MissUpgradeLost;
-      end;
-    else
-      lsu[x].state := S;
-    end;
+    SnoopAnswer(i, AckData, v);
   end;
-  if done then
-    PopSnp(LSU);
-    snoopWaitTicks := 0;
-  end;
+
 end;
 
 -- PEER CACHE
@@ -775,7 +884,9 @@ ruleset a : Agent do
       PopAck(a);
       return;
     end;
-    if dir[x].busy != WaitSnoop | dir[x].requester = a then
+    x := OldestSnoop(a);
+    PopSent(a);
+    if dir[x].busy != WaitSnoop | (!dir[x].outside & dir[x].requester = a) then
       error "unexpected snoop response";
     end;
     if ackQ[a].slot[0].kind = AckData then
@@ -784,10 +895,39 @@ ruleset a : Agent do
     dir[x].ownerValid := false;
     undefine dir[x].owner;
     dir[x].sharer[a] := dir[x].kind = GetS;
-    DirGrant(x, dir[x].requester, dir[x].kind);
+    if dir[x].outside then
+      if dir[x].kind = GetM then
+        dir[x].value := 1 - latest[x];
+        latest[x] := dir[x].value;
+      end;
+      dir[x].busy := Idle;
+      dir[x].outside := false;
+      undefine dir[x].requester;
+      undefine dir[x].kind;
+    else
+      DirGrant(x, dir[x].requester, dir[x].kind);
+    end;
     PopAck(a);
   end;
 
+end;
+
+-- OUTSIDE CORE
+-- Writes a line the peer does not share, after the L2 has taken it from the
+-- L1 with SnpInv. Lines the L1 does not hold are left alone.
+
+ruleset x : Line do
+  rule "outside write"
+    OUTSIDE & x >= PEER_LINES & dir[x].busy = Idle
+    & (dir[x].ownerValid | dir[x].sharer[LSU])
+  ==>
+  begin
+    SendSnp(LSU, SnpInv, x);
+    dir[x].busy := WaitSnoop;
+    dir[x].requester := LSU;
+    dir[x].outside := true;
+    dir[x].kind := GetM;
+  end;
 end;
 
 -- CHECKS
@@ -805,7 +945,9 @@ invariant "valid copies hold the latest value"
   end;
 
 invariant "LR hold delays a snoop by at most one hold"
-  snoopWaitTicks <= HOLD_TICKS;
+  forall i : 0..SNP_SLOTS-1 do
+    i >= engineCount | engine[i].phase != Lookup | engine[i].waited <= HOLD_TICKS
+  end;
 
 liveness "every transaction completes"
   forall a : Agent do
@@ -815,4 +957,4 @@ liveness "every transaction completes"
     dir[x].busy = Idle & lsu[x].miss = NoMiss & !lsu[x].wbBusy
     & lsu[x].copy = NoCopy & peer[x].miss = NoMiss & !peer[x].wbBusy
   end
-  & sb.state = SbEmpty;
+  & sb.state = SbEmpty & engineCount = 0;
