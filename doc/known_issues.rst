@@ -53,15 +53,14 @@ the run. A listed test that passes is reported so that its row can be removed.
        install that must evict still waits while the probe queue has no room
        for its line event, as the event rule requires.
    * - Protocol model run time
-     - ``make model`` allows each model five minutes. With the snoop engine,
-       the outside core and the multi-word sibling write in the models, the
-       last runs on the shared machine (load average about 40 on 8 cores)
-       took 770 s for ``l1_mesi.m`` and 798 s for ``lsu_pipe.m`` (274 s and
-       224 s of CPU), and ``make model`` cut ``l1_mesi.m`` off in its
-       liveness proof. Both found no error and proved liveness in the full
-       runs. Under the same load the models as they were before took 328 s
-       for ``l1_mesi.m``, also past the limit. Neither model has been timed
-       on a quiet machine since the extensions.
+     - ``make model`` allows each model five minutes. On the shared machine
+       (load average 30 to 45 on 8 cores) ``lsu_pipe.m`` passed in 232 s,
+       but ``l1_mesi.m``, with its snoop engine and outside core, was cut off
+       in its liveness proof in both runs, after a search of 153 s and 169 s
+       that found no error. Run without the limit beside the other model, it
+       found no error and proved liveness in 770 s (274 s of CPU). Under the
+       same load the model as it was before took 328 s, also past the limit.
+       It has not been timed on a quiet machine since the extension.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the

@@ -278,10 +278,11 @@ to 70 s on a lightly loaded machine.
      - 28,871,796
      - 770 s (274 s of CPU)
      - no error, liveness proved
-   * - the same under ``make model``, alone
+   * - the same under ``make model``, two runs
      - all, as above
      - not printed
-     - search done in 153 s, cut off at 300 s in the liveness proof
+     - search done in 153 s and 169 s, cut off at 300 s in the liveness
+       proof
      - no error in the search, liveness not proved
    * - ``ANSWER_IN_ORDER`` false
      - 14,829

@@ -272,8 +272,9 @@ Run
 liveness check. The runs below were made while the machine (8 cores) was
 shared with other jobs at a load average of about 40, so their wall times
 are far above those of a quiet machine, where the model before the
-multi-word sibling write took 48 to 92 s. The ``PROGRESS`` false runs check
-every assertion but not progress.
+multi-word sibling write took 48 to 92 s. Under the same load that model
+took 257 s (93 s of CPU). The ``PROGRESS`` false runs check every assertion
+but not progress.
 
 .. list-table::
    :header-rows: 1
@@ -283,18 +284,27 @@ every assertion but not progress.
      - Rules fired
      - Time
      - Result
-   * - ``make model`` settings (``EVENTS`` 1, ``PROGRESS`` true), beside the
-       L1 model
+   * - ``make model`` (``EVENTS`` 1, ``PROGRESS`` true)
+     - 1,058,084
+     - 2,058,934
+     - 232 s
+     - no error, liveness proved
+   * - the same settings, beside the L1 model
      - 1,058,084
      - 2,058,934
      - 798 s (224 s of CPU)
      - no error, liveness proved
-   * - ``REPORT_DELAY`` 0, ``PROGRESS`` false
+   * - ``EVENTS`` 2, ``PROGRESS`` false, three threads
+     - 11,718,604
+     - 26,702,908
+     - 1,432 s (1,049 s of CPU)
+     - no error
+   * - ``REPORT_DELAY`` 0, ``PROGRESS`` false, two threads
      - 982,891
      - 1,949,117
      - 85 s
      - no error
-   * - ``HOLD_WRITE`` false
+   * - ``HOLD_WRITE`` false, two threads
      - 394,951
      - 557,932
      - 42 s
