@@ -44,7 +44,7 @@ Plan review
      - ``lq`` unit test with the snapshot cases at the LQ ports (exists),
        ``dir_probe_commit_backward`` and ``dir_probe_stage2`` (exist),
        ``dir_line_snapshot`` with the probe queue held busy, both cases
-       (planned),
+       (exists),
        pipeline model
    * - R3
      - Split accesses lost their second half: a page-crossing load put only

@@ -403,8 +403,8 @@ Protocol models
 
 ``make model`` runs the two Murphi models in Rumur, outside CI. The L1
 message model (``model/l1_mesi.m``, exists) checks single writer, data
-values, drain ownership, SC atomicity, the LR hold bound and that every
-transaction completes. The pipeline model (``model/lsu_pipe.m``, exists)
+values, drain ownership, SC atomicity, the LR hold bound, the answer order of
+two overlapping snoops and that every transaction completes. The pipeline model (``model/lsu_pipe.m``, exists)
 checks the store and load pipes, SQ, LQ, filter and line events cycle by
 cycle against the values RVWMO allows, and that no violation names a
 committed load. The notes *L1 protocol model* and *Pipeline ordering model*
