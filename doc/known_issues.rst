@@ -11,10 +11,6 @@ the run. A listed test that passes is reported so that its row can be removed.
 
    * - Test or item
      - Reason
-   * - Multi-word drain event
-     - A store buffer entry written over several cycles is one line event whose
-       search stays pending until after its last word. The pipeline model drains
-       one word per entry, so this rule is not model-checked.
    * - Timing at 320 MHz
      - ``make synth`` of the whole block at the slow corner, with inputs
        arriving at 40 % of the period and outputs due at 60 %, misses the
@@ -55,11 +51,16 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - L1 snoops and fill installs
      - The snoop engine and the fill installer each hold two lines. A fill
        install that must evict still waits while the probe queue has no room
-       for its line event, as the event rule requires. The Murphi model takes
-       one snoop at a time, so the overlap of two snoops is not model-checked.
-   * - L1 replacement observed only by a directed test
-     - The independent ``dc`` bench does not check the victim choice. The PLRU
-       order is checked by the replacement phase of ``dc_smoke`` only.
+       for its line event, as the event rule requires.
+   * - Protocol model run time
+     - ``make model`` allows each model five minutes. On the shared machine
+       (load average 30 to 45 on 8 cores) ``lsu_pipe.m`` passed in 232 s,
+       but ``l1_mesi.m``, with its snoop engine and outside core, was cut off
+       in its liveness proof in both runs, after a search of 153 s and 169 s
+       that found no error. Run without the limit beside the other model, it
+       found no error and proved liveness in 770 s (274 s of CPU). Under the
+       same load the model as it was before took 328 s, also past the limit.
+       It has not been timed on a quiet machine since the extension.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the

@@ -34,7 +34,9 @@ h3_hash        exists  hash table at 256, 512 and 2048 counters
 regs           exists  register block fields, reset values, counters
 lq             exists  rings, age matrix, store CAM, line CAM against snapshots,
                        the forwarded-from reuse case (R9), flush of one thread,
-                       removal walk
+                       removal walk, and all eight snapshot slots held at once
+                       for both threads, each searched and compared with the
+                       load it must name
 sq             exists  S1 and S2 writes, misses and faults, re-issue after a walk,
                        store data, commit, release order, flush, at 56, 24, 64 and
                        6 entries
@@ -64,7 +66,11 @@ dc             exists  independent class-based bench: both load ports, the drain
                        port and the L2 channels against an L2 directory model with
                        snoops and outside writes, every byte checked against a
                        memory model, pinned ways (R4), leaving lines (S1), LR spin
-                       (S5), GRANTACK channel, reset in mid-traffic
+                       (S5), GRANTACK channel, reset in mid-traffic, and every
+                       victim of 160 random rounds on one set against its own PLRU
+                       model (hits on one or both pipes, fills by loads and stores,
+                       invalid ways after SNPINV, the PLRU way held by an LR hold or
+                       a drain lock)
 dc_smoke       exists  directed miss, hit, dirty eviction and snoop
 mdp            exists  predictions checked every cycle against a reference model,
                        training, flush of one thread, same-cycle same-set lanes,
@@ -143,8 +149,11 @@ The design review findings and the second reading:
 ======================== ======= ============================================================
 Test                     Status  Case
 ======================== ======= ============================================================
-dir_line_snapshot        planned both R2 cases with the probe queue held busy, and a sibling
-                                 drain that writes several words of the line
+dir_line_snapshot        exists  both R2 cases with the probe queue held busy by snoops of
+                                 three other lines, and a sibling drain that writes every
+                                 word of a line while loads hold bank 7, so that a younger
+                                 load issued after the search replays PROBE until the
+                                 whole write is reported
 dir_page_cross_store     exists  a page-crossing store drains to two frames (R3)
 dir_split_between_halves exists  a store resolves between the halves of a split load (R3)
 dir_fill_pinned_set      exists  a fill into a set whose other ways have an UPGRADE pending,
@@ -230,9 +239,10 @@ dir_flush_rules   exists  commit and flush of different threads in one cycle, a 
                           both threads from one snoop
 dir_alloc_limits  exists  cap, full SQ, miss cap, the reservation held against a sibling
                           that has used the shared pool, and the ready after a flush
-dir_snoop         planned a snoop meets an UPGRADE, a writeback buffer, a
+dir_snoop         exists  a snoop meets an UPGRADE, a writeback buffer, a
                           read-modify-write and an LR hold. Both snoop kinds on every
-                          line state
+                          line state. A second snoop taken behind the one held by the
+                          LR hold is answered after it
 dir_atomics       exists  LR, SC and every AMO operation at both sizes, aq and rl, SC without
                           a reservation and to another line
 ================= ======= ============================================================
@@ -278,7 +288,9 @@ Each counterexample of the protocol models is a case file in
 name: ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
 ``dir_fill_pinned_set``, ``dir_fwd_sb_age``, ``dir_grantack_channel``,
 ``dir_lr_spin_snoop``, ``dir_probe_commit``, ``dir_probe_commit_backward``,
-``dir_probe_other_line``, ``dir_probe_stage2`` and ``dir_sta_ld_race``. A
+``dir_probe_other_line``, ``dir_probe_stage2`` and ``dir_sta_ld_race``. The
+multi-word write case is the first part of ``dir_line_snapshot`` and the snoop
+overlap case the LR hold part of ``dir_snoop``. A
 case file holds one transaction per line, led by the cycle in which the
 testbench drives it, and ``expect`` lines with the outcomes the test checks,
 given a cycle where the outcome is exact. A directed test may add cycles and
@@ -416,16 +428,16 @@ Protocol models
 
 ``make model`` runs the two Murphi models in Rumur, outside CI. The L1
 message model (``model/l1_mesi.m``, exists) checks single writer, data
-values, drain ownership, SC atomicity, the LR hold bound and that every
-transaction completes. The pipeline model (``model/lsu_pipe.m``, exists)
+values, drain ownership, SC atomicity, the LR hold bound, the answer order of
+two overlapping snoops and that every transaction completes. The pipeline model (``model/lsu_pipe.m``, exists)
 checks the store and load pipes, SQ, LQ, filter and line events cycle by
 cycle against the values RVWMO allows, and that no violation names a
 committed load. The notes *L1 protocol model* and *Pipeline ordering model*
 give what each model leaves out and the choices it settled. What they leave
 out is covered here by directed tests: fences and acquires against pending
-searches (``dir_probe_commit``, ``dir_fence_litmus``), the sibling's write
-to a reserved line (``dir_lr_sibling``), multi-word drains
-(``dir_line_snapshot``) and reset (``dir_reset``).
+searches (``dir_probe_commit``, ``dir_line_snapshot``, ``dir_fence_litmus``),
+the sibling's write to a reserved line (``dir_lr_sibling``) and reset
+(``dir_reset``).
 
 Coverage and mutants
 --------------------
