@@ -527,6 +527,9 @@ Every output is a register except ``lq_epoch``, ``lq_rob`` and
 ``lq_flt_ins``, which are entry state. A store CAM search takes one cycle: the compares, the age
 select and the result mux run in S4 and the result is registered for S5.
 A line search is the same, one cycle from ``lcam_valid`` to ``lcam_hit``.
+The removal walk picks the two lowest removing entries from the removing
+bits alone, and ``flt_walk_ready`` gates only the walk mask and the walk
+lanes' valid bits at the end.
 Re-issue picks from the registered woken set and loads the re-issue
 register, so a load woken in cycle c can leave in c+2. Each thread's kill
 mask, the age select of its oldest killed entry and its tail rollback are

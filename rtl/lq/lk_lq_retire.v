@@ -214,12 +214,13 @@ module lk_lq_retire #(
   end
 
   // REMOVAL WALK
-  // Two removing entries per cycle, lowest numbers first.
-  wire [N-1:0] walk_pool = flt_walk_ready ? entry_removing : {N{1'b0}};
-  wire [N-1:0] walk_first = walk_pool & (~walk_pool + {{(N - 1) {1'b0}}, 1'b1});
-  wire [N-1:0] walk_rest = walk_pool & ~walk_first;
+  // Two removing entries per cycle, lowest numbers first. The picks come from registers alone,
+  // and the filter's ready gates only the masks and valids at the end, because it reaches every
+  // entry.
+  wire [N-1:0] walk_first = entry_removing & (~entry_removing + {{(N - 1) {1'b0}}, 1'b1});
+  wire [N-1:0] walk_rest = entry_removing & ~walk_first;
   wire [N-1:0] walk_second = walk_rest & (~walk_rest + {{(N - 1) {1'b0}}, 1'b1});
-  assign walk_mask = walk_first | walk_second;
+  assign walk_mask = (walk_first | walk_second) & {N{flt_walk_ready}};
 
   // REMOVAL LANES
   reg [RM_LANES-1:0] rm_valid_d;
@@ -268,14 +269,26 @@ module lk_lq_retire #(
     end
   end
 
+  // Walk lanes without the filter's ready
+  localparam [RM_LANES-1:0] WALK_LANES = {2'b11, {LK_CMT_LOADS_MAX{1'b0}}};
+  wire [  RM_LANES-1:0] lane_open = ~WALK_LANES | {RM_LANES{flt_walk_ready}};
+  wire [RM_LANES*2-1:0] lane_open_flt;
+
+  genvar open_lane;
+  generate
+    for (open_lane = 0; open_lane < RM_LANES; open_lane = open_lane + 1) begin : g_open
+      assign lane_open_flt[open_lane*2+:2] = {2{lane_open[open_lane]}};
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rm_valid <= {RM_LANES{1'b0}};
       rm_flt_valid <= {RM_LANES * 2{1'b0}};
       lq_free <= {N{1'b0}};
     end else begin
-      rm_valid <= rm_valid_d;
-      rm_flt_valid <= rm_flt_valid_d;
+      rm_valid <= rm_valid_d & lane_open;
+      rm_flt_valid <= rm_flt_valid_d & lane_open_flt;
       lq_free <= pop_mask | walk_mask;
     end
   end
