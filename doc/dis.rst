@@ -115,6 +115,8 @@ Probe and search
 In every cycle the oldest entry not yet probed reads its thread's filter
 (the probe stage). In the next cycle (the search stage) a hit drives
 ``lcam_valid`` with the entry's slot and line, and a miss ends the entry. The
+probe stage registers the slot both as a number and one-hot, with the entry's
+line and thread, so the LQ selects the snapshot without decoding it. The
 LQ result comes in the cycle after the search (the result stage). The filter
 is read after the event cycle on purpose, because a load that inserts in the
 event cycle is visible only from the next one. A load that inserts later is
@@ -123,7 +125,7 @@ on the line only if it replays for the entry, so it has not read.
 An entry is pending from the cycle after its event until it ends. While it
 is pending, a stage 3 load half of the entry's thread on the entry's line
 gets ``dis_probe_replay_s3`` with the lowest such slot on
-``dis_probe_slot_s3``, and ``dis_probe_pending`` of the thread is high. An
+``dis_probe_slot_s3``, and its slot is set in ``dis_probe_busy``. An
 entry ends when the filter misses, when its search finds nothing or names a
 killed load, or when its violation has been reported or covered (see
 `Violations`_).
@@ -305,19 +307,18 @@ the low bits.
      - 8, 8
      - out
      - capture the thread's snapshot into each marked slot
-   * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
-     - 1, 3, 34
+   * - ``lcam_valid``, ``lcam_slot``, ``lcam_hot``, ``lcam_line``
+     - 1, 3, 8, 34
      - out
-     - line search, from registers
+     - line search, from registers (slot as a number and one-hot)
    * - ``lcam_hit``, ``lcam_ld_rob``, ``lcam_ld_pc``
      - 1, 8, 48
      - in
      - oldest load to flush (LQ)
-   * - ``dis_probe_pending``, ``dis_probe_done``
-     - 2, 8
+   * - ``dis_probe_done``
+     - 8
      - out
-     - a search of the thread is pending, or an event of the thread arrives in
-       this cycle; the slot's search ended (register)
+     - the slot's search ended (register)
    * - ``dis_probe_busy``
      - 2 x 8
      - out
@@ -372,7 +373,7 @@ Timing
 ------
 
 ``scam_*``, ``flt_walk_ready``, ``dis_flt_mode`` and ``dis_probe_done`` are
-registers, and ``lcam_*`` come from registers through the entry read.
+registers, and so are ``lcam_*``.
 ``dis_viol_*`` are combinational from the LQ's result registers, because the
 flush controller turns the violation into the kill of every queue in the
 same cycle. The kill checks against both threads run side by side. The
@@ -420,9 +421,8 @@ In the block
 ``lk_lsu`` connects the unit by the names above. The kill is the flush
 controller's ``kill_valid`` and ``kill_rob``, which merges the core flush with
 ``dis_viol_*`` in the same cycle. ``dis_viol_store_rob`` is left unconnected,
-because the dependence predictor names the store by its SQ index.
-``dis_probe_pending`` is unused as well, because the store buffer waits on
-the slots of ``dis_probe_busy``.
+because the dependence predictor names the store by its SQ index, and so is
+``lcam_slot``, which the LQ takes one-hot as ``lcam_hot``.
 
 The two readies are combinational, and both partners take that. The L1 uses
 ``dis_lev_ready`` only to decide an invalidation or eviction in its service

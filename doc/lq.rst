@@ -481,10 +481,10 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - halves with a translation in stage 3 or stage 4 in this cycle (one
        lane per stage and pipe, stage 3 lanes first)
      - c
-   * - ``lcam_valid``, ``lcam_slot``, ``lcam_line``
-     - 1, 3, 34
+   * - ``lcam_valid``, ``lcam_hot``, ``lcam_line``
+     - 1, 8, 34
      - in
-     - line search against a snapshot
+     - line search against the snapshot of the one-hot slot
      - c
    * - ``lcam_hit``, ``lcam_thread``, ``lcam_lq``, ``lcam_ld_rob``, ``lcam_ld_pc``
      - 1, 1, LQ index, 8, 48
@@ -527,6 +527,9 @@ Every output is a register except ``lq_epoch``, ``lq_rob`` and
 ``lq_flt_ins``, which are entry state. A store CAM search takes one cycle: the compares, the age
 select and the result mux run in S4 and the result is registered for S5.
 A line search is the same, one cycle from ``lcam_valid`` to ``lcam_hit``.
+Its slot arrives one-hot and its line from a register of the probe queue,
+so the snapshot read is an AND-OR of the eight slots and the line compare
+starts at the clock edge.
 The removal walk picks the two lowest removing entries from the removing
 bits alone, and ``flt_walk_ready`` gates only the walk mask and the walk
 lanes' valid bits at the end.

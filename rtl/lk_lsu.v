@@ -613,9 +613,9 @@ module lk_lsu #(
   wire [LK_PROBE_QUEUE*LK_TID_W-1:0] lsnap_thread;
   wire lcam_valid;
   wire [SLOT_W-1:0] lcam_slot;
+  wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   wire [LK_LINE_W-1:0] lcam_line;
   wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
-  wire [T-1:0] dis_probe_pending;
   wire [T*LK_PROBE_QUEUE-1:0] dis_probe_busy;
   wire dis_viol_valid;
   wire [LK_TID_W-1:0] dis_viol_thread;
@@ -634,7 +634,7 @@ module lk_lsu #(
   wire unused_outputs = ^{
     tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
     lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob,
-    dis_probe_pending
+    lcam_slot
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -981,7 +981,7 @@ module lk_lsu #(
       .lsnap_pipe_lq    (agu_snap_lq),
       .lsnap_pipe_half  (agu_snap_half),
       .lcam_valid       (lcam_valid),
-      .lcam_slot        (lcam_slot),
+      .lcam_hot         (lcam_hot),
       .lcam_line        (lcam_line),
       .lcam_hit         (lq_lcam_hit),
       .lcam_thread      (lq_lcam_thread),
@@ -1193,11 +1193,11 @@ module lk_lsu #(
       .lsnap_thread       (lsnap_thread),
       .lcam_valid         (lcam_valid),
       .lcam_slot          (lcam_slot),
+      .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .lcam_hit           (lq_lcam_hit),
       .lcam_ld_rob        (lq_lcam_ld_rob),
       .lcam_ld_pc         (lq_lcam_ld_pc),
-      .dis_probe_pending  (dis_probe_pending),
       .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done),
       .kill_valid         (rpl_kill_valid),

@@ -62,11 +62,11 @@ module lk_dis #(
     lsnap_thread,
     lcam_valid,
     lcam_slot,
+    lcam_hot,
     lcam_line,
     lcam_hit,
     lcam_ld_rob,
     lcam_ld_pc,
-    dis_probe_pending,
     dis_probe_busy,
     dis_probe_done,
 
@@ -167,11 +167,11 @@ module lk_dis #(
   output wire [Q*LK_TID_W-1:0] lsnap_thread;
   output wire lcam_valid;
   output wire [SLOT_W-1:0] lcam_slot;
+  output wire [Q-1:0] lcam_hot;
   output wire [LW-1:0] lcam_line;
   input wire lcam_hit;
   input wire [RW-1:0] lcam_ld_rob;
   input wire [LK_PC_W-1:0] lcam_ld_pc;
-  output wire [T-1:0] dis_probe_pending;
   output wire [T*Q-1:0] dis_probe_busy;
   output wire [Q-1:0] dis_probe_done;
 
@@ -370,6 +370,7 @@ module lk_dis #(
       .probe_hit          (line_hit),
       .lcam_valid         (lcam_valid),
       .lcam_slot          (lcam_slot),
+      .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .search_thread      (search_thread),
       .result_valid       (result_valid),
@@ -381,7 +382,6 @@ module lk_dis #(
       .agu_flt_line_s3    (agu_flt_line_s3),
       .dis_probe_replay_s3(dis_probe_replay_s3),
       .dis_probe_slot_s3  (dis_probe_slot_s3),
-      .dis_probe_pending  (dis_probe_pending),
       .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done)
   );

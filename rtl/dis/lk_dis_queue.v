@@ -32,6 +32,7 @@ module lk_dis_queue #(
 
     lcam_valid,
     lcam_slot,
+    lcam_hot,
     lcam_line,
     search_thread,
     result_valid,
@@ -45,7 +46,6 @@ module lk_dis_queue #(
     dis_probe_replay_s3,
     dis_probe_slot_s3,
 
-    dis_probe_pending,
     dis_probe_busy,
     dis_probe_done
 );
@@ -97,8 +97,9 @@ module lk_dis_queue #(
 
   output wire lcam_valid;
   output wire [SLOT_W-1:0] lcam_slot;
-  output reg [LW-1:0] lcam_line;
-  output reg [LK_TID_W-1:0] search_thread;
+  output wire [Q-1:0] lcam_hot;
+  output wire [LW-1:0] lcam_line;
+  output wire [LK_TID_W-1:0] search_thread;
   output reg result_valid;
   output reg [SLOT_W-1:0] result_slot;
   output reg [LK_TID_W-1:0] result_thread;
@@ -110,7 +111,6 @@ module lk_dis_queue #(
   output reg [P-1:0] dis_probe_replay_s3;
   output reg [P*SLOT_W-1:0] dis_probe_slot_s3;
 
-  output reg [T-1:0] dis_probe_pending;
   output reg [T*Q-1:0] dis_probe_busy;  // thread 0 slots, then thread 1 slots
   output reg [Q-1:0] dis_probe_done;
 
@@ -118,7 +118,6 @@ module lk_dis_queue #(
   integer other;
   integer arrival;
   integer pipe;
-  integer thread;
 
   // ENTRIES
   reg [Q-1:0] valid_q;
@@ -210,12 +209,14 @@ module lk_dis_queue #(
   // The oldest entry not yet probed reads its thread's filter.
   reg [Q-1:0] probe_hot;
   reg [SLOT_W-1:0] probe_slot;
+  reg [LW-1:0] probe_line;
 
   always @(*) begin
     probe_hot = {Q{1'b0}};
     probe_slot = {SLOT_W{1'b0}};
     probe_thread = {LK_TID_W{1'b0}};
     probe_idx = {HALF_IDX_W{1'b0}};
+    probe_line = {LW{1'b0}};
     for (slot = 0; slot < Q; slot = slot + 1) begin
       probe_hot[slot] = valid_q[slot] && waiting_q[slot];
       for (other = 0; other < Q; other = other + 1)
@@ -226,6 +227,7 @@ module lk_dis_queue #(
         probe_slot   = probe_slot | slot[SLOT_W-1:0];
         probe_thread = probe_thread | thread_q[slot];
         probe_idx    = probe_idx | idx_q[slot];
+        probe_line   = probe_line | line_q[slot];
       end
     end
   end
@@ -233,29 +235,38 @@ module lk_dis_queue #(
   assign probe_valid = |probe_hot;
 
   // SEARCH STAGE
+  // The slot goes to the LQ one-hot, with its line and thread, all from registers. An entry
+  // keeps its line and thread while it waits, so the copies equal the entry's fields.
   reg search_valid_q;
   reg search_hit_q;
   reg [SLOT_W-1:0] search_slot_q;
+  reg [Q-1:0] search_hot_q;
+  reg [LK_TID_W-1:0] search_thread_q;
+  reg [LW-1:0] search_line_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      search_valid_q <= 1'b0;
-      search_hit_q   <= 1'b0;
-      search_slot_q  <= {SLOT_W{1'b0}};
+      search_valid_q  <= 1'b0;
+      search_hit_q    <= 1'b0;
+      search_slot_q   <= {SLOT_W{1'b0}};
+      search_hot_q    <= {Q{1'b0}};
+      search_thread_q <= {LK_TID_W{1'b0}};
     end else begin
-      search_valid_q <= probe_valid;
-      search_hit_q   <= probe_hit;
-      search_slot_q  <= probe_slot;
+      search_valid_q  <= probe_valid;
+      search_hit_q    <= probe_hit;
+      search_slot_q   <= probe_slot;
+      search_hot_q    <= probe_hot;
+      search_thread_q <= probe_thread;
     end
   end
 
-  assign lcam_valid = search_valid_q && search_hit_q;
-  assign lcam_slot  = search_slot_q;
+  always @(posedge clk) search_line_q <= probe_line;
 
-  always @(*) begin
-    lcam_line = line_q[search_slot_q];
-    search_thread = thread_q[search_slot_q];
-  end
+  assign lcam_valid = search_valid_q && search_hit_q;
+  assign lcam_slot = search_slot_q;
+  assign lcam_hot = search_hot_q;
+  assign lcam_line = search_line_q;
+  assign search_thread = search_thread_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -406,8 +417,6 @@ module lk_dis_queue #(
       if (valid_q[slot]) dis_probe_busy[thread_q[slot]*Q+slot] = 1'b1;
       if (lsnap_valid[slot]) dis_probe_busy[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*Q+slot] = 1'b1;
     end
-    for (thread = 0; thread < T; thread = thread + 1)
-    dis_probe_pending[thread] = |dis_probe_busy[thread*Q+:Q];
   end
 
 endmodule

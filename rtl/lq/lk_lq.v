@@ -109,7 +109,7 @@ module lk_lq #(
     lsnap_pipe_lq,
     lsnap_pipe_half,
     lcam_valid,
-    lcam_slot,
+    lcam_hot,
     lcam_line,
     lcam_hit,
     lcam_thread,
@@ -134,7 +134,6 @@ module lk_lq #(
   localparam L = LK_ALLOC_LANES;
   localparam P = LK_LD_PIPES;
   localparam RM_LANES = LK_CMT_LOADS_MAX + 2;
-  localparam SNAP_IW = $clog2(LK_PROBE_QUEUE);
   localparam PIPE_LOADS = 2 * LK_LD_PIPES;
 
   input wire clk;
@@ -256,7 +255,7 @@ module lk_lq #(
   input wire [PIPE_LOADS*IW-1:0] lsnap_pipe_lq;
   input wire [PIPE_LOADS-1:0] lsnap_pipe_half;
   input wire lcam_valid;
-  input wire [SNAP_IW-1:0] lcam_slot;
+  input wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   input wire [LK_LINE_W-1:0] lcam_line;
   output wire lcam_hit;
   output wire [LK_TID_W-1:0] lcam_thread;
@@ -602,7 +601,7 @@ module lk_lq #(
       .s4_half         (s4_half),
       .s4_exec         (s4_exec),
       .lcam_valid      (lcam_valid),
-      .lcam_slot       (lcam_slot),
+      .lcam_hot        (lcam_hot),
       .lcam_line       (lcam_line),
       .alloc_hot       (alloc_hot),
       .entry_live      (entry_live),

@@ -19,7 +19,7 @@ module lk_lq_lcam #(
     s4_exec,
 
     lcam_valid,
-    lcam_slot,
+    lcam_hot,
     lcam_line,
 
     alloc_hot,
@@ -52,7 +52,6 @@ module lk_lq_lcam #(
   localparam IW = LK_LQ_IDX_W;
   localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
   localparam SLOTS = LK_PROBE_QUEUE;
-  localparam SLOT_IW = $clog2(LK_PROBE_QUEUE);
   localparam PIPE_LOADS = 2 * LK_LD_PIPES;  // stages 3 and 4 of each pipe
 
   input wire clk;
@@ -70,7 +69,7 @@ module lk_lq_lcam #(
   input wire [LK_LD_PIPES-1:0] s4_exec;
 
   input wire lcam_valid;
-  input wire [SLOT_IW-1:0] lcam_slot;
+  input wire [SLOTS-1:0] lcam_hot;  // searched slot, one-hot
   input wire [LK_LINE_W-1:0] lcam_line;
 
   input wire [N-1:0] alloc_hot;
@@ -211,15 +210,25 @@ module lk_lq_lcam #(
   // then be named.
   reg [2*N-1:0] search_read;
   reg [2*N-1:0] search_unread;
-  reg [  N-1:0] search_ordered;
+  reg [N-1:0] search_ordered;
   reg [2*N-1:0] half_on_line;
-  reg [  N-1:0] read_on_line;
-  reg [  N-1:0] unread_on_line;
+  reg [N-1:0] read_on_line;
+  reg [N-1:0] unread_on_line;
+  reg [LK_TID_W-1:0] search_thread;
 
   always @(*) begin
-    search_read = read_q[lcam_slot];
-    search_unread = unread_q[lcam_slot];
-    search_ordered = ordered_q[lcam_slot];
+    search_read = {2 * N{1'b0}};
+    search_unread = {2 * N{1'b0}};
+    search_ordered = {N{1'b0}};
+    search_thread = {LK_TID_W{1'b0}};
+    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
+      if (lcam_hot[slot]) begin
+        search_read = search_read | read_q[slot];
+        search_unread = search_unread | unread_q[slot];
+        search_ordered = search_ordered | ordered_q[slot];
+        search_thread = search_thread | thread_q[slot];
+      end
+    end
     for (entry = 0; entry < 2 * N; entry = entry + 1)
     half_on_line[entry] = entry_word[entry*WORD_W+LK_WORD_OFF_W+:LK_LINE_W] == lcam_line;
     read_on_line = entry_live &
@@ -276,7 +285,7 @@ module lk_lq_lcam #(
   end
 
   always @(posedge clk) begin
-    lcam_thread <= thread_q[lcam_slot];
+    lcam_thread <= search_thread;
     lcam_lq     <= oldest_index;
     lcam_ld_rob <= oldest_rob;
     lcam_ld_pc  <= oldest_pc;

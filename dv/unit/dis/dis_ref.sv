@@ -61,7 +61,6 @@ module dis_ref #(
     lcam_hit,
     lcam_ld_rob,
     lcam_ld_pc,
-    dis_probe_pending,
     dis_probe_busy,
     dis_probe_done,
     kill_valid,
@@ -153,7 +152,6 @@ module dis_ref #(
   input logic lcam_hit;
   input logic [7:0] lcam_ld_rob;
   input logic [LK_PC_W-1:0] lcam_ld_pc;
-  input logic [1:0] dis_probe_pending;
   input logic [2*Q-1:0] dis_probe_busy;
   input logic [Q-1:0] dis_probe_done;
   input logic [1:0] kill_valid;
@@ -488,11 +486,11 @@ module dis_ref #(
       exp_pending[t] = 0;
       for (int s = 0; s < Q; s++) if (q_valid[s] && q_thread[s] == t) exp_pending[t] = 1;
       for (int k = 0; k < 3; k++) if (arrive_valid[k] && arrive_thread[k] == t) exp_pending[t] = 1;
-      if (dis_probe_pending[t] !== exp_pending[t])
-        mismatch(
-            $sformatf(
-            "thread %0d dis_probe_pending %b, expected %b", t, dis_probe_pending[t], exp_pending[t]
-            ));
+      if (|dis_probe_busy[t*Q+:Q] !== exp_pending[t])
+        mismatch($sformatf(
+                 "thread %0d busy slots %b, expected a pending search %b", t,
+                 dis_probe_busy[t*Q+:Q], exp_pending[t]
+                 ));
       for (int s = 0; s < Q; s++) begin
         bit exp_busy = (q_valid[s] && q_thread[s] == t) || (exp_snap[s] && exp_snap_thread[s] == t);
         if (dis_probe_busy[t*Q+s] !== exp_busy)

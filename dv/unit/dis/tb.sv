@@ -76,11 +76,11 @@ module tb;
   wire [LK_PROBE_QUEUE-1:0] lsnap_thread;
   wire lcam_valid;
   wire [SLOT_W-1:0] lcam_slot;
+  wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   wire [33:0] lcam_line;
   logic lcam_hit;
   logic [7:0] lcam_ld_rob;
   logic [47:0] lcam_ld_pc;
-  wire [1:0] dis_probe_pending;
   wire [2*LK_PROBE_QUEUE-1:0] dis_probe_busy;
   wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
   logic [1:0] kill_valid;
@@ -155,11 +155,11 @@ module tb;
       .lsnap_thread       (lsnap_thread),
       .lcam_valid         (lcam_valid),
       .lcam_slot          (lcam_slot),
+      .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .lcam_hit           (lcam_hit),
       .lcam_ld_rob        (lcam_ld_rob),
       .lcam_ld_pc         (lcam_ld_pc),
-      .dis_probe_pending  (dis_probe_pending),
       .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done),
       .kill_valid         (kill_valid),
@@ -617,13 +617,16 @@ module tb;
       fail($sformatf("lcam_valid %b, model %b", lcam_valid, out.lcam_valid));
     else if (out.lcam_valid && (lcam_slot !== SLOT_W'(out.lcam_slot) || lcam_line !== out.lcam_line))
       fail($sformatf("line search slot %0d, model %0d", lcam_slot, out.lcam_slot));
+    else if (out.lcam_valid && lcam_hot !== LK_PROBE_QUEUE'(1) << out.lcam_slot)
+      fail($sformatf("line search one-hot slot %b, model slot %0d", lcam_hot, out.lcam_slot));
     if (dis_lev_ready !== out.lev_ready)
       fail($sformatf("dis_lev_ready %b, model %b", dis_lev_ready, out.lev_ready));
     if (dis_sb_ready !== out.sb_ready)
       fail($sformatf("dis_sb_ready %b, model %b", dis_sb_ready, out.sb_ready));
     for (int t = 0; t < 2; t++) begin
-      if (dis_probe_pending[t] !== out.pending[t])
-        fail($sformatf("thread %0d pending %b, model %b", t, dis_probe_pending[t], out.pending[t]));
+      if (|dis_probe_busy[t*LK_PROBE_QUEUE+:LK_PROBE_QUEUE] !== out.pending[t])
+        fail($sformatf("thread %0d busy slots %b, model pending %b", t,
+                       dis_probe_busy[t*LK_PROBE_QUEUE+:LK_PROBE_QUEUE], out.pending[t]));
       for (int s = 0; s < LK_PROBE_QUEUE; s++)
       if (dis_probe_busy[t*LK_PROBE_QUEUE+s] !== out.busy[t][s])
         fail($sformatf("thread %0d slot %0d busy %b, model %b", t, s,

@@ -40,6 +40,7 @@ module tb;
   logic probe_hit;
   wire lcam_valid;
   wire [SLOT_W-1:0] lcam_slot;
+  wire [Q-1:0] lcam_hot;
   wire [LW-1:0] lcam_line;
   wire search_thread;
   wire result_valid;
@@ -51,7 +52,6 @@ module tb;
   logic [2*LW-1:0] agu_flt_line_s3;
   wire [1:0] dis_probe_replay_s3;
   wire [2*SLOT_W-1:0] dis_probe_slot_s3;
-  wire [1:0] dis_probe_pending;
   wire [2*Q-1:0] dis_probe_busy;
   wire [Q-1:0] dis_probe_done;
 
@@ -84,6 +84,7 @@ module tb;
       .probe_hit          (probe_hit),
       .lcam_valid         (lcam_valid),
       .lcam_slot          (lcam_slot),
+      .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .search_thread      (search_thread),
       .result_valid       (result_valid),
@@ -95,7 +96,6 @@ module tb;
       .agu_flt_line_s3    (agu_flt_line_s3),
       .dis_probe_replay_s3(dis_probe_replay_s3),
       .dis_probe_slot_s3  (dis_probe_slot_s3),
-      .dis_probe_pending  (dis_probe_pending),
       .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done)
   );
@@ -184,7 +184,7 @@ module tb;
       check($sformatf("step %0d replay of thread 0", step), dis_probe_replay_s3[0],
             step > 0 && step <= end_at);
       check($sformatf("step %0d replay of the writing thread", step), dis_probe_replay_s3[1], 1'b0);
-      check($sformatf("step %0d pending of thread 0", step), dis_probe_pending[0],
+      check($sformatf("step %0d pending of thread 0", step), |dis_probe_busy[Q-1:0],
             step >= 0 && step <= end_at);
       if (slot >= 0) begin
         check($sformatf("step %0d done", step), dis_probe_done[slot], step == end_at + 1);

@@ -196,7 +196,7 @@ module tb;
       .lsnap_pipe_lq(lsnap_pipe_lq),
       .lsnap_pipe_half(lsnap_pipe_half),
       .lcam_valid(lcam_valid),
-      .lcam_slot(lcam_slot),
+      .lcam_hot(8'b1 << lcam_slot),
       .lcam_line(lcam_line),
       .lcam_hit(lcam_hit),
       .lcam_thread(lcam_thread),
