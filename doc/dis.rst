@@ -422,7 +422,9 @@ In the block
 controller's ``kill_valid`` and ``kill_rob``, which merges the core flush with
 ``dis_viol_*`` in the same cycle. ``dis_viol_store_rob`` is left unconnected,
 because the dependence predictor names the store by its SQ index, and so is
-``lcam_slot``, which the LQ takes one-hot as ``lcam_hot``.
+``lcam_slot``, which the LQ takes one-hot as ``lcam_hot``. The LQ and the SQ
+take the violation as ``viol_kill`` of its thread with ``dis_viol_rob``, apart
+from the core flush, and so do not wait for the merge.
 
 The two readies are combinational, and both partners take that. The L1 uses
 ``dis_lev_ready`` only to decide an invalidation or eviction in its service

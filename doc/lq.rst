@@ -143,13 +143,17 @@ The bound checker asserts that the popped entry's ROB id equals the lane's.
 Flush
 -----
 
-The flush controller sends one kill per thread, ``kill_valid[t]`` with
-``kill_rob[t]``. A core flush of one thread and a violation of the other can
-land in one cycle, so both kills may be valid together, and the LQ applies
-both in that cycle. Each kill acts on its own thread alone:
+A kill comes from two sources. The core flush arrives per thread on
+``kill_valid[t]`` with ``kill_rob[t]``, and the LSU's own violation on
+``viol_kill[t]`` with ``viol_rob``. A core flush of one thread and a
+violation of the other can land in one cycle, so both threads may be killed
+together, and the LQ applies both in that cycle. When both sources name one
+thread, the older id decides. Every compare below is made against both
+sources of the thread, so the LQ never waits for the flush controller to
+merge them. Each kill acts on its own thread alone:
 
 - every live entry of thread ``t`` whose ROB id is at or after
-  ``kill_rob[t]`` (modulo 256, within the 128-op window) is killed,
+  the thread's kill id (modulo 256, within the 128-op window) is killed,
 - alloc lanes of thread ``t`` in that cycle are compared too, and a lane
   that falls in the range is allocated and killed at once,
 - the ring tail of thread ``t`` moves back to the ring position of the
@@ -421,7 +425,12 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
    * - ``kill_valid``, ``kill_rob``
      - 2, 2 x 8
      - in
-     - kill of each thread from this ROB id on (flush controller)
+     - core flush of each thread from this ROB id on
+     - c
+   * - ``viol_kill``, ``viol_rob``
+     - 2, 8
+     - in
+     - violation of the thread from this ROB id on (disambiguation)
      - c
    * - ``flt_walk_ready``
      - 1
@@ -551,8 +560,9 @@ update. That is one gate ahead of the slot registers, beside the executed
 bit's own write into the entry, and ``s4_exec`` comes from the pipes' stage 4
 registers through the outcome select.
 
-The kill arrives late, after the flush controller has merged the core flush
-with the violation, so no select over the entries waits for it:
+The kill arrives late, because the core flush comes from a port at 40 % of
+the cycle and the violation from the disambiguation unit's selects, so no
+select over the entries waits for it:
 
 - The re-issue pick runs from registers. The pick's own thread and ROB id are
   compared with the kill, as are those of the held register, and a pick that
@@ -587,16 +597,15 @@ cells for the single flush port in the same run. Built against a 1.5 ns
 clock, that path takes 27 cells against 24. The margin the estimate reports
 is what is left after trading spare time for area.
 
-In the synthesis of the whole block (``make synth``) the kill reaches the LQ
-at about 1.9 ns, after the flush controller's merge and a wide buffer tree.
-There the paths from the kill into the parked and woken bits and the
-re-issue register missed by up to 150 ps, and the ordering list count by
-36 ps, before the changes above. With them no end point in the entries'
-own logic or the re-issue register fails. The worst LQ end points of the
-latest run are the removal lanes, ``lq_free`` and the removing bits behind
-the removal walk pick, from ``flt_walk_ready`` (122 ps short), and the line
-CAM result fields (47 ps short). Runs that differed only outside the LQ have
-put the walk path anywhere from 128 ps short to 20 ps spare.
+In the synthesis of the whole block (``make synth``) the merged kill
+reached the LQ at about 1.9 ns, after the flush controller's compare of the
+two ids and a wide buffer tree, and the ordering list tails missed by up to
+144 ps. The search slot's decode and the line mux put the line CAM result
+fields up to 77 ps short, and ``flt_walk_ready`` the removal lanes up to
+47 ps. With the two kill sources, the one-hot slot and line registers and
+the ready applied last, no LQ end point is among the 500 worst of the latest
+run, which reach 207 ps of slack. The worst LQ end point in that list
+is a ring slot behind ``alloc_valid``, with 153 ps to spare.
 
 Sizes
 -----

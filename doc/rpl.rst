@@ -4,7 +4,8 @@ Replay queue and flush controller
 The replay unit (``lk_rpl``) holds loads that a load pipe could not finish
 and that wait for an event inside the LSU, and it runs them again when the
 event has happened. It also merges the core's flush with the LSU's own
-violation flush and sends one kill per thread to every queue and pipe stage.
+violation flush and sends one kill per thread to the pipes, the
+disambiguation unit and the dependence predictor.
 
 The queue has ``LK_RPL_ENTRIES`` (16) entries of flops. Every entry is
 written, woken, killed and checked in parallel, and the oldest ready load of
@@ -260,9 +261,11 @@ thread, the kill takes the older of the two ROB ids. A core flush of one
 thread and a violation of the other kill both threads in that cycle, each
 with its own ROB id.
 
-``kill_valid[t]`` and ``kill_rob[t]`` go to every queue and pipe stage. An
-op of thread ``t`` with ROB id ``r`` is killed when
-``(r - kill_rob[t]) mod 256 < 128``. In the same cycle the unit clears every
+``kill_valid[t]`` and ``kill_rob[t]`` go to the pipes, the disambiguation
+unit and the dependence predictor. An op of thread ``t`` with ROB id ``r`` is
+killed when ``(r - kill_rob[t]) mod 256 < 128``. The LQ and the SQ take the
+core flush and the violation apart and compare each op with both, which
+kills the same ops without waiting for the compare of the two ids. In the same cycle the unit clears every
 matching replay entry and re-issue register, and drops a matching insert.
 Nothing of the other thread changes.
 

@@ -155,11 +155,15 @@ cycle at the earliest, after the stage 3 of any load that saw it in r+1.
 Flush
 -----
 
-The flush controller sends one kill per thread (``kill_valid[t]``,
-``kill_rob[t]``), and both threads can be killed in one cycle, each from its
-own ROB id. A kill of thread ``t`` removes, in the cycle it is seen, every
-valid uncommitted entry of that thread whose ROB id is at or after
-``kill_rob[t]``, which is ``(rob - kill_rob[t]) mod 256 < 128``. Committed
+A kill comes from two sources. The core flush arrives per thread on
+``kill_valid[t]`` with ``kill_rob[t]``, and the LSU's own violation on
+``viol_kill[t]`` with ``viol_rob``. Both threads can be killed in one cycle,
+and one thread can be killed by both sources at once, in which case the
+older id decides. A kill of thread ``t`` removes, in the cycle it is seen,
+every valid uncommitted entry of that thread whose ROB id is at or after
+either id of the thread, where at or after ``k`` means
+``(rob - k) mod 256 < 128``. Each entry compares its id with both, so the
+SQ never waits for the flush controller to merge them. Committed
 entries are never killed, whatever their ROB id, because a committed store
 can wait in the SQ while the core reuses its id. The killed entries are the
 youngest of the thread's ring, so its tail moves back by their number. The
@@ -342,7 +346,12 @@ thread 0 in the low bits and per-entry vectors entry 0 in bit 0. ``N`` is
    * - ``kill_valid``, ``kill_rob``
      - 2, 2 x 8
      - in
-     - kill of each thread from this ROB id on (flush controller)
+     - core flush of each thread from this ROB id on
+     - c
+   * - ``viol_kill``, ``viol_rob``
+     - 2, 8
+     - in
+     - violation of the thread from this ROB id on (disambiguation)
      - c
    * - ``sq_free``
      - N
@@ -435,12 +444,15 @@ the release fields, by up to 313 ps (76,000 cells, 16,000 registers). In
 the block that ready is a store buffer register and the fields end in store
 buffer registers, so the route is a full cycle there.
 
-In the synthesis of the whole block the kill arrives at about 1.9 ns. Before
-the changes above, the allocation kill reached the ring heads, the entries'
-state and the age matrix up to 189 ps late, the re-issue grant 10 ps late,
-and the high VA bits every entry's VA 17 ps late. With them, no end point in
-the SQ, and no path that starts in it, is among the 500 worst of the latest
-run, which reach up to 137 ps of slack.
+In the synthesis of the whole block the merged kill arrived at about
+1.9 ns. Before the changes above, the allocation kill reached the ring
+heads, the entries' state and the age matrix up to 189 ps late, and the
+high VA bits every entry's VA 17 ps late. With them, the re-issue grant
+still took the merged kill into the entries' re-issue and address state up
+to 131 ps late. Since the SQ compares its ops with the core flush and the
+violation apart, the only SQ end points among the 500 worst of the latest
+``make synth`` are the page number register behind the AGU's address add
+(25 ps to spare), and the list reaches 207 ps of slack.
 
 Files
 -----

@@ -507,6 +507,8 @@ module lk_lsu #(
   wire [T*CREDIT_W-1:0] rpl_credit;
   wire [T-1:0] rpl_kill_valid;
   wire [T*LK_ROB_W-1:0] rpl_kill_rob;
+  wire [T-1:0] core_kill;
+  wire [T-1:0] viol_kill;
 
   // STORE BUFFER WIRES
   wire [T-1:0] sq_rel_ready;  // per thread, room for one entry
@@ -646,6 +648,17 @@ module lk_lsu #(
       assign alloc_thr_active[thread] =
           (alloc_lq_count[thread*LK_LQ_CNT_W+:LK_LQ_CNT_W] != {LK_LQ_CNT_W{1'b0}})
           || (alloc_sq_count[thread*LK_SQ_CNT_W+:LK_SQ_CNT_W] != {LK_SQ_CNT_W{1'b0}});
+    end
+  endgenerate
+
+  // KILL SOURCES OF THE QUEUES
+  // The LQ and the SQ take the core flush and the violation apart and compare each op with
+  // both, because the merged kill of the flush controller waits on a compare of the two ids and
+  // leaves too little of the cycle for the fan-out into both queues.
+  generate
+    for (thread = 0; thread < T; thread = thread + 1) begin : g_kill
+      assign core_kill[thread] = flush_valid && flush_thread == thread;
+      assign viol_kill[thread] = dis_viol_valid && dis_viol_thread == thread;
     end
   endgenerate
 
@@ -955,8 +968,10 @@ module lk_lsu #(
       .cmt_thread       (cmt_thread),
       .cmt_rob          (cmt_rob),
       .cmt_kind         (cmt_kind),
-      .kill_valid       (rpl_kill_valid),
-      .kill_rob         (rpl_kill_rob),
+      .kill_valid       (core_kill),
+      .kill_rob         ({T{flush_rob}}),
+      .viol_kill        (viol_kill),
+      .viol_rob         (dis_viol_rob),
       .flt_walk_ready   (flt_walk_ready),
       .rm_valid         (lq_rm_valid),
       .rm_thread        (lq_rm_thread),
@@ -1052,8 +1067,10 @@ module lk_lsu #(
       .sq_rel_word1        (sq_rel_word1),
       .sq_rel_mask1        (sq_rel_mask1),
       .sq_rel_data         (sq_rel_data),
-      .kill_valid          (rpl_kill_valid),
-      .kill_rob            (rpl_kill_rob),
+      .kill_valid          (core_kill),
+      .kill_rob            ({T{flush_rob}}),
+      .viol_kill           (viol_kill),
+      .viol_rob            (dis_viol_rob),
       .sq_free             (sq_free),
       .sb_drain_valid      (sb_drain_valid),
       .sb_drain_thread     (sb_drain_thread),

@@ -27,6 +27,8 @@ module lk_lq_chk #(
     cmt_kind,
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
     lsnap_valid,
     lsnap_thread,
     lsnap_pipe_valid,
@@ -97,6 +99,8 @@ module lk_lq_chk #(
   input logic [11:0] cmt_kind;
   input logic [1:0] kill_valid;
   input logic [15:0] kill_rob;
+  input logic [1:0] viol_kill;
+  input logic [7:0] viol_rob;
   input logic [LK_PROBE_QUEUE-1:0] lsnap_valid;
   input logic [LK_PROBE_QUEUE-1:0] lsnap_thread;
   input logic [3:0] lsnap_pipe_valid;
@@ -139,6 +143,14 @@ module lk_lq_chk #(
     logic [7:0] distance;
     distance  = rob - from;
     killed_by = !distance[7];
+  endfunction
+
+  // Core flush or violation of the thread, from the sampled kills
+  function automatic logic killed_in(input logic [1:0] core, input logic [15:0] core_rob,
+                                     input logic [1:0] viol, input logic [7:0] viol_from,
+                                     input logic thread, input logic [7:0] rob);
+    killed_in = (core[thread] && killed_by(rob, core_rob[thread*8+:8])) ||
+        (viol[thread] && killed_by(rob, viol_from));
   endfunction
 
   // SHADOW OF HELD ENTRIES
@@ -186,8 +198,8 @@ module lk_lq_chk #(
     // Each thread's kill covers exactly its own live entries from its ROB id on.
     a_kill_own_thread :
     assert property (@(posedge clk) disable iff (!rst_n)
-      kill_mask[entry] == (entry_live[entry] && kill_valid[entry_thread[entry]] &&
-                           killed_by(entry_rob[entry*8+:8], kill_rob[entry_thread[entry]*8+:8])));
+      kill_mask[entry] == (entry_live[entry] && killed_in(kill_valid, kill_rob, viol_kill, viol_rob,
+                                                          entry_thread[entry], entry_rob[entry*8+:8])));
 
     a_pop_live :
     assert property (@(posedge clk) disable iff (!rst_n)
@@ -196,7 +208,8 @@ module lk_lq_chk #(
     // An entry whose thread has no kill keeps its state, whatever the other thread's kill does.
     a_other_thread_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      kill_valid != 2'b00 && !kill_valid[entry_thread[entry]] && entry_live[entry] &&
+      (kill_valid | viol_kill) != 2'b00 && !kill_valid[entry_thread[entry]] &&
+      !viol_kill[entry_thread[entry]] && entry_live[entry] &&
       !pop_mask[entry] |=> entry_live[entry] && $stable(entry_rob[entry*8+:8]) &&
       $stable(entry_thread[entry]));
   end
@@ -232,8 +245,8 @@ module lk_lq_chk #(
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
     a_lane_kill :
     assert property (@(posedge clk) disable iff (!rst_n)
-      alloc_kill[lane] == (alloc_lq_we[lane] && kill_valid[alloc_thread[lane]] &&
-                           killed_by(alloc_rob[lane*8+:8], kill_rob[alloc_thread[lane]*8+:8])));
+      alloc_kill[lane] == (alloc_lq_we[lane] && killed_in(kill_valid, kill_rob, viol_kill, viol_rob,
+                                                          alloc_thread[lane], alloc_rob[lane*8+:8])));
   end
 
   // COMMIT NAMES THE HEAD

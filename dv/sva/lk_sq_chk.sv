@@ -19,6 +19,7 @@ module lk_sq_chk #(
     input logic sta_s2_valid,
     input logic [$clog2(SQ_ENTRIES)-1:0] sta_s2_sq,
     input logic [1:0] kill_valid,
+    input logic [1:0] viol_kill,
     input logic alloc_do,
     input logic alloc_lane_thread,
     input logic sq_rei_valid,
@@ -226,7 +227,8 @@ module lk_sq_chk #(
   // FLUSH
   for (genvar entry = 0; entry < N; entry++) begin : g_flush
     assert property (@(posedge clk) disable iff (!rst_n)
-        kill[entry] |-> kill_valid[sq_fwd_thread[entry]] && !committed[entry]);
+        kill[entry] |-> (kill_valid[sq_fwd_thread[entry]] || viol_kill[sq_fwd_thread[entry]]) &&
+        !committed[entry]);
   end
 
   // An alloc lane of a killed thread is younger than the kill, so it never pushes.

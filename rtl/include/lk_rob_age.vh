@@ -25,3 +25,19 @@ function lk_rob_at_or_after;
     lk_rob_at_or_after = !distance[LK_ROB_W-1];
   end
 endfunction
+
+// KILLED
+// The core flush and the violation of one cycle each take their thread's ops at or after their
+// own id. Units compare against both instead of a merged id, which keeps the compare of the two
+// ids off the kill paths.
+function lk_rob_killed;
+  input [LK_ROB_W-1:0] rob;
+  input flush_hit;
+  input [LK_ROB_W-1:0] flush_from;
+  input viol_hit;
+  input [LK_ROB_W-1:0] viol_from;
+  begin
+    lk_rob_killed = (flush_hit && lk_rob_at_or_after(rob, flush_from)) ||
+        (viol_hit && lk_rob_at_or_after(rob, viol_from));
+  end
+endfunction

@@ -82,6 +82,8 @@ module lk_lq #(
 
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
 
     flt_walk_ready,
     rm_valid,
@@ -223,8 +225,10 @@ module lk_lq #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
 
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
 
   // FILTER REMOVAL AND FREES
   input wire flt_walk_ready;
@@ -409,6 +413,8 @@ module lk_lq #(
       .alloc_sq_we      (alloc_sq_we),
       .kill_valid       (kill_valid),
       .kill_rob         (kill_rob),
+      .viol_kill        (viol_kill),
+      .viol_rob         (viol_rob),
       .ord_valid        (ord_valid),
       .ord_thread       (ord_thread),
       .ord_rob          (ord_rob),
@@ -490,6 +496,8 @@ module lk_lq #(
       .cmt_kind      (cmt_kind),
       .kill_valid    (kill_valid),
       .kill_rob      (kill_rob),
+      .viol_kill     (viol_kill),
+      .viol_rob      (viol_rob),
       .flt_walk_ready(flt_walk_ready),
       .alloc_we      (alloc_lq_we),
       .alloc_thread  (alloc_thread),
@@ -540,6 +548,8 @@ module lk_lq #(
       .kill_mask   (kill_mask),
       .kill_valid  (kill_valid),
       .kill_rob    (kill_rob),
+      .viol_kill   (viol_kill),
+      .viol_rob    (viol_rob),
       .take_mask   (take_mask),
       .rei_valid   (rei_valid),
       .rei_ready   (rei_ready),

@@ -20,6 +20,8 @@ module lk_lq_entries #(
 
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
     ord_valid,
     ord_thread,
     ord_rob,
@@ -125,8 +127,10 @@ module lk_lq_entries #(
   input wire [L*LK_PC_W-1:0] alloc_pc;
   input wire [L-1:0] alloc_sq_we;
 
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
   input wire ord_valid;
   input wire [LK_TID_W-1:0] ord_thread;
   input wire [LK_ROB_W-1:0] ord_rob;
@@ -229,9 +233,13 @@ module lk_lq_entries #(
       for (push_thread = 0; push_thread < LK_THREADS; push_thread = push_thread + 1) begin
         if (lane_orders[push_lane] &&
             alloc_thread[push_lane*LK_TID_W+:LK_TID_W] == push_thread[LK_TID_W-1:0] &&
-            !(kill_valid[push_thread] && lk_rob_at_or_after(
-                alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W], kill_rob[push_thread*LK_ROB_W+:LK_ROB_W]
-            ))) begin
+            !lk_rob_killed(
+                alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W],
+                kill_valid[push_thread],
+                kill_rob[push_thread*LK_ROB_W+:LK_ROB_W],
+                viol_kill[push_thread],
+                viol_rob
+            )) begin
           order_push[push_thread] = 1'b1;
           order_push_rob[push_thread*LK_ROB_W+:LK_ROB_W] = alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W];
         end
@@ -284,8 +292,13 @@ module lk_lq_entries #(
           if (slot[ORDER_IW-1:0] >= head_q)
             wrapped = {1'b0, slot[ORDER_CW-1:0]} - {{(ORDER_CW + 1 - ORDER_IW) {1'b0}}, head_q};
           slot_offset[slot*ORDER_CW+:ORDER_CW] = wrapped[ORDER_CW-1:0];
-          slot_killed[slot] = kill_valid[order_thread] && wrapped[ORDER_CW-1:0] < count_q &&
-              lk_rob_at_or_after(op_rob_q[slot], kill_rob[order_thread*LK_ROB_W+:LK_ROB_W]);
+          slot_killed[slot] = wrapped[ORDER_CW-1:0] < count_q && lk_rob_killed(
+            op_rob_q[slot],
+            kill_valid[order_thread],
+            kill_rob[order_thread*LK_ROB_W+:LK_ROB_W],
+            viol_kill[order_thread],
+            viol_rob
+          );
         end
         // The pop is taken off every slot's offset before the kill picks one, so no subtract
         // follows the kill.

@@ -19,6 +19,8 @@ module lk_lq_reissue #(
     kill_mask,
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
     take_mask,
 
     rei_valid,
@@ -59,8 +61,10 @@ module lk_lq_reissue #(
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [N-1:0] kill_mask;
   /* verilator lint_on UNUSEDSIGNAL */
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
   output wire [N-1:0] take_mask;
 
   output reg rei_valid;
@@ -108,8 +112,13 @@ module lk_lq_reissue #(
   integer entry;
 
   always @(*) begin
-    held_killed = kill_valid[rei_thread] &&
-        lk_rob_at_or_after(rei_rob, kill_rob[rei_thread*LK_ROB_W+:LK_ROB_W]);
+    held_killed = lk_rob_killed(
+      rei_rob,
+      kill_valid[rei_thread],
+      kill_rob[rei_thread*LK_ROB_W+:LK_ROB_W],
+      viol_kill[rei_thread],
+      viol_rob
+    );
     pick_thread = {LK_TID_W{1'b0}};
     pick_epoch = 1'b0;
     pick_rob = {LK_ROB_W{1'b0}};
@@ -128,8 +137,13 @@ module lk_lq_reissue #(
         pick_split = pick_split | entry_split[entry];
       end
     end
-    pick_killed = kill_valid[pick_thread] &&
-        lk_rob_at_or_after(pick_rob, kill_rob[pick_thread*LK_ROB_W+:LK_ROB_W]);
+    pick_killed = lk_rob_killed(
+      pick_rob,
+      kill_valid[pick_thread],
+      kill_rob[pick_thread*LK_ROB_W+:LK_ROB_W],
+      viol_kill[pick_thread],
+      viol_rob
+    );
   end
 
   always @(posedge clk or negedge rst_n) begin

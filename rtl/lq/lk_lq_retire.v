@@ -12,6 +12,8 @@ module lk_lq_retire #(
     cmt_kind,
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
     flt_walk_ready,
 
     alloc_we,
@@ -68,8 +70,10 @@ module lk_lq_retire #(
   input wire [LK_CMT_LANES-1:0] cmt_valid;
   input wire [LK_CMT_LANES*LK_TID_W-1:0] cmt_thread;
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
   input wire flt_walk_ready;
 
   input wire [L-1:0] alloc_we;
@@ -118,14 +122,24 @@ module lk_lq_retire #(
     alloc_kill = {L{1'b0}};
     for (t = 0; t < LK_THREADS; t = t + 1) begin
       for (entry = 0; entry < N; entry = entry + 1) begin
-        thread_kill[t*N+entry] = kill_valid[t] && entry_live[entry] &&
-            entry_thread[entry] == t[LK_TID_W-1:0] &&
-            lk_rob_at_or_after(entry_rob[entry*LK_ROB_W+:LK_ROB_W], kill_rob[t*LK_ROB_W+:LK_ROB_W]);
+        thread_kill[t*N+entry] = entry_live[entry] && entry_thread[entry] == t[LK_TID_W-1:0] &&
+            lk_rob_killed(
+          entry_rob[entry*LK_ROB_W+:LK_ROB_W],
+          kill_valid[t],
+          kill_rob[t*LK_ROB_W+:LK_ROB_W],
+          viol_kill[t],
+          viol_rob
+        );
       end
       for (lane = 0; lane < L; lane = lane + 1) begin
-        lane_kill[t*L+lane] = kill_valid[t] && alloc_we[lane] &&
-            alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] &&
-            lk_rob_at_or_after(alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_rob[t*LK_ROB_W+:LK_ROB_W]);
+        lane_kill[t*L+lane] = alloc_we[lane] &&
+            alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] && lk_rob_killed(
+          alloc_rob[lane*LK_ROB_W+:LK_ROB_W],
+          kill_valid[t],
+          kill_rob[t*LK_ROB_W+:LK_ROB_W],
+          viol_kill[t],
+          viol_rob
+        );
       end
       kill_mask  = kill_mask | thread_kill[t*N+:N];
       alloc_kill = alloc_kill | lane_kill[t*L+:L];

@@ -68,6 +68,8 @@ module lk_sq #(
 
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
     sq_free,
 
     sb_drain_valid,
@@ -179,8 +181,10 @@ module lk_sq #(
   output wire [LK_XLEN-1:0] sq_rel_data;
 
   // FLUSH AND FREE
-  input wire [LK_THREADS-1:0] kill_valid;  // per thread, from the flush controller
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
   output reg [N-1:0] sq_free;
 
   // EVENTS
@@ -293,8 +297,13 @@ module lk_sq #(
     for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
       lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
       alloc_lane_we[lane] = alloc_valid[lane] && alloc_sq_we[lane];
-      alloc_lane_killed[lane] = kill_valid[lane_thread] && lk_rob_at_or_after(
-          alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_rob[lane_thread*LK_ROB_W+:LK_ROB_W]);
+      alloc_lane_killed[lane] = lk_rob_killed(
+        alloc_rob[lane*LK_ROB_W+:LK_ROB_W],
+        kill_valid[lane_thread],
+        kill_rob[lane_thread*LK_ROB_W+:LK_ROB_W],
+        viol_kill[lane_thread],
+        viol_rob
+      );
       alloc_any = alloc_any | alloc_lane_we[lane];
       alloc_killed = alloc_killed | (alloc_lane_we[lane] & alloc_lane_killed[lane]);
       alloc_index = alloc_index | ({IW{alloc_lane_we[lane]}} & alloc_sq[lane*IW+:IW]);
@@ -347,9 +356,12 @@ module lk_sq #(
 
   generate
     for (index = 0; index < N; index = index + 1) begin : g_kill
-      assign kill[index] = kill_valid[thread[index]] && valid[index] && !committed[index] &&
-          lk_rob_at_or_after(
-          rob[index], kill_rob[thread[index]*LK_ROB_W+:LK_ROB_W]
+      assign kill[index] = valid[index] && !committed[index] && lk_rob_killed(
+          rob[index],
+          kill_valid[thread[index]],
+          kill_rob[thread[index]*LK_ROB_W+:LK_ROB_W],
+          viol_kill[thread[index]],
+          viol_rob
       );
     end
   endgenerate
@@ -366,7 +378,7 @@ module lk_sq #(
       kill_valid_q <= {LK_THREADS{1'b0}};
     end else begin
       kill_q       <= kill;
-      kill_valid_q <= kill_valid;
+      kill_valid_q <= kill_valid | viol_kill;
     end
   end
 
@@ -511,6 +523,8 @@ module lk_sq #(
       .entry_size   (entry_size),
       .kill_valid   (kill_valid),
       .kill_rob     (kill_rob),
+      .viol_kill    (viol_kill),
+      .viol_rob     (viol_rob),
       .rei_load     (rei_load),
       .rei_grant    (rei_grant),
       .rei_killed   (rei_killed),

@@ -18,6 +18,8 @@ module lk_sq_reissue #(
     entry_size,
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
 
     rei_load,
     rei_grant,
@@ -53,8 +55,10 @@ module lk_sq_reissue #(
   input wire [N*LK_ROB_W-1:0] entry_rob;
   input wire [N*LK_VA_W-1:0] entry_va;
   input wire [N*LK_SIZE_W-1:0] entry_size;
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
 
   // PICK
   output wire rei_load;
@@ -158,8 +162,13 @@ module lk_sq_reissue #(
 
   always @(*) begin
     for (pick = 0; pick < LK_THREADS; pick = pick + 1) begin
-      pick_live[pick] = (|pick_hot[pick]) && !(kill_valid[pick] && !pick_committed[pick] &&
-          lk_rob_at_or_after(pick_rob[pick], kill_rob[pick*LK_ROB_W+:LK_ROB_W]));
+      pick_live[pick] = (|pick_hot[pick]) && !(!pick_committed[pick] && lk_rob_killed(
+        pick_rob[pick],
+        kill_valid[pick],
+        kill_rob[pick*LK_ROB_W+:LK_ROB_W],
+        viol_kill[pick],
+        viol_rob
+      ));
     end
   end
 
@@ -171,8 +180,12 @@ module lk_sq_reissue #(
   assign rei_grant = live0 && !take1 ? pick_hot[0] : (take1 ? pick_hot[1] : {N{1'b0}});
 
   // RE-ISSUE REGISTER
-  assign rei_killed = kill_valid[sq_rei_thread] && lk_rob_at_or_after(
-      rei_rob_q, kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W]
+  assign rei_killed = lk_rob_killed(
+      rei_rob_q,
+      kill_valid[sq_rei_thread],
+      kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W],
+      viol_kill[sq_rei_thread],
+      viol_rob
   );
   assign rei_load = (live0 || live1) && (!sq_rei_valid || sq_rei_ready || rei_killed);
 

@@ -73,6 +73,10 @@ module tb;
   logic [11:0] cmt_kind;
   logic [1:0] kill_valid;
   logic [15:0] kill_rob;
+  logic [1:0] port_kill_valid;
+  logic [15:0] port_kill_rob;
+  logic [1:0] port_viol_kill;
+  logic [7:0] port_viol_rob;
   logic flt_walk_ready;
   wire [4:0] rm_valid, rm_thread;
   wire [9:0] rm_flt_valid;
@@ -98,6 +102,17 @@ module tb;
   wire [IW-1:0] lcam_lq;
   wire [7:0] lcam_ld_rob;
   wire [47:0] lcam_ld_pc;
+
+  // The bench's kill of each thread reaches the queue over both kill sources.
+  kill_split u_kill_split (
+      .clk       (clk),
+      .kill_valid(kill_valid),
+      .kill_rob  (kill_rob),
+      .core_valid(port_kill_valid),
+      .core_rob  (port_kill_rob),
+      .viol_kill (port_viol_kill),
+      .viol_rob  (port_viol_rob)
+  );
 
   lk_lq #(
       .LQ_ENTRIES  (LQ_ENTRIES),
@@ -170,8 +185,10 @@ module tb;
       .cmt_thread(cmt_thread),
       .cmt_rob(cmt_rob),
       .cmt_kind(cmt_kind),
-      .kill_valid(kill_valid),
-      .kill_rob(kill_rob),
+      .kill_valid(port_kill_valid),
+      .kill_rob(port_kill_rob),
+      .viol_kill(port_viol_kill),
+      .viol_rob(port_viol_rob),
       .flt_walk_ready(flt_walk_ready),
       .rm_valid(rm_valid),
       .rm_thread(rm_thread),

@@ -76,6 +76,10 @@ module tb;
   wire [63:0] sq_rel_data;
   logic [1:0] kill_valid;
   logic [15:0] kill_rob;
+  logic [1:0] port_kill_valid;
+  logic [15:0] port_kill_rob;
+  logic [1:0] port_viol_kill;
+  logic [7:0] port_viol_rob;
   wire [N-1:0] sq_free;
   logic sb_drain_valid;
   logic sb_drain_thread;
@@ -101,6 +105,17 @@ module tb;
   wire [N-1:0] sq_fwd_datav;
   wire [N*64-1:0] sq_fwd_data;
   wire [N*N-1:0] sq_fwd_younger;
+
+  // The bench's kill of each thread reaches the queue over both kill sources.
+  kill_split u_kill_split (
+      .clk       (clk),
+      .kill_valid(kill_valid),
+      .kill_rob  (kill_rob),
+      .core_valid(port_kill_valid),
+      .core_rob  (port_kill_rob),
+      .viol_kill (port_viol_kill),
+      .viol_rob  (port_viol_rob)
+  );
 
   lk_sq #(
       .LQ_ENTRIES  (LQ_ENTRIES),
@@ -163,8 +178,10 @@ module tb;
       .sq_rel_word1        (sq_rel_word1),
       .sq_rel_mask1        (sq_rel_mask1),
       .sq_rel_data         (sq_rel_data),
-      .kill_valid          (kill_valid),
-      .kill_rob            (kill_rob),
+      .kill_valid          (port_kill_valid),
+      .kill_rob            (port_kill_rob),
+      .viol_kill           (port_viol_kill),
+      .viol_rob            (port_viol_rob),
       .sq_free             (sq_free),
       .sb_drain_valid      (sb_drain_valid),
       .sb_drain_thread     (sb_drain_thread),
