@@ -28,11 +28,21 @@ the run. A listed test that passes is reported so that its row can be removed.
        buffer release and TLB victim paths were shortened. That change took
        those paths from -88, -221 and -44 ps to -11, +389 and +247 ps, and
        equivalence runs found it logically unchanged.
-       The remaining paths outside the L1 run from the probe queue's search
-       slot into the LQ's line CAM outputs (about -166 ps), from
-       ``flt_walk_ready`` into the LQ removal walk (about -122 ps), and from
-       ``reg_write`` into the register read data (about -50 ps). The merged
-       flush kill drives fan-outs of 136 and 146 before any unit sees it.
+       The path from ``reg_write`` into the register read data (about
+       -50 ps) was the other one outside the L1. The LQ and the SQ now
+       compare each op with the core flush and the violation apart, the
+       line search takes its slot one-hot and its line from probe queue
+       registers, and the LQ removal walk applies ``flt_walk_ready`` last.
+       Before that, ``make synth`` put the flush kill 144 ps short into the
+       LQ ordering list tails and 131 ps short into the SQ entries, the
+       search slot 77 ps short into the line CAM results, and
+       ``flt_walk_ready`` 47 ps short into the removal lanes. After it,
+       ``make synth`` gives worst slack -14.1 ps and total negative slack
+       -54.0 ps, with the L1 RTL unchanged. The only failing end points are
+       the AGU's stage 2 VA registers behind the store and load address
+       adds, and no LQ, SQ, probe queue, L1 or register end point fails. The
+       nearest end points of these units are the SQ page number register
+       behind the same add (+24.7 ps) and the replay credits (+55.9 ps).
        Three rounds of fixes have been made (allocation picks, TLB victim,
        SQ flush; replay credits, violation select, counters; filter mode,
        LQ park and wake, SQ allocation, AGU add, readies, release counts).
