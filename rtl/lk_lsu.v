@@ -507,6 +507,8 @@ module lk_lsu #(
   wire [T*CREDIT_W-1:0] rpl_credit;
   wire [T-1:0] rpl_kill_valid;
   wire [T*LK_ROB_W-1:0] rpl_kill_rob;
+  wire [T-1:0] core_kill;
+  wire [T-1:0] viol_kill;
 
   // STORE BUFFER WIRES
   wire [T-1:0] sq_rel_ready;  // per thread, room for one entry
@@ -613,9 +615,9 @@ module lk_lsu #(
   wire [LK_PROBE_QUEUE*LK_TID_W-1:0] lsnap_thread;
   wire lcam_valid;
   wire [SLOT_W-1:0] lcam_slot;
+  wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   wire [LK_LINE_W-1:0] lcam_line;
   wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
-  wire [T-1:0] dis_probe_pending;
   wire [T*LK_PROBE_QUEUE-1:0] dis_probe_busy;
   wire dis_viol_valid;
   wire [LK_TID_W-1:0] dis_viol_thread;
@@ -634,7 +636,7 @@ module lk_lsu #(
   wire unused_outputs = ^{
     tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
     lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob,
-    dis_probe_pending
+    lcam_slot
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -646,6 +648,17 @@ module lk_lsu #(
       assign alloc_thr_active[thread] =
           (alloc_lq_count[thread*LK_LQ_CNT_W+:LK_LQ_CNT_W] != {LK_LQ_CNT_W{1'b0}})
           || (alloc_sq_count[thread*LK_SQ_CNT_W+:LK_SQ_CNT_W] != {LK_SQ_CNT_W{1'b0}});
+    end
+  endgenerate
+
+  // KILL SOURCES OF THE QUEUES
+  // The LQ and the SQ take the core flush and the violation apart and compare each op with
+  // both, because the merged kill of the flush controller waits on a compare of the two ids and
+  // leaves too little of the cycle for the fan-out into both queues.
+  generate
+    for (thread = 0; thread < T; thread = thread + 1) begin : g_kill
+      assign core_kill[thread] = flush_valid && flush_thread == thread;
+      assign viol_kill[thread] = dis_viol_valid && dis_viol_thread == thread;
     end
   endgenerate
 
@@ -955,8 +968,10 @@ module lk_lsu #(
       .cmt_thread       (cmt_thread),
       .cmt_rob          (cmt_rob),
       .cmt_kind         (cmt_kind),
-      .kill_valid       (rpl_kill_valid),
-      .kill_rob         (rpl_kill_rob),
+      .kill_valid       (core_kill),
+      .kill_rob         ({T{flush_rob}}),
+      .viol_kill        (viol_kill),
+      .viol_rob         (dis_viol_rob),
       .flt_walk_ready   (flt_walk_ready),
       .rm_valid         (lq_rm_valid),
       .rm_thread        (lq_rm_thread),
@@ -981,7 +996,7 @@ module lk_lsu #(
       .lsnap_pipe_lq    (agu_snap_lq),
       .lsnap_pipe_half  (agu_snap_half),
       .lcam_valid       (lcam_valid),
-      .lcam_slot        (lcam_slot),
+      .lcam_hot         (lcam_hot),
       .lcam_line        (lcam_line),
       .lcam_hit         (lq_lcam_hit),
       .lcam_thread      (lq_lcam_thread),
@@ -1052,8 +1067,10 @@ module lk_lsu #(
       .sq_rel_word1        (sq_rel_word1),
       .sq_rel_mask1        (sq_rel_mask1),
       .sq_rel_data         (sq_rel_data),
-      .kill_valid          (rpl_kill_valid),
-      .kill_rob            (rpl_kill_rob),
+      .kill_valid          (core_kill),
+      .kill_rob            ({T{flush_rob}}),
+      .viol_kill           (viol_kill),
+      .viol_rob            (dis_viol_rob),
       .sq_free             (sq_free),
       .sb_drain_valid      (sb_drain_valid),
       .sb_drain_thread     (sb_drain_thread),
@@ -1193,11 +1210,11 @@ module lk_lsu #(
       .lsnap_thread       (lsnap_thread),
       .lcam_valid         (lcam_valid),
       .lcam_slot          (lcam_slot),
+      .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .lcam_hit           (lq_lcam_hit),
       .lcam_ld_rob        (lq_lcam_ld_rob),
       .lcam_ld_pc         (lq_lcam_ld_pc),
-      .dis_probe_pending  (dis_probe_pending),
       .dis_probe_busy     (dis_probe_busy),
       .dis_probe_done     (dis_probe_done),
       .kill_valid         (rpl_kill_valid),

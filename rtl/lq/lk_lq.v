@@ -82,6 +82,8 @@ module lk_lq #(
 
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
 
     flt_walk_ready,
     rm_valid,
@@ -109,7 +111,7 @@ module lk_lq #(
     lsnap_pipe_lq,
     lsnap_pipe_half,
     lcam_valid,
-    lcam_slot,
+    lcam_hot,
     lcam_line,
     lcam_hit,
     lcam_thread,
@@ -134,7 +136,6 @@ module lk_lq #(
   localparam L = LK_ALLOC_LANES;
   localparam P = LK_LD_PIPES;
   localparam RM_LANES = LK_CMT_LOADS_MAX + 2;
-  localparam SNAP_IW = $clog2(LK_PROBE_QUEUE);
   localparam PIPE_LOADS = 2 * LK_LD_PIPES;
 
   input wire clk;
@@ -224,8 +225,10 @@ module lk_lq #(
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
 
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
 
   // FILTER REMOVAL AND FREES
   input wire flt_walk_ready;
@@ -256,7 +259,7 @@ module lk_lq #(
   input wire [PIPE_LOADS*IW-1:0] lsnap_pipe_lq;
   input wire [PIPE_LOADS-1:0] lsnap_pipe_half;
   input wire lcam_valid;
-  input wire [SNAP_IW-1:0] lcam_slot;
+  input wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   input wire [LK_LINE_W-1:0] lcam_line;
   output wire lcam_hit;
   output wire [LK_TID_W-1:0] lcam_thread;
@@ -410,6 +413,8 @@ module lk_lq #(
       .alloc_sq_we      (alloc_sq_we),
       .kill_valid       (kill_valid),
       .kill_rob         (kill_rob),
+      .viol_kill        (viol_kill),
+      .viol_rob         (viol_rob),
       .ord_valid        (ord_valid),
       .ord_thread       (ord_thread),
       .ord_rob          (ord_rob),
@@ -491,6 +496,8 @@ module lk_lq #(
       .cmt_kind      (cmt_kind),
       .kill_valid    (kill_valid),
       .kill_rob      (kill_rob),
+      .viol_kill     (viol_kill),
+      .viol_rob      (viol_rob),
       .flt_walk_ready(flt_walk_ready),
       .alloc_we      (alloc_lq_we),
       .alloc_thread  (alloc_thread),
@@ -541,6 +548,8 @@ module lk_lq #(
       .kill_mask   (kill_mask),
       .kill_valid  (kill_valid),
       .kill_rob    (kill_rob),
+      .viol_kill   (viol_kill),
+      .viol_rob    (viol_rob),
       .take_mask   (take_mask),
       .rei_valid   (rei_valid),
       .rei_ready   (rei_ready),
@@ -602,7 +611,7 @@ module lk_lq #(
       .s4_half         (s4_half),
       .s4_exec         (s4_exec),
       .lcam_valid      (lcam_valid),
-      .lcam_slot       (lcam_slot),
+      .lcam_hot        (lcam_hot),
       .lcam_line       (lcam_line),
       .alloc_hot       (alloc_hot),
       .entry_live      (entry_live),

@@ -12,6 +12,8 @@ module lk_lq_retire #(
     cmt_kind,
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
     flt_walk_ready,
 
     alloc_we,
@@ -68,8 +70,10 @@ module lk_lq_retire #(
   input wire [LK_CMT_LANES-1:0] cmt_valid;
   input wire [LK_CMT_LANES*LK_TID_W-1:0] cmt_thread;
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
   input wire flt_walk_ready;
 
   input wire [L-1:0] alloc_we;
@@ -118,14 +122,24 @@ module lk_lq_retire #(
     alloc_kill = {L{1'b0}};
     for (t = 0; t < LK_THREADS; t = t + 1) begin
       for (entry = 0; entry < N; entry = entry + 1) begin
-        thread_kill[t*N+entry] = kill_valid[t] && entry_live[entry] &&
-            entry_thread[entry] == t[LK_TID_W-1:0] &&
-            lk_rob_at_or_after(entry_rob[entry*LK_ROB_W+:LK_ROB_W], kill_rob[t*LK_ROB_W+:LK_ROB_W]);
+        thread_kill[t*N+entry] = entry_live[entry] && entry_thread[entry] == t[LK_TID_W-1:0] &&
+            lk_rob_killed(
+          entry_rob[entry*LK_ROB_W+:LK_ROB_W],
+          kill_valid[t],
+          kill_rob[t*LK_ROB_W+:LK_ROB_W],
+          viol_kill[t],
+          viol_rob
+        );
       end
       for (lane = 0; lane < L; lane = lane + 1) begin
-        lane_kill[t*L+lane] = kill_valid[t] && alloc_we[lane] &&
-            alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] &&
-            lk_rob_at_or_after(alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_rob[t*LK_ROB_W+:LK_ROB_W]);
+        lane_kill[t*L+lane] = alloc_we[lane] &&
+            alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] && lk_rob_killed(
+          alloc_rob[lane*LK_ROB_W+:LK_ROB_W],
+          kill_valid[t],
+          kill_rob[t*LK_ROB_W+:LK_ROB_W],
+          viol_kill[t],
+          viol_rob
+        );
       end
       kill_mask  = kill_mask | thread_kill[t*N+:N];
       alloc_kill = alloc_kill | lane_kill[t*L+:L];
@@ -214,12 +228,13 @@ module lk_lq_retire #(
   end
 
   // REMOVAL WALK
-  // Two removing entries per cycle, lowest numbers first.
-  wire [N-1:0] walk_pool = flt_walk_ready ? entry_removing : {N{1'b0}};
-  wire [N-1:0] walk_first = walk_pool & (~walk_pool + {{(N - 1) {1'b0}}, 1'b1});
-  wire [N-1:0] walk_rest = walk_pool & ~walk_first;
+  // Two removing entries per cycle, lowest numbers first. The picks come from registers alone,
+  // and the filter's ready gates only the masks and valids at the end, because it reaches every
+  // entry.
+  wire [N-1:0] walk_first = entry_removing & (~entry_removing + {{(N - 1) {1'b0}}, 1'b1});
+  wire [N-1:0] walk_rest = entry_removing & ~walk_first;
   wire [N-1:0] walk_second = walk_rest & (~walk_rest + {{(N - 1) {1'b0}}, 1'b1});
-  assign walk_mask = walk_first | walk_second;
+  assign walk_mask = (walk_first | walk_second) & {N{flt_walk_ready}};
 
   // REMOVAL LANES
   reg [RM_LANES-1:0] rm_valid_d;
@@ -268,14 +283,26 @@ module lk_lq_retire #(
     end
   end
 
+  // Walk lanes without the filter's ready
+  localparam [RM_LANES-1:0] WALK_LANES = {2'b11, {LK_CMT_LOADS_MAX{1'b0}}};
+  wire [  RM_LANES-1:0] lane_open = ~WALK_LANES | {RM_LANES{flt_walk_ready}};
+  wire [RM_LANES*2-1:0] lane_open_flt;
+
+  genvar open_lane;
+  generate
+    for (open_lane = 0; open_lane < RM_LANES; open_lane = open_lane + 1) begin : g_open
+      assign lane_open_flt[open_lane*2+:2] = {2{lane_open[open_lane]}};
+    end
+  endgenerate
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       rm_valid <= {RM_LANES{1'b0}};
       rm_flt_valid <= {RM_LANES * 2{1'b0}};
       lq_free <= {N{1'b0}};
     end else begin
-      rm_valid <= rm_valid_d;
-      rm_flt_valid <= rm_flt_valid_d;
+      rm_valid <= rm_valid_d & lane_open;
+      rm_flt_valid <= rm_flt_valid_d & lane_open_flt;
       lq_free <= pop_mask | walk_mask;
     end
   end
