@@ -488,6 +488,15 @@ and tags made by the port happens at the end of its decision cycle, so the
 next decision sees it. A tag row written in one cycle and read for the next
 request at the same edge is taken from a bypass register.
 
+The MESI states and PLRU tree of the set are read in the tag read cycle and
+registered, so the decision starts from flops. The read includes every
+change made at the end of that cycle (the decision before, an install, an
+UPGRADEACK and the PLRU touches of the loads), with the priority of the
+state writes, so the decision sees the same state as a read in its own
+cycle would. The tag read cycle also registers the set as a one-hot row and
+colour select, and the state write of the decision needs only that select
+and a per-way enable at each line.
+
 Registered outputs
 ------------------
 

@@ -231,6 +231,7 @@ module lk_dc #(
   // STATE FLOPS
   wire [P*ROW_W-1:0] s2_row;
   wire [P*ROW_STATE_W-1:0] ld_states;
+  wire [LK_DC_SET_W-1:0] svc_look_set;
   wire [LK_DC_SET_W-1:0] svc_state_set;
   wire [SET_STATE_W-1:0] svc_states;
   wire [2:0] svc_plru;
@@ -313,11 +314,10 @@ module lk_dc #(
       .rst_n(rst_n),
       .ld_row(s2_row),
       .ld_states(ld_states),
-      .svc_set(svc_state_set),
+      .svc_look_set(svc_look_set),
       .svc_states(svc_states),
       .svc_plru(svc_plru),
       .svc_we(svc_state_we),
-      .svc_wr_set(svc_state_set),
       .svc_wr_way(svc_state_way),
       .svc_wr_state(svc_state_value),
       .fill_we(fill_state_we),
@@ -810,6 +810,7 @@ module lk_dc #(
       .tag_wr_en(tag_wr_en),
       .tag_wr_row(tag_wr_row),
       .tag_wr_data(tag_wr_data),
+      .state_look_set(svc_look_set),
       .state_set(svc_state_set),
       .state_ways(svc_states),
       .state_plru(svc_plru),

@@ -4,11 +4,10 @@ module lk_dc_state (
     rst_n,
     ld_row,
     ld_states,
-    svc_set,
+    svc_look_set,
     svc_states,
     svc_plru,
     svc_we,
-    svc_wr_set,
     svc_wr_way,
     svc_wr_state,
     fill_we,
@@ -37,11 +36,10 @@ module lk_dc_state (
   input wire rst_n;
   input wire [P*ROW_W-1:0] ld_row;
   output reg [P*ROW_STATE_W-1:0] ld_states;
-  input wire [LK_DC_SET_W-1:0] svc_set;
-  output wire [SET_STATE_W-1:0] svc_states;
-  output wire [PLRU_W-1:0] svc_plru;
+  input wire [LK_DC_SET_W-1:0] svc_look_set;  // set of the service lookup in stage 0
+  output reg [SET_STATE_W-1:0] svc_states;
+  output reg [PLRU_W-1:0] svc_plru;
   input wire svc_we;
-  input wire [LK_DC_SET_W-1:0] svc_wr_set;
   input wire [LK_DC_WAY_W-1:0] svc_wr_way;
   input wire [LK_MESI_W-1:0] svc_wr_state;
   input wire fill_we;
@@ -54,6 +52,9 @@ module lk_dc_state (
   input wire [P-1:0] touch_valid;
   input wire [P*LK_DC_SET_W-1:0] touch_set;
   input wire [P*LK_DC_WAY_W-1:0] touch_way;
+
+  localparam ROWS = 1 << ROW_W;
+  localparam COLOURS = LK_DC_SETS / ROWS;
 
   reg [LK_DC_SETS*SET_STATE_W-1:0] mesi_q;
   reg [LK_DC_SETS*PLRU_W-1:0] plru_q;
@@ -75,6 +76,56 @@ module lk_dc_state (
     end
   endfunction
 
+  // Load touches in pipe order, then the install.
+  function [PLRU_W-1:0] plru_update;
+    input [PLRU_W-1:0] tree;
+    input [P-1:0] touch_hit;
+    input [P*LK_DC_WAY_W-1:0] touch_ways;
+    input fill_hit;
+    input [LK_DC_WAY_W-1:0] fill_way;
+    integer index;
+    begin
+      plru_update = tree;
+      for (index = 0; index < P; index = index + 1) begin
+        if (touch_hit[index])
+          plru_update = plru_touch(plru_update, touch_ways[index*LK_DC_WAY_W+:LK_DC_WAY_W]);
+      end
+      if (fill_hit) plru_update = plru_touch(plru_update, fill_way);
+    end
+  endfunction
+
+  // SERVICE SET DECODE
+  // The service set is decoded one cycle early from the stage 0 lookup, so the late stage 1
+  // decision meets only a row, colour and way enable at each line.
+  reg [LK_DC_SET_W-1:0] svc_set_q;
+  reg [ROWS-1:0] svc_row_hot_q;
+  reg [COLOURS-1:0] svc_colour_hot_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_set_q <= {LK_DC_SET_W{1'b0}};
+      svc_row_hot_q <= {{ROWS - 1{1'b0}}, 1'b1};
+      svc_colour_hot_q <= {{COLOURS - 1{1'b0}}, 1'b1};
+    end else begin
+      svc_set_q <= svc_look_set;
+      svc_row_hot_q <= {{ROWS - 1{1'b0}}, 1'b1} << svc_look_set[ROW_W-1:0];
+      svc_colour_hot_q <= {{COLOURS - 1{1'b0}}, 1'b1} << svc_look_set[LK_DC_SET_W-1:ROW_W];
+    end
+  end
+
+  // WAY ENABLES
+  reg [LK_DC_WAYS-1:0] svc_way_we;
+  reg [LK_DC_WAYS-1:0] fill_way_we;
+  reg [LK_DC_WAYS-1:0] upg_way_we;
+
+  always @(*) begin
+    for (way = 0; way < LK_DC_WAYS; way = way + 1) begin
+      svc_way_we[way]  = svc_we && svc_wr_way == way[LK_DC_WAY_W-1:0];
+      fill_way_we[way] = fill_we && fill_wr_way == way[LK_DC_WAY_W-1:0];
+      upg_way_we[way]  = upg_we && upg_wr_way == way[LK_DC_WAY_W-1:0];
+    end
+  end
+
   // STATE WRITES
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -82,11 +133,12 @@ module lk_dc_state (
     end else begin
       for (set = 0; set < LK_DC_SETS; set = set + 1) begin
         for (way = 0; way < LK_DC_WAYS; way = way + 1) begin
-          if (svc_we && svc_wr_set == set[LK_DC_SET_W-1:0] && svc_wr_way == way[LK_DC_WAY_W-1:0]) begin
+          if (svc_way_we[way] && svc_row_hot_q[set[ROW_W-1:0]] &&
+              svc_colour_hot_q[set[LK_DC_SET_W-1:ROW_W]]) begin
             mesi_q[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] <= svc_wr_state;
-          end else if (fill_we && fill_wr_set == set[LK_DC_SET_W-1:0] && fill_wr_way == way[LK_DC_WAY_W-1:0]) begin
+          end else if (fill_way_we[way] && fill_wr_set == set[LK_DC_SET_W-1:0]) begin
             mesi_q[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] <= fill_wr_state;
-          end else if (upg_we && upg_wr_set == set[LK_DC_SET_W-1:0] && upg_wr_way == way[LK_DC_WAY_W-1:0]) begin
+          end else if (upg_way_we[way] && upg_wr_set == set[LK_DC_SET_W-1:0]) begin
             mesi_q[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] <= LK_MESI_M;
           end
         end
@@ -96,19 +148,21 @@ module lk_dc_state (
 
   // PLRU UPDATES
   reg [LK_DC_SETS*PLRU_W-1:0] plru_d;
-  reg [PLRU_W-1:0] tree_next;
+  reg [P-1:0] touch_hit;
 
   always @(*) begin
     for (set = 0; set < LK_DC_SETS; set = set + 1) begin
-      tree_next = plru_q[set*PLRU_W+:PLRU_W];
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin
-        if (touch_valid[pipe] && touch_set[pipe*LK_DC_SET_W+:LK_DC_SET_W] == set[LK_DC_SET_W-1:0]) begin
-          tree_next = plru_touch(tree_next, touch_way[pipe*LK_DC_WAY_W+:LK_DC_WAY_W]);
-        end
+        touch_hit[pipe] = touch_valid[pipe] &&
+            touch_set[pipe*LK_DC_SET_W+:LK_DC_SET_W] == set[LK_DC_SET_W-1:0];
       end
-      if (fill_we && fill_wr_set == set[LK_DC_SET_W-1:0])
-        tree_next = plru_touch(tree_next, fill_wr_way);
-      plru_d[set*PLRU_W+:PLRU_W] = tree_next;
+      plru_d[set*PLRU_W+:PLRU_W] = plru_update(
+        plru_q[set*PLRU_W+:PLRU_W],
+        touch_hit,
+        touch_way,
+        fill_we && fill_wr_set == set[LK_DC_SET_W-1:0],
+        fill_wr_way
+      );
     end
   end
 
@@ -117,7 +171,49 @@ module lk_dc_state (
     else plru_q <= plru_d;
   end
 
-  // READ PORTS
+  // SERVICE READ
+  // The lookup set is read in stage 0 with the writes of the same edge merged in, in the
+  // priority of the write block, so stage 1 starts from flops and sees what a read of the
+  // arrays in stage 1 would give.
+  reg [SET_STATE_W-1:0] look_states;
+  reg [P-1:0] look_touch;
+  reg [PLRU_W-1:0] look_plru;
+
+  always @(*) begin
+    look_states = mesi_q[svc_look_set*SET_STATE_W+:SET_STATE_W];
+    for (way = 0; way < LK_DC_WAYS; way = way + 1) begin
+      if (svc_way_we[way] && svc_set_q == svc_look_set) begin
+        look_states[way*LK_MESI_W+:LK_MESI_W] = svc_wr_state;
+      end else if (fill_way_we[way] && fill_wr_set == svc_look_set) begin
+        look_states[way*LK_MESI_W+:LK_MESI_W] = fill_wr_state;
+      end else if (upg_way_we[way] && upg_wr_set == svc_look_set) begin
+        look_states[way*LK_MESI_W+:LK_MESI_W] = LK_MESI_M;
+      end
+    end
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      look_touch[pipe] = touch_valid[pipe] &&
+          touch_set[pipe*LK_DC_SET_W+:LK_DC_SET_W] == svc_look_set;
+    end
+    look_plru = plru_update(
+      plru_q[svc_look_set*PLRU_W+:PLRU_W],
+      look_touch,
+      touch_way,
+      fill_we && fill_wr_set == svc_look_set,
+      fill_wr_way
+    );
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      svc_states <= {SET_STATE_W{1'b0}};
+      svc_plru   <= {PLRU_W{1'b0}};
+    end else begin
+      svc_states <= look_states;
+      svc_plru   <= look_plru;
+    end
+  end
+
+  // LOAD READ PORTS
   always @(*) begin
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       for (colour = 0; colour < 4; colour = colour + 1) begin
@@ -126,8 +222,5 @@ module lk_dc_state (
       end
     end
   end
-
-  assign svc_states = mesi_q[svc_set*SET_STATE_W+:SET_STATE_W];
-  assign svc_plru   = plru_q[svc_set*PLRU_W+:PLRU_W];
 
 endmodule

@@ -86,6 +86,7 @@ module lk_dc_svc (
     tag_wr_en,
     tag_wr_row,
     tag_wr_data,
+    state_look_set,
     state_set,
     state_ways,
     state_plru,
@@ -218,6 +219,7 @@ module lk_dc_svc (
   output reg tag_wr_en;
   output wire [ROW_W-1:0] tag_wr_row;
   output reg [TAG_ROW_W-1:0] tag_wr_data;
+  output wire [LK_DC_SET_W-1:0] state_look_set;
   output wire [LK_DC_SET_W-1:0] state_set;
   input wire [SET_STATE_W-1:0] state_ways;
   input wire [2:0] state_plru;
@@ -284,8 +286,9 @@ module lk_dc_svc (
     end
   end
 
-  assign tag_rd_en  = pick_kind != KIND_NONE;
+  assign tag_rd_en = pick_kind != KIND_NONE;
   assign tag_rd_row = pick_line[ROW_W-1:0];
+  assign state_look_set = pick_line[LK_DC_SET_W-1:0];
 
   // STAGE 1 REGISTERS
   reg [KIND_W-1:0] kind_q;
