@@ -26,6 +26,12 @@ There is one access per cycle, a read or a write.
 - Accesses offered while the block is in reset are ignored. The first cycle
   after reset takes an access like any later cycle.
 
+The read data is picked by the address alone and registered in every cycle,
+and a separate flop marks the read. ``reg_rdata`` shows the registered value
+in the cycle after a read and its own value of the cycle before otherwise,
+so ``reg_valid`` and ``reg_write`` reach the read data only through that
+flop.
+
 Register map
 ------------
 

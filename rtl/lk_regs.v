@@ -159,8 +159,13 @@ module lk_regs #(
   endgenerate
 
   // READ DATA
+  // The value picked by the address is registered in every cycle, and a separate flop marks a
+  // read, so reg_write reaches the read data only through that flop. After a read the new value
+  // is shown, and otherwise the value shown in the cycle before.
   reg [LK_REG_DATA_W-1:0] read_value;
-  reg [LK_REG_DATA_W-1:0] rdata_q;
+  reg [LK_REG_DATA_W-1:0] value_q;
+  reg [LK_REG_DATA_W-1:0] shown_q;
+  reg read_q;
   integer k;
 
   always @(*) begin
@@ -174,10 +179,17 @@ module lk_regs #(
   end
 
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) rdata_q <= {LK_REG_DATA_W{1'b0}};
-    else if (read_access) rdata_q <= read_value;
+    if (!rst_n) begin
+      value_q <= {LK_REG_DATA_W{1'b0}};
+      shown_q <= {LK_REG_DATA_W{1'b0}};
+      read_q  <= 1'b0;
+    end else begin
+      value_q <= read_value;
+      shown_q <= reg_rdata;
+      read_q  <= read_access;
+    end
   end
 
-  assign reg_rdata = rdata_q;
+  assign reg_rdata = read_q ? value_q : shown_q;
 
 endmodule
