@@ -706,3 +706,10 @@ new registers are the second snoop buffer. The latest path now runs from
 ``thread_active`` through the quota into the MSHR line registers (3 ps on
 the synthesis path report), and the next from ``sb_dc_hold_line`` through
 the victim choice into the MESI flops (26 ps).
+
+In ``make synth`` of the whole block the latest path ran from the service
+port's line register through the MESI read, the decision and the compare of
+the set at every line into the MESI flops (-196.6 ps, 41 levels). With the
+state read and the set decode moved into the tag read cycle (section
+*Service port*), the worst L1 endpoint of the block had 152 ps to spare,
+again a MESI flop fed from the line register.

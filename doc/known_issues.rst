@@ -19,23 +19,24 @@ the run. A listed test that passes is reported so that its row can be removed.
      - ``make synth`` of the whole block at the slow corner, with inputs
        arriving at 40 % of the period and outputs due at 60 %, misses the
        clock. On the latest RTL the synthesis path report gives worst slack
-       -208.4 ps and total negative slack -147,785 ps (the layout estimate of
-       the same netlist meets with 2 ps to spare). Nearly all of it is in the
-       L1, from ``u_dc.u_svc.line_q`` into the writeback buffer's line and set
-       and the line state, where synthesis left one register output driving
-       64 loads without a buffer. The best whole-block figure so far,
-       -149.7 ps and -6,688 ps, came from the RTL before the AGU add, store
-       buffer release and TLB victim paths were shortened. That change took
-       those paths from -88, -221 and -44 ps to -11, +389 and +247 ps, and
-       equivalence runs found it logically unchanged.
-       The remaining paths outside the L1 run from the probe queue's search
-       slot into the LQ's line CAM outputs (about -166 ps), from
-       ``flt_walk_ready`` into the LQ removal walk (about -122 ps), and from
-       ``reg_write`` into the register read data (about -50 ps). The merged
-       flush kill drives fan-outs of 136 and 146 before any unit sees it.
-       Three rounds of fixes have been made (allocation picks, TLB victim,
+       -216.1 ps and total negative slack -46,291 ps (the layout estimate of
+       the same netlist meets with 3 ps to spare). No endpoint of the L1 or
+       the register block is among the 500 worst any more, all of which are
+       below -31 ps. The failing paths run from ``u_dis.flt_walk_ready`` into
+       the LQ removal walk (-216 ps), from ``flush_rob`` into the SQ entries
+       (-177 ps), the MDP's LFST (-111 ps) and the LQ tail (-68 ps), from
+       ``sta_offset`` into the SQ page address (-88 ps) and the AGU
+       (-72 ps), and from the probe queue's search slot into the LQ's line
+       CAM outputs (-78 ps). Whole-block results move by more than 200 ps
+       with small changes anywhere in the block. The same RTL without the
+       register read data change met the clock with 2.2 ps to spare and no
+       negative slack, with the latest path from ``sta_offset`` into the
+       AGU. The merged flush kill drives fan-outs of 136 and 146 before any
+       unit sees it.
+       Four rounds of fixes have been made (allocation picks, TLB victim,
        SQ flush; replay credits, violation select, counters; filter mode,
-       LQ park and wake, SQ allocation, AGU add, readies, release counts).
+       LQ park and wake, SQ allocation, AGU add, readies, release counts;
+       L1 service state read, register read data).
        Nothing is placed or routed.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
