@@ -488,6 +488,15 @@ and tags made by the port happens at the end of its decision cycle, so the
 next decision sees it. A tag row written in one cycle and read for the next
 request at the same edge is taken from a bypass register.
 
+The MESI states and PLRU tree of the set are read in the tag read cycle and
+registered, so the decision starts from flops. The read includes every
+change made at the end of that cycle (the decision before, an install, an
+UPGRADEACK and the PLRU touches of the loads), with the priority of the
+state writes, so the decision sees the same state as a read in its own
+cycle would. The tag read cycle also registers the set as a one-hot row and
+colour select, and the state write of the decision needs only that select
+and a per-way enable at each line.
+
 Registered outputs
 ------------------
 
@@ -697,3 +706,10 @@ new registers are the second snoop buffer. The latest path now runs from
 ``thread_active`` through the quota into the MSHR line registers (3 ps on
 the synthesis path report), and the next from ``sb_dc_hold_line`` through
 the victim choice into the MESI flops (26 ps).
+
+In ``make synth`` of the whole block the latest path ran from the service
+port's line register through the MESI read, the decision and the compare of
+the set at every line into the MESI flops (-196.6 ps, 41 levels). With the
+state read and the set decode moved into the tag read cycle (section
+*Service port*), the worst L1 endpoint of the block had 152 ps to spare,
+again a MESI flop fed from the line register.

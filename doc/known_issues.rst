@@ -14,35 +14,15 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Timing at 320 MHz
      - ``make synth`` of the whole block at the slow corner, with inputs
        arriving at 40 % of the period and outputs due at 60 %, misses the
-       clock. On the latest RTL the synthesis path report gives worst slack
-       -208.4 ps and total negative slack -147,785 ps (the layout estimate of
-       the same netlist meets with 2 ps to spare). Nearly all of it is in the
-       L1, from ``u_dc.u_svc.line_q`` into the writeback buffer's line and set
-       and the line state, where synthesis left one register output driving
-       64 loads without a buffer. The best whole-block figure so far,
-       -149.7 ps and -6,688 ps, came from the RTL before the AGU add, store
-       buffer release and TLB victim paths were shortened. That change took
-       those paths from -88, -221 and -44 ps to -11, +389 and +247 ps, and
-       equivalence runs found it logically unchanged.
-       The path from ``reg_write`` into the register read data (about
-       -50 ps) was the other one outside the L1. The LQ and the SQ now
-       compare each op with the core flush and the violation apart, the
-       line search takes its slot one-hot and its line from probe queue
-       registers, and the LQ removal walk applies ``flt_walk_ready`` last.
-       Before that, ``make synth`` put the flush kill 144 ps short into the
-       LQ ordering list tails and 131 ps short into the SQ entries, the
-       search slot 77 ps short into the line CAM results, and
-       ``flt_walk_ready`` 47 ps short into the removal lanes. After it,
-       ``make synth`` gives worst slack -14.1 ps and total negative slack
-       -54.0 ps, with the L1 RTL unchanged. The only failing end points are
-       the AGU's stage 2 VA registers behind the store and load address
-       adds, and no LQ, SQ, probe queue, L1 or register end point fails. The
-       nearest end points of these units are the SQ page number register
-       behind the same add (+24.7 ps) and the replay credits (+55.9 ps).
-       Three rounds of fixes have been made (allocation picks, TLB victim,
-       SQ flush; replay credits, violation select, counters; filter mode,
-       LQ park and wake, SQ allocation, AGU add, readies, release counts).
-       Nothing is placed or routed.
+       clock. Before the last round of fixes it gave worst slack -196.6 ps and
+       total negative slack -174,155 ps, nearly all from the L1 service
+       port's line register into the MESI flops. The service port now reads
+       its set's state a cycle early, the register read data is picked ahead
+       of the strobes, the LQ and the SQ compare each op with the core flush
+       and the violation apart, the line search slot reaches the LQ one-hot
+       from registers, and the LQ removal walk applies ``flt_walk_ready``
+       last. Results of one netlist to the next swing by up to 200 ps with
+       small RTL changes, so each figure here names the RTL it came from.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
