@@ -167,6 +167,28 @@ mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/status) | $(MUTANT_TABLE) $(MUTANT_UN
 $(BUILD)/mutants/%/status: $(if $(MUTANT_IDS),$(TEST_STATUS)) FORCE
 	@BUILD=$(BUILD) dv/mutants/run.sh $*
 
+# FORMAL
+# Each folder of dv/formal holds one proof, dv/formal/NAME/NAME.sby, run from the repository
+# root into $(BUILD)/formal/NAME. Only a PASS counts. An undecided proof, an error or a
+# time-out fails the target.
+FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*/*.sby))))
+FORMAL_TIMEOUT := 300
+
+.PHONY: formal
+
+formal: $(FORMAL_PROOFS:%=$(BUILD)/formal/%.result)
+	@test -n "$(FORMAL_PROOFS)" || { echo "no dv/formal/*/*.sby found"; exit 1; }; \
+	passed=0; failed=0; \
+	for proof in $(FORMAL_PROOFS); do \
+	  if [ "$$(cat $(BUILD)/formal/$$proof.result 2>/dev/null)" = PASS ]; then passed=$$((passed + 1)); else failed=$$((failed + 1)); fi; \
+	done; \
+	echo "formal: $$passed passed, $$failed failed"; \
+	[ $$failed = 0 ]
+
+# The recipe never fails, so that every proof runs and the summary above decides.
+$(BUILD)/formal/%.result: FORCE
+	@BUILD=$(BUILD) FORMAL_TIMEOUT=$(FORMAL_TIMEOUT) dv/formal/run.sh $* || true
+
 # PROTOCOL MODELS
 MODELS := $(wildcard model/*.m)
 
