@@ -135,7 +135,9 @@ module lk_dis_queue_chk #(
     line_done,
     pend_q,
     wr_seen,
-    dis_probe_done
+    dis_probe_done,
+    writing_q,
+    write_end
 );
 
   localparam Q = 8;
@@ -160,6 +162,8 @@ module lk_dis_queue_chk #(
   input logic [1:0] pend_q;
   input logic wr_seen;
   input logic [Q-1:0] dis_probe_done;
+  input logic [Q-1:0] writing_q;
+  input logic [Q-1:0] write_end;
 
   // EVENT HANDSHAKES
   // An invalidation comes only in the cycle after a ready, and a store
@@ -201,6 +205,29 @@ module lk_dis_queue_chk #(
     a_entry_ends :
     assert property (@(posedge clk) disable iff (!rst_n)
       $rose(valid_q[slot]) |-> ##[1:64] !valid_q[slot]);
+  end
+
+  // PROBE AND WRITE BOUNDS
+  // An arrival is younger than every entry, and the oldest waiting entry probes
+  // in every cycle, so at most seven probes go before it. A write entry waits
+  // for its own report. The L1 writes each of the seven other banks within
+  // nine cycles once it is urgent, twice that while the other queue entry goes
+  // first, and the report comes two cycles after the last bank.
+  localparam PROBE_BOUND = 8;
+  localparam WRITE_BOUND = 7 * 9 * 2 + 2;
+
+  for (genvar slot = 0; slot < Q; slot++) begin : g_bound
+    a_probed_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      write_hot[slot] |-> ##[1:PROBE_BOUND] probe_hot[slot]);
+
+    a_write_reported :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $rose(writing_q[slot]) |-> ##[0:WRITE_BOUND-1] write_end[slot]);
+
+    a_write_held :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      writing_q[slot] && !write_end[slot] |=> writing_q[slot]);
   end
 
 endmodule

@@ -273,6 +273,49 @@ module lk_sb_chk #(
         !(sb_dc_hold_valid == 2'b11 && sb_dc_hold_line[0+:34] == sb_dc_hold_line[34+:34]));
   end
 
+  // WRITE ORDER
+  // A write is outstanding from the cycle the L1 takes it to its done. The
+  // order of entries is kept here from their valid bits, apart from the age
+  // matrix: an entry taken in a cycle is younger than every entry valid before.
+  logic [B-1:0] wr_out_q;
+  logic [B-1:0] valid_prev_q;
+  logic [B-1:0] taken_after_q[B];  // bit f of row e: entry e was taken after entry f
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_out_q <= '0;
+      valid_prev_q <= '0;
+      for (int e = 0; e < B; e++) taken_after_q[e] <= '0;
+    end else begin
+      if (dc_sb_wr_done_valid) wr_out_q[dc_sb_wr_done_entry] <= 1'b0;
+      if (sb_dc_wr_valid && dc_sb_wr_ready) wr_out_q[sb_dc_wr_entry] <= 1'b1;
+      valid_prev_q <= ent_valid;
+      for (int e = 0; e < B; e++) begin
+        if (ent_valid[e] && !valid_prev_q[e]) taken_after_q[e] <= valid_prev_q;
+        else taken_after_q[e] <= taken_after_q[e] & ~(ent_valid & ~valid_prev_q);
+      end
+    end
+  end
+
+  for (genvar e = 0; e < B; e++) begin : g_write_order
+    for (genvar f = 0; f < B; f++) begin : g_other
+      if (f > e) begin : g_pair
+        writes_apart :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            !(wr_out_q[e] && wr_out_q[f] && ent_thread[e] == ent_thread[f] &&
+              line_of(e) == line_of(f)));
+      end
+
+      if (f != e) begin : g_epoch
+        epoch_order :
+        assert property (@(posedge clk) disable iff (!rst_n)
+            dc_sb_wr_done_valid && dc_sb_wr_done_entry == e |->
+            !(ent_valid[f] && ent_thread[f] == ent_thread[e] && taken_after_q[e][f] &&
+              ent_epoch[f*2+:2] != ent_epoch[e*2+:2]));
+      end
+    end
+  end
+
 endmodule
 
 bind lk_sb lk_sb_chk #(

@@ -31,7 +31,9 @@ module lk_tlb_chk (
     input logic hold,
     input logic rsp_take,
     input logic rsp_thread,
-    input logic [1:0] capture
+    input logic [1:0] capture,
+    input logic [47:0] entry_valid,
+    input logic [47:0] entry_thread
 );
 
   // WALKS SEEN AT THE PORTS
@@ -157,6 +159,17 @@ module lk_tlb_chk (
   c_stale_response :
   cover property (@(posedge clk) disable iff (!rst_n)
     rsp_take && stale[rsp_thread]);
+
+  // PER-THREAD LIMIT
+  // The replacement clears a fenced thread's limit flag without a recount,
+  // which is exact only while no thread holds more than 40 entries.
+  generate
+    for (genvar t = 0; t < 2; t++) begin : g_limit
+      a_thread_max :
+      assert property (@(posedge clk) disable iff (!rst_n)
+        $countones(entry_valid & (t == 0 ? ~entry_thread : entry_thread)) <= 40);
+    end
+  endgenerate
 
 endmodule
 
