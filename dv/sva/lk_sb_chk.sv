@@ -48,7 +48,13 @@ module lk_sb_chk #(
     input logic [1:0] sb_dc_hold_valid,
     input logic [2*34-1:0] sb_dc_hold_line,
     input logic ord_valid,
-    input logic sb_drain_valid
+    input logic sb_drain_valid,
+    input logic ord_thread,
+    input logic ord_performed_valid,
+    input logic ord_performed_thread,
+    input logic [15:0] dis_probe_busy,
+    input logic [7:0] dis_probe_done,
+    input logic [1:0] fence_pending
 );
 
   localparam int B = 16;
@@ -316,6 +322,57 @@ module lk_sb_chk #(
     end
   end
 
+  // FENCE PROGRESS
+  // A pending fence whose thread holds no entry shows on ord_performed_* within
+  // three cycles, and completes within three cycles of the first cycle in
+  // which every probe queue slot busy at its report has reported done.
+  localparam int REPORT_BOUND = 2;
+  localparam int SEND_BOUND = 2;
+
+  logic [15:0] busy_prev_q;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) busy_prev_q <= '0;
+    else busy_prev_q <= dis_probe_busy;
+  end
+
+  for (genvar t = 0; t < 2; t++) begin : g_fence
+    logic drained;
+    logic reported_q;
+    logic report_seen;
+    logic [7:0] left_q;
+    logic [7:0] left;
+    int drained_wait_q;
+    int send_wait_q;
+
+    assign drained = fence_pending[t] && !(|(ent_valid & (t == 0 ? ~ent_thread : ent_thread)));
+    assign report_seen = ord_performed_valid && ord_performed_thread == t;
+    assign left = (report_seen && fence_pending[t]) ? busy_prev_q[t*8+:8] & ~dis_probe_done :
+        left_q & ~dis_probe_done;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        reported_q <= 1'b0;
+        left_q <= '0;
+        drained_wait_q <= 0;
+        send_wait_q <= 0;
+      end else begin
+        if (report_seen && fence_pending[t]) reported_q <= 1'b1;
+        if (ord_valid && ord_thread == t) reported_q <= 1'b0;
+        left_q <= (ord_valid && ord_thread == t) ? '0 : left;
+        if (!drained || reported_q || report_seen) drained_wait_q <= 0;
+        else drained_wait_q <= drained_wait_q + 1;
+        if (!reported_q || left != '0 || (ord_valid && ord_thread == t)) send_wait_q <= 0;
+        else send_wait_q <= send_wait_q + 1;
+      end
+    end
+
+    fence_reported :
+    assert property (@(posedge clk) disable iff (!rst_n) drained_wait_q <= REPORT_BOUND);
+    fence_sent :
+    assert property (@(posedge clk) disable iff (!rst_n) send_wait_q <= SEND_BOUND);
+  end
+
 endmodule
 
 bind lk_sb lk_sb_chk #(
@@ -367,5 +424,11 @@ bind lk_sb lk_sb_chk #(
     .sb_dc_hold_valid     (sb_dc_hold_valid),
     .sb_dc_hold_line      (sb_dc_hold_line),
     .ord_valid            (ord_valid),
-    .sb_drain_valid       (sb_drain_valid)
+    .sb_drain_valid       (sb_drain_valid),
+    .ord_thread           (ord_thread),
+    .ord_performed_valid  (ord_performed_valid),
+    .ord_performed_thread (ord_performed_thread),
+    .dis_probe_busy       (dis_probe_busy),
+    .dis_probe_done       (dis_probe_done),
+    .fence_pending        (u_order.fence_pending_q)
 );
