@@ -36,7 +36,8 @@ module lk_rpl_chk #(
     input logic [15:0] rpl_rei_rob,
     input logic [1:0] rpl_rei_epoch,
     input logic [7:0] rei_entry,
-    input logic [9:0] rpl_credit
+    input logic [9:0] rpl_credit,
+    input logic [15:0] entry_ready
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -254,6 +255,54 @@ module lk_rpl_chk #(
        at_or_after(rpl_rei_rob[pipe*8+:8], kill_rob[rpl_rei_thread[pipe]*8+:8])) |=>
       !(rpl_rei_valid[pipe] && rpl_rei_rob[pipe*8+:8] == $past(rpl_rei_rob[pipe*8+:8]) &&
         rpl_rei_thread[pipe] == $past(rpl_rei_thread[pipe])));
+  end
+
+  // RE-ISSUE PROGRESS
+  // A ready entry leaves within two cycles plus one per valid entry of its
+  // thread that is older, counting only the cycles in which both pipes take
+  // their registers. The count stops when a kill, an epoch drop or an insert
+  // of an older load of the thread could make it longer.
+  for (genvar entry = 0; entry < N; entry++) begin : g_progress
+    logic watching_q;
+    int ahead_q;
+    int wait_q;
+    int ahead;
+    logic older_insert;
+
+    always_comb begin
+      ahead = 0;
+      for (int other = 0; other < N; other++)
+        if (other != entry && entry_valid[other] && entry_thread[other] == entry_thread[entry] &&
+            entry_rob[other*8+:8] != entry_rob[entry*8+:8] &&
+            at_or_after(entry_rob[entry*8+:8], entry_rob[other*8+:8]))
+          ahead++;
+      older_insert = 1'b0;
+      for (int pipe = 0; pipe < 2; pipe++)
+        if (ins_valid_s4[pipe] && ins_thread_s4[pipe] == entry_thread[entry] &&
+            !at_or_after(ins_rob_s4[pipe*8+:8], entry_rob[entry*8+:8]))
+          older_insert = 1'b1;
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        watching_q <= 1'b0;
+        wait_q <= 0;
+        ahead_q <= 0;
+      end else if (!entry_valid[entry] || entry_drop[entry] || kill_valid != 2'b00 || older_insert) begin
+        watching_q <= 1'b0;
+        wait_q <= 0;
+      end else if (!watching_q && entry_ready[entry]) begin
+        watching_q <= 1'b1;
+        ahead_q <= ahead;
+        wait_q <= agu_rei_ready == 2'b11;
+      end else if (watching_q && agu_rei_ready == 2'b11) begin
+        wait_q <= wait_q + 1;
+      end
+    end
+
+    a_reissued_in_bound :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      watching_q && entry_valid[entry] |-> wait_q <= ahead_q + 2);
   end
 
 endmodule
