@@ -133,10 +133,10 @@ module f_sb_order #(
   end
 
   // SQ AND L1 RULES
-  // The SQ offers a thread only under its ready and a store across two lines
-  // only under the pair ready. Nothing of a thread follows an atomic before
+  // The SQ offers a thread only under its ready, a store with bytes in its
+  // first half, and a store across two lines only under the pair ready. Nothing of a thread follows an atomic before
   // its ordered completion. Stores may follow a fence before its completion,
-  // as if the core committed past it, but a second fence may not, which
+  // as if the core committed past it, but no fence or atomic may, which
   // leaves the two live epochs that the epoch field covers. The L1 answers
   // each lock it took once, and reports each write it took done once, at the
   // earliest a cycle later.
@@ -148,8 +148,9 @@ module f_sb_order #(
         assume (sq_rel_ready[sq_rel_thread]);
         assume (!two_lines || sq_rel_pair_ready[sq_rel_thread]);
         assume (sq_rel_kind != LK_KIND_LOAD && sq_rel_kind <= LK_KIND_AMO);
+        if (sq_rel_kind == LK_KIND_STORE) assume (sq_rel_mask0 != 8'd0);
         assume (!atomic_wait_q[sq_rel_thread]);
-        if (sq_rel_kind == LK_KIND_FENCE) assume (!fence_wait_q[sq_rel_thread]);
+        if (sq_rel_kind != LK_KIND_STORE) assume (!fence_wait_q[sq_rel_thread]);
       end
       if (dc_sb_lock_rsp_valid) begin
         assume (lock_out_q[dc_sb_lock_rsp_entry]);
@@ -164,7 +165,8 @@ module f_sb_order #(
 
   // ENTRY ORDER
   // Kept from the valid bits alone: an entry taken in a cycle is younger than
-  // every entry that was valid before it.
+  // every entry that was valid before it. The rows forget an entry taken again
+  // only from the next cycle, so the check below skips it in its first cycle.
   reg [B-1:0] valid_prev_q;
   reg [B-1:0] taken_after_q[0:B-1];  // bit f of row e: entry e was taken after entry f
   wire [B-1:0] rising = u_sb.ent_valid & ~valid_prev_q;
@@ -192,7 +194,7 @@ module f_sb_order #(
                       u_sb.ent_thread[e] == u_sb.ent_thread[f] &&
                       u_sb.ent_line[e*LK_LINE_W+:LK_LINE_W] == u_sb.ent_line[f*LK_LINE_W+:LK_LINE_W]));
             if (dc_sb_wr_done_valid && dc_sb_wr_done_entry == e)
-              assert (!(u_sb.ent_valid[f] && taken_after_q[e][f] &&
+              assert (!(u_sb.ent_valid[f] && taken_after_q[e][f] && !rising[f] &&
                         u_sb.ent_thread[f] == u_sb.ent_thread[e] &&
                         u_sb.ent_epoch[f*2+:2] != u_sb.ent_epoch[e*2+:2]));
           end
