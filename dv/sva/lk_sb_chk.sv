@@ -283,6 +283,8 @@ module lk_sb_chk #(
   // A write is outstanding from the cycle the L1 takes it to its done. The
   // order of entries is kept here from their valid bits, apart from the age
   // matrix: an entry taken in a cycle is younger than every entry valid before.
+  // An entry taken again is left out in its first cycle, before its old row
+  // bits are cleared.
   logic [B-1:0] wr_out_q;
   logic [B-1:0] valid_prev_q;
   logic [B-1:0] taken_after_q[B];  // bit f of row e: entry e was taken after entry f
@@ -316,7 +318,8 @@ module lk_sb_chk #(
         epoch_order :
         assert property (@(posedge clk) disable iff (!rst_n)
             dc_sb_wr_done_valid && dc_sb_wr_done_entry == e |->
-            !(ent_valid[f] && ent_thread[f] == ent_thread[e] && taken_after_q[e][f] &&
+            !(ent_valid[f] && valid_prev_q[f] && ent_thread[f] == ent_thread[e] &&
+              taken_after_q[e][f] &&
               ent_epoch[f*2+:2] != ent_epoch[e*2+:2]));
       end
     end
