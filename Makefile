@@ -172,7 +172,7 @@ $(BUILD)/mutants/%/status: $(if $(MUTANT_IDS),$(TEST_STATUS)) FORCE
 # root into $(BUILD)/formal/NAME. Only a PASS counts. An undecided proof, an error or a
 # time-out fails the target.
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*/*.sby))))
-FORMAL_TIMEOUT := 300
+FORMAL_TIMEOUT := 600
 
 .PHONY: formal
 

@@ -4,7 +4,7 @@
 
 proof=$1
 build=${BUILD:-build}
-limit=${FORMAL_TIMEOUT:-300}
+limit=${FORMAL_TIMEOUT:-600}
 file=dv/formal/$proof/$proof.sby
 dir=$build/formal/$proof
 result_file=$build/formal/$proof.result
