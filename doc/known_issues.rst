@@ -46,9 +46,33 @@ the run. A listed test that passes is reported so that its row can be removed.
      - A probe queue entry of a store buffer write stays until the store
        buffer reports the write complete on ``sb_lev_*``, and a report clears
        every such entry of that thread and line. Two writes of one thread to
-       one line are taken to never overlap, because the drain takes a line's
-       younger entry only after the older one has left. That has been
-       reasoned, not checked.
+       one line must therefore never overlap. The store buffer checker asserts
+       this (``writes_apart``) in every simulation, and ``f_sb_order`` shows it
+       for every trace of up to 13 cycles after reset. That is a bounded proof,
+       not a full one.
+   * - Filter proof, decrement count
+     - ``f_filter_complete`` takes the filter's per-counter decrement count
+       (the slot counts of its twenty removal slots) to equal the number of
+       removal slots that name the counter. None of the solvers here (yices,
+       bitwuzla, btormc, ABC) proved that equality within two minutes, even
+       for the count alone at 2 counters, so it is assumed in the proof and
+       checked only in simulation (``a_exact_counts`` and the ``dis`` models).
+   * - Store buffer proof depth
+     - ``f_sb_order`` is a bounded proof of depth 13. At that depth it finds a
+       drain select that ignores the line conditions (at cycle 11) and one that
+       ignores the epoch (at cycle 12), but longer traces are not covered. It
+       takes 92 s in ``make formal`` on a quiet machine, but took up to five
+       minutes while the machine was loaded.
+   * - Replay progress proof
+     - ``f_replay_progress`` is not run. The parser of the formal flow reads
+       ``lk_rpl_entries`` with conflicting drivers: the loop variables shared
+       by several always blocks and the static variables of its event and ROB
+       age functions, which become latches and, once flattened, also drive
+       ``entry_rob`` and ``ins_reason_s4``. The formal tool's own Verilog
+       reader does no better, because it turns the loop variables of the
+       unit's clocked blocks into registers with conflicting drivers. A proof
+       would then be of another design. The bound is asserted only in
+       simulation, by ``a_reissued_in_bound`` in ``lk_rpl_chk``.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.

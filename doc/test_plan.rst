@@ -368,16 +368,42 @@ perf_latency         a load accepted in c writes back in c+3, and a           ``
 Formal properties
 -----------------
 
-``make formal`` (planned) proves these at LQ 8 and SQ 6 with SymbiYosys. Each
+``make formal`` proves these at LQ 8 and SQ 6 with SymbiYosys. Each
 is also written as concurrent SVA in the bound checkers and runs in every
 simulation. A bounded proof states its depth in its log.
 
 ===================== ======= ============================================================
 Property              Status  Statement
 ===================== ======= ============================================================
-f_filter_complete     planned the filter never gives a false negative: every load that has
+f_filter_complete     exists  the filter never gives a false negative: every load that has
                               inserted a line and not left the filter has both of its
-                              counters above zero, or its thread is in full-search mode
+                              counters above zero, or its thread is in full-search mode.
+                              ``lk_dis_filter`` at 2 counters, one watched half among up to
+                              16, through saturation, the sticky mode and its drain. Mode
+                              prove, depth 1. The decrement count per counter is assumed
+                              equal to the removal slots that name it (see the known
+                              issues); ``a_exact_counts`` checks it in simulation
+f_probe_progress      exists  every probe queue entry probes the filter within 8 cycles of
+                              its event cycle and searches in the next: an arrival is
+                              younger than every entry and the oldest waiting entry probes
+                              in every cycle, so at most 7 go first. ``lk_dis_queue`` with
+                              no rule on its inputs. Mode prove, depth 2
+f_sb_order            exists  two writes of one thread to one line are never outstanding at
+                              the L1 together, and a write completes only when no older
+                              entry of its thread from another epoch remains. ``lk_sb``,
+                              with stores allowed past a pending fence but not a fence or
+                              an atomic. Mode bmc, depth 13
+f_fence_progress      exists  a fence whose thread holds no store buffer entry is reported
+                              on ``ord_performed_*`` within 3 cycles, and its ordered
+                              completion follows within 3 cycles of the first cycle in
+                              which every probe queue slot busy at its report has reported
+                              done. Both bounds are the smallest that the proof accepts.
+                              ``lk_sb_order``, with the atomic unit's rules (busy from pick
+                              to send, result held until sent). Mode prove, depth 8
+f_replay_progress     planned a woken replay entry is re-issued within 2 cycles plus one per
+                              older entry of its thread (17 at most), while the pipes take
+                              every register and no flush, epoch change or older insert of
+                              its thread comes. Not run (see the known issues)
 f_flush_isolation     planned a flush of one thread changes no LQ, SQ, replay or pipe
                               state of the other thread
 f_lq_conserved        planned every LQ entry is exactly once free, in a thread's ring, or
@@ -385,6 +411,17 @@ f_lq_conserved        planned every LQ entry is exactly once free, in a thread's
 f_sq_conserved        planned every SQ entry is exactly once free, in a thread's ring, or
                               leaving for the store buffer
 ===================== ======= ============================================================
+
+The twins of our proofs in the bound checkers are ``a_no_false_negative``
+and ``a_exact_counts`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
+(``lk_dis_queue_chk``), ``writes_apart``, ``epoch_order``, ``fence_reported``
+and ``fence_sent`` (``lk_sb_chk``), and ``a_reissued_in_bound``
+(``lk_rpl_chk``) for the replay bound, counting only the cycles in which both
+pipes take their registers. The same checkers also bound the clear of
+a store buffer write entry of the probe queue by its own write-complete report
+to 128 cycles (``a_write_reported``: seven more banks of at most nine cycles
+each once urgent, doubled for the other write queue entry, and two cycles to
+the report) and hold every thread to 40 TLB entries (``a_thread_max``).
 
 Protocol models
 ---------------

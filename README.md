@@ -107,6 +107,7 @@ make ci
 | `make perf` | The `top_perf`, `top_isolation` and `top_filter` runs of the test list, and their measured figures |
 | `make synth` | Synthesis of the whole block (or of one unit with `SYNTH_TOP=<module>`) at the slow corner with `syn/lk_lsu.sdc`, reporting the worst slack, the total negative slack and the ten worst paths (not in CI) |
 | `make traces` | The trace programs of `dv/tests/cases` compiled and run in QEMU, and their memory streams under `build/traces/` (the `top_trace` runs make them first) |
+| `make formal` | Every proof folder of `dv/formal` through SymbiYosys, one line per proof with its result, mode and depth, passing only when every proof reports PASS (not yet in CI) |
 | `make model` | The Murphi models in `model/` through Rumur, at most five minutes each (not in CI) |
 
 A run passes only if the simulator exits 0 and its log holds the line `TEST PASSED` and no error line.
