@@ -61,18 +61,17 @@ the run. A listed test that passes is reported so that its row can be removed.
      - ``f_sb_order`` is a bounded proof of depth 13. At that depth it finds a
        drain select that ignores the line conditions (at cycle 11) and one that
        ignores the epoch (at cycle 12), but longer traces are not covered. It
-       takes 92 s in ``make formal`` on a quiet machine, but took up to five
+       takes 92 to 110 s in ``make formal``, but took up to five
        minutes while the machine was loaded.
    * - Replay progress proof
-     - ``f_replay_progress`` is not run. The parser of the formal flow reads
-       ``lk_rpl_entries`` with conflicting drivers: the loop variables shared
-       by several always blocks and the static variables of its event and ROB
-       age functions, which become latches and, once flattened, also drive
-       ``entry_rob`` and ``ins_reason_s4``. The formal tool's own Verilog
-       reader does no better, because it turns the loop variables of the
-       unit's clocked blocks into registers with conflicting drivers. A proof
-       would then be of another design. The bound is asserted only in
-       simulation, by ``a_reissued_in_bound`` in ``lk_rpl_chk``.
+     - ``f_replay_progress`` reads ``lk_rpl`` with the formal tool's own
+       Verilog reader rather than the SystemVerilog one (``read_slang``), which
+       elaborates ``lk_rpl_entries`` with conflicting drivers: the loop
+       variables shared by several always blocks and the static variables of
+       its event and ROB age functions become latches that, once flattened,
+       also drive ``entry_rob`` and ``ins_reason_s4``. The proof is bounded at
+       depth 7, where a bound one cycle shorter already fails. Depth 8 did not
+       finish in ten minutes on the loaded machine.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.

@@ -400,10 +400,12 @@ f_fence_progress      exists  a fence whose thread holds no store buffer entry i
                               done. Both bounds are the smallest that the proof accepts.
                               ``lk_sb_order``, with the atomic unit's rules (busy from pick
                               to send, result held until sent). Mode prove, depth 8
-f_replay_progress     planned a woken replay entry is re-issued within 2 cycles plus one per
+f_replay_progress     exists  a woken replay entry is re-issued within 2 cycles plus one per
                               older entry of its thread (17 at most), while the pipes take
                               every register and no flush, epoch change or older insert of
-                              its thread comes. Not run (see the known issues)
+                              its thread comes. ``lk_rpl``, watching a load inserted woken,
+                              with the loads of a thread within one ROB window and room for
+                              every insert. Mode bmc, depth 7 (see the known issues)
 f_flush_isolation     planned a flush of one thread changes no LQ, SQ, replay or pipe
                               state of the other thread
 f_lq_conserved        planned every LQ entry is exactly once free, in a thread's ring, or
