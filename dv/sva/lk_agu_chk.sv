@@ -124,6 +124,24 @@ module lk_agu_pipe_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       valid_s2 && !kill_valid[thread_s2] |=> valid_s3);
 
+  // FLUSH ISOLATION
+  // A load of the thread without a kill moves on with its own fields, whatever the other
+  // thread's kill.
+  a_s1_other_thread_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s1 && kill_valid != 2'b00 && !kill_valid[thread_s1] |=>
+      valid_s2 && thread_s2 == $past(thread_s1) && rob_s2 == $past(rob_s1));
+
+  a_s2_other_thread_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s2 && kill_valid != 2'b00 && !kill_valid[thread_s2] |=>
+      valid_s3 && thread_s3 == $past(thread_s2) && rob_s3 == $past(rob_s2));
+
+  a_s3_other_thread_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      valid_s3 && kill_valid != 2'b00 && !kill_valid[thread_s3] |=>
+      valid_s4 && rob_s4 == $past(rob_s3));
+
 endmodule
 
 module lk_agu_ready_chk #(

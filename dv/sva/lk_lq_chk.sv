@@ -375,6 +375,71 @@ module lk_lq_chk #(
       (rm_flt_valid[2*lane] || rm_flt_valid[2*lane+1]) |-> rm_valid[lane]);
   end
 
+
+  // CONSERVATION AND FLUSH ISOLATION
+  // Each live entry sits in exactly one slot of the two ring windows, and a removing or
+  // released entry in none.
+  function automatic int window_hits(input int entry);
+    window_hits = 0;
+    for (int k = 0; k < int'(ring_count0); k++)
+    if (u_ring0.slot_entry_q[(int'(ring_head0) + k) % SLOTS] == entry) window_hits++;
+    for (int k = 0; k < int'(ring_count1); k++)
+    if (u_ring1.slot_entry_q[(int'(ring_head1) + k) % SLOTS] == entry) window_hits++;
+  endfunction
+
+  int hits[N];
+  always_comb for (int entry = 0; entry < N; entry++) hits[entry] = window_hits(entry);
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_conserved
+    a_window_once :
+    assert property (@(posedge clk) disable iff (!rst_n) hits[entry] == (entry_live[entry] ? 1 : 0));
+  end
+
+  // A kill of one thread leaves the other thread's ring pointers to its own pushes and pops.
+  logic [2:0] kept_pushes[2];
+  always_comb begin
+    kept_pushes = '{3'd0, 3'd0};
+    for (int lane = 0; lane < 4; lane++)
+    if (alloc_lq_we[lane] && !alloc_kill[lane])
+      kept_pushes[alloc_thread[lane]] = kept_pushes[alloc_thread[lane]] + 3'd1;
+  end
+
+  function automatic logic [SLOT_W-1:0] ring_step(input logic [SLOT_W-1:0] slot,
+                                                  input logic [2:0] step);
+    ring_step = SLOT_W'((int'(slot) + int'(step)) % SLOTS);
+  endfunction
+
+  for (genvar thread = 0; thread < 2; thread++) begin : g_isolated
+    logic [SLOT_W-1:0] head_now, tail_now, count_now;
+    assign head_now  = thread ? ring_head1 : ring_head0;
+    assign tail_now  = thread ? ring_tail1 : ring_tail0;
+    assign count_now = thread ? ring_count1 : ring_count0;
+
+    a_ring_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid[1-thread] && !kill_valid[thread] |=>
+      head_now == ring_step($past(head_now), 3'($past(thread ? u_retire.pop_count1 : u_retire.pop_count0))) &&
+      tail_now == ring_step($past(tail_now), $past(kept_pushes[thread])) &&
+      count_now == SLOT_W'($past(count_now) + $past(kept_pushes[thread]) -
+                           $past(thread ? u_retire.pop_count1 : u_retire.pop_count0)));
+  end
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_entry_isolated
+    a_entry_kept :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      kill_valid != 2'b00 && !kill_valid[entry_thread[entry]] &&
+      (entry_live[entry] || entry_removing[entry]) && !pop_mask[entry] && !u_retire.walk_mask[entry] &&
+      !alloc_hot[entry] |=>
+      $stable(entry_live[entry]) && $stable(entry_removing[entry]) &&
+      $stable(entry_thread[entry]) && $stable(entry_epoch[entry]) &&
+      $stable(entry_rob[entry*8+:8]) && $stable(entry_slot[entry*SLOT_W+:SLOT_W]));
+  end
+
+  a_rei_kept :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rei_valid && !rei_ready && !kill_valid[rei_thread] |=>
+    rei_valid && $stable(rei_lq) && $stable(rei_rob));
+
 endmodule
 
 bind lk_lq lk_lq_chk #(

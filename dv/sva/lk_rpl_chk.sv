@@ -46,6 +46,26 @@ module lk_rpl_chk #(
 
   localparam N = LK_RPL_ENTRIES;
 
+  // FLUSH ISOLATION
+  // A thread is killed only when the core flush or the violation names it, and its sibling's
+  // entries stay until they are re-issued or go stale.
+  for (genvar thread = 0; thread < 2; thread++) begin : g_kill_named
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kill_valid[thread] |->
+        (flush_valid && flush_thread == thread) || (dis_viol_valid && dis_viol_thread == thread));
+  end
+
+  for (genvar entry = 0; entry < 16; entry++) begin : g_entry_isolated
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_valid[entry] && kill_valid != 2'b00 && !kill_valid[entry_thread[entry]] &&
+        !take_mask[entry] && !entry_drop[entry] |=>
+        entry_valid[entry] && $stable(entry_thread[entry]) && $stable(entry_rob[entry*8+:8]) &&
+        $stable(entry_epoch[entry]));
+    assert property (@(posedge clk) disable iff (!rst_n)
+        entry_drop[entry] && kill_valid != 2'b00 |-> kill_valid[entry_thread[entry]] ||
+        u_entries.entry_stale[entry]);
+  end
+
   function automatic logic at_or_after(logic [7:0] rob, logic [7:0] from);
     logic [7:0] distance;
     distance = rob - from;

@@ -299,6 +299,32 @@ module lk_sq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sta_s1_valid |-> valid[sta_s1_sq]);
   assert property (@(posedge clk) disable iff (!rst_n) sta_s2_valid |-> valid[sta_s2_sq]);
 
+
+  // CONSERVATION AND FLUSH ISOLATION
+  // An entry is held from its allocation until its free, and while held it is either in its
+  // ring or on the free port, never both.
+  logic [N-1:0] held_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) held_q <= '0;
+    else held_q <= (held_q & ~sq_free) | alloc_we_entry;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) (valid | sq_free) == held_q);
+  assert property (@(posedge clk) disable iff (!rst_n) (alloc_we_entry & held_q & ~sq_free) == '0);
+
+  // A kill of one thread leaves the other thread's entries and held re-issue alone.
+  for (genvar entry = 0; entry < N; entry++) begin : g_isolated
+    assert property (@(posedge clk) disable iff (!rst_n)
+        kill_valid != 2'b00 && !kill_valid[sq_fwd_thread[entry]] && valid[entry] &&
+        !release_we_entry[entry] |=>
+        valid[entry] && !sq_free[entry] && $stable(sq_fwd_thread[entry]) &&
+        $stable(sq_fwd_rob[entry*8+:8]) && (committed[entry] || !$past(committed[entry])));
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_rei_valid && !sq_rei_ready && kill_valid != 2'b00 &&
+      !kill_valid[sq_fwd_thread[sq_rei_sq]] |=> sq_rei_valid && $stable(sq_rei_sq));
+
 endmodule
 
 bind lk_sq lk_sq_chk #(
