@@ -66,6 +66,11 @@ module lk_rpl_chk #(
         u_entries.entry_stale[entry]);
   end
 
+  // The oldest ready load of each thread is a single entry, so a re-issue register never
+  // takes a mix of two.
+  assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0(u_issue.first0) && $onehot0(u_issue.first1));
+
   function automatic logic at_or_after(logic [7:0] rob, logic [7:0] from);
     logic [7:0] distance;
     distance = rob - from;
