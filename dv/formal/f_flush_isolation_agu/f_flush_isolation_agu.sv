@@ -52,14 +52,9 @@ module f_flush_isolation_agu #(
   wire other_q;
 
   f_flush_once u_once (
-      .clk          (clk),
-      .reset_request(reset_request),
-      .flush_now    (flush_now),
-      .flush_thread (flush_thread),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .check        (check_q),
-      .other        (other_q)
+      .*,
+      .check(check_q),
+      .other(other_q)
   );
 
   wire [1:0] kill_a = kill_valid | (flush ? 2'b01 << flush_thread : 2'b00);

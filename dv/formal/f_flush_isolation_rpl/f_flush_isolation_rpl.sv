@@ -55,14 +55,9 @@ module f_flush_isolation_rpl #(
   wire other_q;
 
   f_flush_once u_once (
-      .clk          (clk),
-      .reset_request(reset_request),
-      .flush_now    (flush_now),
-      .flush_thread (flush_thread),
-      .rst_n        (rst_n),
-      .flush        (flush),
-      .check        (check_q),
-      .other        (other_q)
+      .*,
+      .check(check_q),
+      .other(other_q)
   );
 
   wire flush_a = flush_valid || flush;
