@@ -378,13 +378,50 @@ Property              Status  Statement
 f_filter_complete     planned the filter never gives a false negative: every load that has
                               inserted a line and not left the filter has both of its
                               counters above zero, or its thread is in full-search mode
-f_flush_isolation     planned a flush of one thread changes no LQ, SQ, replay or pipe
-                              state of the other thread
-f_lq_conserved        planned every LQ entry is exactly once free, in a thread's ring, or
-                              in the removal walk
-f_sq_conserved        planned every SQ entry is exactly once free, in a thread's ring, or
-                              leaving for the store buffer
+f_flush_isolation_agu exists  ``lk_agu_ld_pipe``, two copies that see the same inputs except
+                              one kill: every stage holding a load of the other thread, and
+                              that thread's stage counts, match in the next cycle (bounded,
+                              depth 10, past the four stages of the pipe)
+f_flush_isolation_lq  exists  ``lk_lq``, two copies as above: the other thread's entries
+                              (every field once written), ring, age order, ordering list,
+                              re-issue register, removal lanes and frees match in the next
+                              cycle (bounded, depth 4)
+f_flush_isolation_rpl fails   ``lk_rpl``, two copies of which only one takes the core flush:
+                              the other thread's kill and violation report match in the flush
+                              cycle, and its replay entries and re-issue registers in the next
+                              (bounded, depth 10, see the known issues)
+f_flush_isolation_sq  exists  ``lk_sq``, two copies as above: the other thread's entries,
+                              ring, re-issue register, release offer, data wake and readies
+                              match in the next cycle (bounded, depth 5). The store buffer
+                              has no flush input, and the release offer is its only path
+                              from a flush
+f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions:
+                              every entry is exactly once free, live in exactly one slot of
+                              its own thread's ring window, removing, or on ``lq_free``
+                              (k-induction, see the known issues for its run time)
+f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as assumptions:
+                              every entry is exactly once free, valid in exactly one slot of
+                              its own thread's ring window, or on ``sq_free`` after a release
+                              or a kill (k-induction, depth 2)
 ===================== ======= ============================================================
+
+The conservation proofs replace the allocation unit by its port rules: picks are distinct
+free entries taken in ordinal order, and no thread holds more than its cap. The LQ proof
+holds the stage writes, parks, wakes and searches idle, because none of them writes an
+entry's live, removing, thread or slot state. Program order
+and the 128-op window are stated as their consequence at the queue, that a kill takes the
+youngest entries of its thread's ring and the thread's later alloc lanes. The harnesses
+also assert the invariants that make the induction close (ring pointers, entry slots and
+the age matrix against ring order in the LQ, the committed prefix, the pending rollback and
+the registered head in the SQ). We first ran the LQ with ``lk_alloc`` as a cluster, but
+bounded runs of that cluster did not get past four cycles in several minutes, so the
+allocation unit's own side (free vector, owners and counts) is left to its bound checker
+and unit test.
+
+The isolation proofs run two copies of the unit from reset. A field that no write has
+reached since allocation is left out of the compare, and memories without reset start with
+the same content in both copies, because they are one piece of hardware. Each proof runs
+from the repository root with ``sby -f -d build/formal/<proof> dv/formal/<proof>/<proof>.sby``.
 
 Protocol models
 ---------------
