@@ -64,23 +64,13 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
-   * - ``f_flush_isolation_rpl``
-     - The proof fails at depth 5. In its counterexample the copy without the
-       flush holds two thread 1 replay entries, written from pipe 1 in
-       consecutive cycles, whose age rows are both empty, so the oldest ready
-       pick of thread 1 has two bits set and the re-issue register takes the
-       fields of the OR of their indices (a thread 0 load with a VA that was
-       never written). The copy with the flush drops both, so the compare fails.
-       The checker assertion that each thread's oldest pick is one-hot holds on
-       every replay unit run and on the top runs, so the harness probably admits
-       an insert sequence that the load pipes never produce. Its inserts are
-       free inputs, and the rules of the replay note have not yet been added as
-       assumptions.
    * - Depth of the isolation proofs
-     - The LQ and SQ isolation proofs are bounded at depths 4 and 5 to stay near
-       two minutes each, so a flush is checked only within the first three and
-       four cycles after reset. That reaches at most nine loads in the LQ and
-       four stores in the SQ, short of a full queue.
+     - The LQ, SQ and replay isolation proofs are bounded at depths 4, 5 and 6
+       to stay near two minutes each, so a flush is checked only within the
+       first three, four and five cycles after reset. That reaches at most nine
+       loads in the LQ, four stores in the SQ and ten replay inserts, short of a
+       full queue. The replay proof also fixes each thread's ROB window at
+       reset, so it never sees the window wrap.
    * - Formal proofs and the allocation unit
      - The conservation proofs take the allocation unit's port rules as
        assumptions. The allocation unit's own side (free vector, owners, counts)

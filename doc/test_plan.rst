@@ -386,10 +386,11 @@ f_flush_isolation_lq  exists  ``lk_lq``, two copies as above: the other thread's
                               (every field once written), ring, age order, ordering list,
                               re-issue register, removal lanes and frees match in the next
                               cycle (bounded, depth 4)
-f_flush_isolation_rpl fails   ``lk_rpl``, two copies of which only one takes the core flush:
+f_flush_isolation_rpl exists  ``lk_rpl``, two copies of which only one takes the core flush:
                               the other thread's kill and violation report match in the flush
                               cycle, and its replay entries and re-issue registers in the next
-                              (bounded, depth 10, see the known issues)
+                              (bounded, depth 6). The credits are left out, because they
+                              count the sibling's entries against the shared cap
 f_flush_isolation_sq  exists  ``lk_sq``, two copies as above: the other thread's entries,
                               ring, re-issue register, release offer, data wake and readies
                               match in the next cycle (bounded, depth 5). The store buffer
@@ -418,7 +419,9 @@ bounded runs of that cluster did not get past four cycles in several minutes, so
 allocation unit's own side (free vector, owners and counts) is left to its bound checker
 and unit test.
 
-The isolation proofs run two copies of the unit from reset. A field that no write has
+The isolation proofs run two copies of the unit from reset. The replay queue's inserts
+keep each thread's ROB ids within 128 of a base fixed at reset, and no load is inserted
+while it is in the queue, because the age matrix orders a thread's entries by ROB id. A field that no write has
 reached since allocation is left out of the compare, and memories without reset start with
 the same content in both copies, because they are one piece of hardware. Each proof runs
 from the repository root with ``sby -f -d build/formal/<proof> dv/formal/<proof>/<proof>.sby``.

@@ -7,6 +7,7 @@ module f_flush_isolation_rpl #(
     input logic reset_request,
     input logic flush_now,
     input logic flush_valid,
+    input logic [15:0] rob_base,
     input logic [1:0] thr_active,
     input logic [1:0] ins_valid_s4,
     input logic [1:0] ins_thread_s4,
@@ -126,6 +127,28 @@ module f_flush_isolation_rpl #(
         .viol_rob            (),
         .viol_pc             ()
     );
+  end
+
+  // INPUT RULES
+  // The loads of a thread lie within 128 ROB ids, here of a base fixed at the start, and a load
+  // sits in the queue once, so every two loads of a thread are ordered by ROB id.
+  logic [15:0] base_q;
+  always_ff @(posedge clk) if (!u_once.started) base_q <= rob_base;
+
+  always_comb begin
+    if (rst_n) begin
+      for (int pipe = 0; pipe < 2; pipe++) begin
+        if (ins_valid_s4[pipe]) begin
+          assume (8'(ins_rob_s4[pipe*8+:8] - base_q[ins_thread_s4[pipe]*8+:8]) < 8'd128);
+          for (int entry = 0; entry < N; entry++)
+          assume (!(g_copy[0].u.entry_valid[entry] &&
+                    g_copy[0].u.entry_thread[entry] == ins_thread_s4[pipe] &&
+                    g_copy[0].u.entry_rob[entry*8+:8] == ins_rob_s4[pipe*8+:8]));
+        end
+      end
+      assume (!(ins_valid_s4 == 2'b11 && ins_thread_s4[0] == ins_thread_s4[1] &&
+                ins_rob_s4[7:0] == ins_rob_s4[15:8]));
+    end
   end
 
   // OTHER THREAD COMPARED
