@@ -64,6 +64,14 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
+   * - ``f_lq_conserved`` is bounded
+     - The LQ conservation proof runs as a bounded proof of depth 3, which
+       covers only the first two cycles after reset. Its harness carries the
+       invariants for induction, and the base case passes, but the induction
+       step was still undecided after about 30 minutes of wall time with both
+       solvers, on a machine loaded well past its eight cores. A bounded run of
+       depth 4 did not finish in six minutes either. The conservation
+       assertions of ``lk_lq_chk`` hold on every LQ and top-level run.
    * - Depth of the isolation proofs
      - The LQ, SQ and replay isolation proofs are bounded at depths 4, 5 and 6
        to stay near two minutes each, so a flush is checked only within the

@@ -399,7 +399,7 @@ f_flush_isolation_sq  exists  ``lk_sq``, two copies as above: the other thread's
 f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions:
                               every entry is exactly once free, live in exactly one slot of
                               its own thread's ring window, removing, or on ``lq_free``
-                              (k-induction, see the known issues for its run time)
+                              (bounded, depth 3, see the known issues)
 f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as assumptions:
                               every entry is exactly once free, valid in exactly one slot of
                               its own thread's ring window, or on ``sq_free`` after a release
