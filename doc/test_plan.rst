@@ -389,7 +389,7 @@ f_flush_isolation_lq  exists  ``lk_lq``, two copies as above: the other thread's
 f_flush_isolation_rpl exists  ``lk_rpl``, two copies of which only one takes the core flush:
                               the other thread's kill and violation report match in the flush
                               cycle, and its replay entries and re-issue registers in the next
-                              (bounded, depth 6). The credits are left out, because they
+                              (bounded, depth 5). The credits are left out, because they
                               count the sibling's entries against the shared cap
 f_flush_isolation_sq  exists  ``lk_sq``, two copies as above: the other thread's entries,
                               ring, re-issue register, release offer, data wake and readies
