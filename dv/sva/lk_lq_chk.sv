@@ -396,12 +396,12 @@ module lk_lq_chk #(
   end
 
   // A kill of one thread leaves the other thread's ring pointers to its own pushes and pops.
-  logic [2:0] kept_pushes[2];
+  logic [5:0] kept_pushes;  // per thread
   always_comb begin
-    kept_pushes = '{3'd0, 3'd0};
+    kept_pushes = '0;
     for (int lane = 0; lane < 4; lane++)
     if (alloc_lq_we[lane] && !alloc_kill[lane])
-      kept_pushes[alloc_thread[lane]] = kept_pushes[alloc_thread[lane]] + 3'd1;
+      kept_pushes[alloc_thread[lane]*3+:3] = kept_pushes[alloc_thread[lane]*3+:3] + 3'd1;
   end
 
   function automatic logic [SLOT_W-1:0] ring_step(input logic [SLOT_W-1:0] slot,
@@ -411,17 +411,19 @@ module lk_lq_chk #(
 
   for (genvar thread = 0; thread < 2; thread++) begin : g_isolated
     logic [SLOT_W-1:0] head_now, tail_now, count_now;
-    assign head_now  = thread ? ring_head1 : ring_head0;
-    assign tail_now  = thread ? ring_tail1 : ring_tail0;
-    assign count_now = thread ? ring_count1 : ring_count0;
+    logic [2:0] kept_now, popped_now;
+    assign head_now   = thread ? ring_head1 : ring_head0;
+    assign tail_now   = thread ? ring_tail1 : ring_tail0;
+    assign count_now  = thread ? ring_count1 : ring_count0;
+    assign kept_now   = kept_pushes[thread*3+:3];
+    assign popped_now = 3'(thread ? u_retire.pop_count1 : u_retire.pop_count0);
 
     a_ring_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
       kill_valid[1-thread] && !kill_valid[thread] |=>
-      head_now == ring_step($past(head_now), 3'($past(thread ? u_retire.pop_count1 : u_retire.pop_count0))) &&
-      tail_now == ring_step($past(tail_now), $past(kept_pushes[thread])) &&
-      count_now == SLOT_W'($past(count_now) + $past(kept_pushes[thread]) -
-                           $past(thread ? u_retire.pop_count1 : u_retire.pop_count0)));
+      head_now == ring_step($past(head_now), $past(popped_now)) &&
+      tail_now == ring_step($past(tail_now), $past(kept_now)) &&
+      count_now == SLOT_W'($past(count_now) + $past(kept_now) - $past(popped_now)));
   end
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_isolated
