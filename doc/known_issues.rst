@@ -68,8 +68,8 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The LQ conservation proof runs as a bounded proof of depth 3, which
        covers only the first two cycles after reset. Its harness carries the
        invariants for induction, and the base case passes, but the induction
-       step was still undecided after about 30 minutes of wall time with both
-       solvers, on a machine loaded well past its eight cores. A bounded run of
+       step was still undecided after 55 minutes of wall time with Yices and 30
+       with Bitwuzla, on a machine loaded well past its eight cores. A bounded run of
        depth 4 did not finish in six minutes either. The conservation
        assertions of ``lk_lq_chk`` hold on every LQ and top-level run.
    * - Depth of the isolation proofs
