@@ -96,3 +96,30 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The L2 serializes the snoops of each line, so two snoops of one line
        never reach the engine together and the rule that the younger one waits
        is exercised by no test or model.
+   * - ``f_lq_conserved`` is bounded
+     - The LQ conservation proof runs as a bounded proof of depth 3, which
+       covers only the first two cycles after reset. Its harness carries the
+       invariants for induction, and the base case passes, but the induction
+       step was still undecided after 55 minutes of wall time with Yices and 30
+       with Bitwuzla, on a machine loaded well past its eight cores. A bounded run of
+       depth 4 did not finish in six minutes either. The conservation
+       assertions of ``lk_lq_chk`` hold on every LQ and top-level run.
+   * - Depth of the isolation proofs
+     - The LQ, SQ and replay isolation proofs are bounded at depths 4, 5 and 5
+       to stay near two minutes each, so a flush is checked only within the
+       first three, four and four cycles after reset. That reaches at most nine
+       loads in the LQ, four stores in the SQ and eight replay inserts, short of
+       a full queue. The replay proof also fixes each thread's ROB window at
+       reset, so it never sees the window wrap.
+   * - Formal proofs and the allocation unit
+     - The conservation proofs take the allocation unit's port rules as
+       assumptions. The allocation unit's own side (free vector, owners, counts)
+       is checked only by its bound checker and unit test, because the cluster
+       of ``lk_alloc`` with ``lk_lq`` or ``lk_sq`` did not get past four cycles
+       of bounded proof in several minutes.
+   * - Function reading in the formal flow
+     - The SystemVerilog reader of the formal flow keeps one copy of a static
+       function's locals and arguments for all call sites and shorts them
+       together (``lk_lq`` elaborates with conflicting drivers on ``kill_rob``).
+       Every proof script therefore rewrites each RTL function as automatic in
+       its own copy of the sources before reading them.

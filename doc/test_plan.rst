@@ -443,12 +443,32 @@ f_replay_progress     exists  a woken replay entry is re-issued within 2 cycles 
                               its thread comes. ``lk_rpl``, watching a load inserted woken,
                               with the loads of a thread within one ROB window and room for
                               every insert. Mode bmc, depth 7 (see the known issues)
-f_flush_isolation     planned a flush of one thread changes no LQ, SQ, replay or pipe
-                              state of the other thread
-f_lq_conserved        planned every LQ entry is exactly once free, in a thread's ring, or
-                              in the removal walk
-f_sq_conserved        planned every SQ entry is exactly once free, in a thread's ring, or
-                              leaving for the store buffer
+f_flush_isolation_agu exists  ``lk_agu_ld_pipe``, two copies that see the same inputs except
+                              one kill: every stage holding a load of the other thread, and
+                              that thread's stage counts, match in the next cycle (bounded,
+                              depth 10, past the four stages of the pipe)
+f_flush_isolation_lq  exists  ``lk_lq``, two copies as above: the other thread's entries
+                              (every field once written), ring, age order, ordering list,
+                              re-issue register, removal lanes and frees match in the next
+                              cycle (bounded, depth 4)
+f_flush_isolation_rpl exists  ``lk_rpl``, two copies of which only one takes the core flush:
+                              the other thread's kill and violation report match in the flush
+                              cycle, and its replay entries and re-issue registers in the next
+                              (bounded, depth 5). The credits are left out, because they
+                              count the sibling's entries against the shared cap
+f_flush_isolation_sq  exists  ``lk_sq``, two copies as above: the other thread's entries,
+                              ring, re-issue register, release offer, data wake and readies
+                              match in the next cycle (bounded, depth 5). The store buffer
+                              has no flush input, and the release offer is its only path
+                              from a flush
+f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions:
+                              every entry is exactly once free, live in exactly one slot of
+                              its own thread's ring window, removing, or on ``lq_free``
+                              (bounded, depth 3, see the known issues)
+f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as assumptions:
+                              every entry is exactly once free, valid in exactly one slot of
+                              its own thread's ring window, or on ``sq_free`` after a release
+                              or a kill (k-induction, depth 2)
 ===================== ======= ============================================================
 
 The twins of our proofs in the bound checkers are ``a_no_false_negative``
@@ -461,6 +481,26 @@ a store buffer write entry of the probe queue by its own write-complete report
 to 128 cycles (``a_write_reported``: seven more banks of at most nine cycles
 each once urgent, doubled for the other write queue entry, and two cycles to
 the report) and hold every thread to 40 TLB entries (``a_thread_max``).
+
+The conservation proofs replace the allocation unit by its port rules: picks are distinct
+free entries taken in ordinal order, and no thread holds more than its cap. The LQ proof
+holds the stage writes, parks, wakes and searches idle, because none of them writes an
+entry's live, removing, thread or slot state. Program order
+and the 128-op window are stated as their consequence at the queue, that a kill takes the
+youngest entries of its thread's ring and the thread's later alloc lanes. The harnesses
+also assert the invariants that make the induction close (ring pointers, entry slots and
+the age matrix against ring order in the LQ, the committed prefix, the pending rollback and
+the registered head in the SQ). We first ran the LQ with ``lk_alloc`` as a cluster, but
+bounded runs of that cluster did not get past four cycles in several minutes, so the
+allocation unit's own side (free vector, owners and counts) is left to its bound checker
+and unit test.
+
+The isolation proofs run two copies of the unit from reset. The replay queue's inserts
+keep each thread's ROB ids within 128 of a base fixed at reset, and no load is inserted
+while it is in the queue, because the age matrix orders a thread's entries by ROB id. A field that no write has
+reached since allocation is left out of the compare, and memories without reset start with
+the same content in both copies, because they are one piece of hardware. Each proof runs
+from the repository root through ``make formal``.
 
 Protocol models
 ---------------
