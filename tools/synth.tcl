@@ -1,7 +1,7 @@
 # ARGUMENTS
 set usage "gatesyn tools/synth.tcl -top T -files LIST -sdc FILE -out DIR\
  \[-lib FILE ..\] \[-lef FILE ..\] \[-include DIR ..\] \[-param NAME=VALUE ..\]\
- \[-dont_use PATTERN ..\] \[-threads N\] \[-paths N\]"
+ \[-dont_use PATTERN ..\] \[-threads N\] \[-paths N\] \[-stages DIR\]"
 set top ""
 set file_list ""
 set sdc ""
@@ -13,6 +13,7 @@ set params {}
 set dont_use {}
 set threads 1
 set path_count 10
+set stages ""
 
 if {[llength $argv] % 2 != 0} {
   puts stderr "synth: odd number of words\n$usage"
@@ -31,6 +32,7 @@ foreach {key value} $argv {
     -dont_use { lappend dont_use $value }
     -threads { set threads $value }
     -paths { set path_count $value }
+    -stages { set stages $value }
     default {
       puts stderr "synth: unknown word $key\n$usage"
       exit 2
@@ -128,7 +130,13 @@ set_reset_inputs rst_n
 set_design_rules -same_polarity
 
 read_sdc $sdc
-synthesize
+
+# The stages guide the equivalence checker from the RTL to this netlist and to its routed copies.
+if {$stages eq ""} {
+  synthesize
+} else {
+  synthesize -stages $stages
+}
 file mkdir $out
 write_netlist $out/netlist.v
 
