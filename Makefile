@@ -213,6 +213,133 @@ synth: | check-units
 	grep -E '$(SYNTH_NOTE_RE)' $$dir/synth.log | sed -e 's/^[A-Za-z]*: //' > $$dir/estimate_notes.txt; \
 	cat $$dir/summary.txt $$dir/estimate_notes.txt
 
+# LAYOUT
+# The whole block is far past the size that one layout may take, so each unit top is synthesized,
+# placed and routed on its own, from the one flow config and the SDC of synthesis, and its routed
+# netlist is proved equal to its RTL. A name MODULE.VARIANT lays the unit out at the sizes of a
+# size variant. Layouts run one at a time, smallest first.
+PNR_DC_PARTS := lk_dc_banks lk_dc_tags lk_dc_state lk_dc_svc lk_dc_mshr lk_dc_lookup lk_dc_arb lk_dc_fill lk_dc_wb \
+  lk_dc_snoop lk_dc_drain lk_dc_l2
+PNR_UNITS := lk_alloc lk_regs lk_agu lk_rpl lk_mdp lk_fwd.sq24 lk_sq.sq24 lk_tlb lk_lq.lq32 lk_dis.flt256 lk_sb \
+  $(PNR_DC_PARTS)
+PNR_UNIT := $(firstword $(PNR_UNITS))
+PNR_CELL_LIMIT := 40000
+PNR_CONFIG := syn/layout.mk
+PNR_CHECK := syn/layout_check.py
+PNR_CORES := 4
+# Units past the limit with no smaller size variant are laid out by their parts, which have no
+# parameters. A part is read from the file list of its unit.
+PNR_PARTS := $(PNR_DC_PARTS:%=%:lk_dc)
+PNR_MODULE = $(call module_of,$(PNR_UNIT))
+PNR_PARAMS = $(if $(call variant_of,$(PNR_UNIT)),$(params.$(call variant_of,$(PNR_UNIT))))
+PNR_PARENT = $(or $(patsubst $(PNR_MODULE):%,%,$(filter $(PNR_MODULE):%,$(PNR_PARTS))),$(PNR_MODULE))
+PNR_FILES = $(call files_of,$(PNR_PARENT).unit)
+PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
+PNR_NETLIST = $(PNR_DIR)/flow/results/asap7/$(PNR_MODULE)/base/6_final.v
+
+.PHONY: pnr pnr-unit pnr-check eqcheck eqcheck-unit
+
+pnr: | check-units
+	@for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || true; \
+	done; \
+	python3 $(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
+
+pnr-check:
+	@python3 $(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
+
+# The flow is a make of its own, so this make's flags and variables are kept from it.
+pnr-unit: SYNTH_PARAMS = $(PNR_PARAMS)
+pnr-unit: | check-units
+	@[ -f "$(PNR_FILES)" ] || { echo "FAILED      pnr $(PNR_UNIT) (no file list in $(UNIT_LIST))"; exit 1; }; \
+	dir=$(PNR_DIR); rm -rf $$dir; mkdir -p $$dir; start=$$(date +%s); \
+	if ! $(call synth_run,$(PNR_MODULE),$(PNR_FILES),$(SYNTH_SDC),$$dir/synth,$(SYNTH_LIBS),$(SYNTH_LEFS),$(INCDIRS),$(SYNTH_DONT_USE),$$dir/synth/stages) > $$dir/synth.log 2>&1; then \
+	  tail -n 20 $$dir/synth.log; echo "FAILED      pnr $(PNR_UNIT) synthesis (log $$dir/synth.log)"; exit 1; \
+	fi; \
+	cells=$$(awk '$$1 == "cells" {print $$2}' $$dir/synth/summary.txt); \
+	echo "synthesized $(PNR_UNIT): $$cells cells in $$(( $$(date +%s) - start )) s"; \
+	if [ "$$cells" -gt $(PNR_CELL_LIMIT) ]; then \
+	  echo "FAILED      pnr $(PNR_UNIT) ($$cells cells, past the limit of $(PNR_CELL_LIMIT) for one layout)"; exit 1; \
+	fi; \
+	start=$$(date +%s); \
+	if ! env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f $(FLOW_HOME)/Makefile \
+	    DESIGN_CONFIG=$(abspath $(PNR_CONFIG)) DESIGN_NAME=$(PNR_MODULE) WORK_HOME=$(abspath $(PNR_DIR))/flow \
+	    SYNTH_NETLIST_FILES=$(abspath $(PNR_DIR))/synth/netlist.v OPENROAD_EXE=$(PNR_EXE) NUM_CORES=$(PNR_CORES) \
+	    > $$dir/flow.log 2>&1; then \
+	  tail -n 20 $$dir/flow.log; echo "FAILED      pnr $(PNR_UNIT) layout (log $$dir/flow.log)"; \
+	fi; \
+	echo $$(( $$(date +%s) - start )) > $$dir/layout_seconds; \
+	echo "laid out $(PNR_UNIT) in $$(cat $$dir/layout_seconds) s"; \
+	$(MAKE) --no-print-directory eqcheck-unit PNR_UNIT=$(PNR_UNIT)
+
+eqcheck:
+	@failed=0; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory eqcheck-unit PNR_UNIT=$$unit || failed=1; \
+	done; \
+	[ $$failed = 0 ]
+
+# Only the checker's exit 0 passes, and its code is kept for the layout check.
+eqcheck-unit: SYNTH_PARAMS = $(PNR_PARAMS)
+eqcheck-unit: | check-units
+	@dir=$(PNR_DIR); rm -rf $$dir/equiv; start=$$(date +%s); \
+	if [ ! -f $(PNR_NETLIST) ]; then echo "FAILED      eqcheck $(PNR_UNIT) ($(PNR_NETLIST) is missing)"; exit 1; fi; \
+	if $(call equiv_run,$(PNR_MODULE),$(PNR_FILES),$(PNR_NETLIST),$$dir/synth/stages,$$dir/equiv,$(SYNTH_LIBS),$(INCDIRS)) > $$dir/equiv.log 2>&1; then \
+	  echo "ok          eqcheck $(PNR_UNIT) ($$(( $$(date +%s) - start )) s)"; \
+	else \
+	  tail -n 5 $$dir/equiv.log; \
+	  echo "FAILED      eqcheck $(PNR_UNIT) (exit $$(cat $$dir/equiv/exit_code 2> /dev/null || echo none), log $$dir/equiv.log)"; exit 1; \
+	fi
+
+# GATE-LEVEL SIMULATION
+# The netlist of the whole block from `make synth` runs one top-level test in four states, every
+# flop starting at X, with the macro models and the PDK's cell models. The reset run adds resets
+# in mid-run and passes only where the bound checker saw every control output known in the cycles
+# after each release.
+GLS_DIR = $(BUILD)/gls
+GLS_NETLIST = $(BUILD)/synth/$(TOP)/netlist.v
+GLS_FILES := dv/gls/files.f
+GLS_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
+GLS_SEED := 1
+GLS_TEST := +TEST=smoke
+GLS_RESET_TEST := +TEST=smoke +RESETS=2
+
+.PHONY: gls gls-reset gls-top
+
+$(GLS_NETLIST):
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP)
+
+gls-top: $(GLS_NETLIST)
+	@mkdir -p $(GLS_DIR); \
+	python3 dv/gls/gate_top.py rtl/$(TOP).v $(GLS_NETLIST) $(GLS_DIR)/$(TOP)_gates.v $(GLS_DIR)/$(TOP).v
+
+# $(call gls_test,NAME,PLUSARGS) runs the testbench on the netlist and leaves its log in
+# $(GLS_DIR)/NAME.
+gls_test = dir=$(GLS_DIR)/$1; rm -rf $$dir; mkdir -p $$dir; start=$$(date +%s); \
+	files="$(GLS_DIR)/$(TOP)_gates.v $(GLS_DIR)/$(TOP).v $(GLS_CELL_MODELS)"; \
+	for file in $$files; do [ -f $$file ] || { echo "FAILED      $1 ($$file is missing)"; exit 1; }; done; \
+	if ! $(call gls_build,$(GLS_FILES),tb,$$files) > $$dir/build.log 2>&1; then \
+	  tail -n 20 $$dir/build.log; echo "FAILED      $1 (log $$dir/build.log)"; exit 1; \
+	fi; \
+	$(call gls_run,$(GLS_FILES),tb,$(GLS_SEED),$$files $2) > $$dir/sim.log 2>&1; code=$$?; \
+	echo "$1 ran $$(( $$(date +%s) - start )) s, exit $$code"; grep -E '^core:|^RESET-X' $$dir/sim.log
+
+gls: gls-top
+	@$(call gls_test,gls,$(GLS_TEST)); \
+	if [ $$code = 0 ] && grep -qx 'TEST PASSED' $$dir/sim.log && ! grep -qE '$(SIM_ERROR_RE)' $$dir/sim.log; then \
+	  echo "ok          gls $(GLS_TEST)"; \
+	else \
+	  grep -m 10 -E '$(SIM_ERROR_RE)' $$dir/sim.log; echo "FAILED      gls $(GLS_TEST) (log $$dir/sim.log)"; exit 1; \
+	fi
+
+gls-reset: gls-top
+	@$(call gls_test,gls-reset,$(GLS_RESET_TEST)); \
+	if grep -qE '^RESET-X [1-9][0-9]* cycles checked after reset, 0 with' $$dir/sim.log && ! grep -qE 'RESET-X (cycle|no cycle)' $$dir/sim.log; then \
+	  echo "ok          gls-reset (every control output known after each release)"; \
+	else \
+	  grep -m 10 'RESET-X' $$dir/sim.log; echo "FAILED      gls-reset (log $$dir/sim.log)"; exit 1; \
+	fi
+
 # PERFORMANCE
 # The top-level perf, isolation and filter runs go through the test flow like every other
 # line, and their measured figures are printed after it.

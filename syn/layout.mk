@@ -1,0 +1,42 @@
+# Read by the OpenROAD flow as DESIGN_CONFIG. The unit top comes in as DESIGN_NAME and its netlist
+# from synthesis as SYNTH_NETLIST_FILES.
+LAYOUT_DIR := $(dir $(abspath $(DESIGN_CONFIG)))
+
+# DESIGN
+export PLATFORM = asap7
+export DESIGN_NAME ?= lk_regs
+export DESIGN_NICKNAME = $(DESIGN_NAME)
+export SDC_FILE = $(LAYOUT_DIR)lk_lsu.sdc
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# RAM MACROS
+# The L1 data banks, the L1 tag copies and the SSIT of the predictor.
+LAYOUT_MACROS = fakeram_256x64 fakeregfile_128x64 fakeregfile_64x64
+export ADDITIONAL_LEFS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(LAYOUT_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+# The macros have no layout of their own.
+export GDS_ALLOW_EMPTY = fake.*
+
+# FLOORPLAN AND PLACEMENT
+# The units have wide ports for their size, so pins take every track of the edge. Units with more
+# pins than the edge of a 45 % core can hold also take a second layer at each edge and a larger
+# core.
+utilization.lk_fwd = 20
+export CORE_UTILIZATION = $(or $(utilization.$(DESIGN_NAME)),45)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.60
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+ifneq ($(utilization.$(DESIGN_NAME)),)
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
+endif
+
+# SIGN-OFF FIGURES
+export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)layout_signoff.tcl
