@@ -28,6 +28,10 @@ export GDS_ALLOW_EMPTY = fake.*
 # pins than the edge of a 45 % core can hold also take a second layer at each edge and a larger
 # core.
 utilization.lk_fwd = 20
+utilization.lk_sq = 30
+utilization.lk_dc_drain = 30
+utilization.lk_dc_snoop = 30
+utilization.lk_dc_wb = 30
 export CORE_UTILIZATION = $(or $(utilization.$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
