@@ -29,9 +29,12 @@ export GDS_ALLOW_EMPTY = fake.*
 # core.
 utilization.lk_fwd = 20
 utilization.lk_sq = 30
+utilization.lk_dc_arb = 30
 utilization.lk_dc_drain = 30
+utilization.lk_dc_lookup = 30
 utilization.lk_dc_snoop = 30
 utilization.lk_dc_wb = 30
+utilization.lk_tlb_port = 30
 export CORE_UTILIZATION = $(or $(utilization.$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
