@@ -78,6 +78,12 @@ if grep -qE '^(x|undriven|full_case|parallel_case)\b' "$out/in/findings.txt" 2> 
   grep -E '^(x|undriven|full_case|parallel_case)\b' "$out/in/findings.txt" | head -n 10 | sed -e 's/^/  /'
 fi
 
+# A unit of logic alone has no clock input, and naming one is refused.
+clock_line="clock: ['clk']"
+if ! grep -qE '^\s*input\s+clk\s*;' "$out/in/ref.v"; then
+  clock_line=
+fi
+
 # JOB
 cat > "$out/job.yaml" << EOF
 input_paths:
@@ -89,7 +95,7 @@ liberty_files: [$lib_list]
 mode: replace
 golden_x: $golden_x
 coarse_cells: true
-clock: ['clk']
+$clock_line
 hints: ['in/stages']
 report_json: 'report.json'
 log_file: 'eqcheck.log'
