@@ -64,3 +64,34 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
+   * - Layout of ``lk_lq``
+     - Synthesis gives 196,500 cells, and 81,052 at the smallest size variant
+       (``LQ_ENTRIES`` = 32). It is not laid out yet, so ``make pnr`` fails
+       on it at the cell limit.
+   * - Layout of units by parts
+     - ``lk_dc`` (92,524 cells), ``lk_sb`` (78,722), ``lk_tlb`` (40,486) and
+       ``lk_dis`` (104,627) are laid out as their part tops by ``make pnr``,
+       the filter of ``lk_dis`` at ``FLT_COUNTERS`` = 256. The logic of each
+       unit top and the wires between its parts are not laid out, and each
+       part's ports are timed with the block's port budget of the SDC, which
+       is not their real budget.
+   * - Gate-level run without the L1 write monitor
+     - The flat netlist has no ``lk_sb`` or ``lk_dc`` for the testbench's L1
+       write monitor and the unit checkers to bind to, so ``make gls`` and
+       ``make gls-reset`` leave them out. The reference model then sees no
+       store buffer write into the L1 (0 in the smoke run), so a load that
+       reads stored data back from the L1 would be flagged.
+   * - Layout of ``lk_dc_svc``
+     - ``make pnr-unit PNR_UNIT=lk_dc_svc`` routes the L1 service part with no
+       DRC violation and proves it equal to its RTL, but misses setup at the
+       slow corner by 271.3 ps, from the input ``tag_rd_data[395]`` to the
+       output ``fil_res_retry``. That path is 25 cells of logic from the tag
+       compare to the fill retry, and the port budget leaves it 625 ps.
+       Synthesis of the part misses it by 294 ps as well. The other corners
+       and hold meet. No second attempt was made, because the miss is logic
+       depth that no placement or repair setting of the flow takes out.
+   * - Layout of the store buffer drain and atomic unit
+     - ``lk_sb_drain`` and ``lk_sb_atomic`` are in ``PNR_UNITS`` but have not
+       been laid out yet, so ``make pnr`` reports them as not synthesized.
+       Each has over 11,000 port bits, and the config gives them a core at
+       10 % utilization for that reason. Their cell counts are not known yet.
