@@ -90,8 +90,15 @@ the run. A listed test that passes is reported so that its row can be removed.
        Synthesis of the part misses it by 294 ps as well. The other corners
        and hold meet. No second attempt was made, because the miss is logic
        depth that no placement or repair setting of the flow takes out.
-   * - Layout of the store buffer drain and atomic unit
-     - ``lk_sb_drain`` and ``lk_sb_atomic`` are in ``PNR_UNITS`` but have not
-       been laid out yet, so ``make pnr`` reports them as not synthesized.
-       Each has over 11,000 port bits, and the config gives them a core at
-       10 % utilization for that reason. Their cell counts are not known yet.
+   * - Layout of ``lk_sb_atomic``
+     - The store buffer's atomic unit is in ``PNR_UNITS`` but has not been laid
+       out yet, so ``make pnr`` reports it as not synthesized. It has over
+       11,000 port bits, and the config gives it a core at 10 % utilization
+       for that reason.
+   * - Layout of ``lk_sb_drain``
+     - ``make pnr-unit PNR_UNIT=lk_sb_drain`` routes the drain part (14,351
+       cells) with no DRC violation and proves it equal to its RTL, but misses
+       setup at the slow corner by 117.4 ps, from the input ``ent_thread[9]``
+       to the output ``pick_index[1]``, 20 cells through the drain pick, which
+       the port budget leaves 625 ps. Synthesis of the part misses by 82.5 ps.
+       The other corners and hold meet. No second attempt has been made yet.

@@ -120,8 +120,9 @@ Results
 These figures come from ``make pnr-unit`` on each unit of ``PNR_UNITS``, on
 the RTL of this branch, each unit laid out once. Every layout is routed with
 no unrouted net and no DRC violation, and every proof that has finished
-passes. The one timing miss, ``lk_dc_svc``, is an input-to-output path of the
-part. The known issues list gives it and the units that are not laid out.
+passes. The two timing misses, ``lk_dc_svc`` and ``lk_sb_drain``, are
+input-to-output paths of a part. The known issues list gives them and the
+units that are not laid out.
 Cells are those of the netlist from synthesis and of the routed netlist,
 slacks are the worst of each corner in ps, and the time is that of the flow
 alone, on four cores of a machine shared with other runs.
@@ -382,17 +383,17 @@ alone, on four cores of a machine shared with other runs.
      - 1 min 18 s
      - pass
    * - ``lk_sb_drain``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run yet
+     - 14,351
+     - 27,102
+     - 0
+     - 0
+     - -117.4
+     - 96.3
+     - 255.7
+     - 44.8
+     - exit 0;
+     - 4 min 13 s
+     - setup miss
    * - ``lk_sb_atomic``
      -
      -
