@@ -245,8 +245,10 @@ PNR_DC_PARTS := lk_dc_banks lk_dc_tags lk_dc_state lk_dc_svc lk_dc_mshr lk_dc_lo
 PNR_TLB_PARTS := lk_tlb_entry lk_tlb_port lk_tlb_walk lk_tlb_repl
 PNR_DIS_PARTS := lk_dis_filter.flt256 lk_dis_queue lk_dis_store lk_dis_viol
 PNR_SB_PARTS := lk_sb_hold lk_sb_order lk_sb_release lk_sb_entry lk_sb_drain lk_sb_atomic
-PNR_UNITS := lk_alloc lk_regs lk_agu lk_rpl lk_mdp lk_fwd.sq24 lk_sq.sq24 lk_lq.lq32 \
-  $(PNR_TLB_PARTS) $(PNR_DIS_PARTS) $(PNR_SB_PARTS) $(PNR_DC_PARTS)
+PNR_LQ_PARTS := lk_lq_age lk_lq_ring lk_lq_reissue.lq32 lk_lq_retire.lq32 lk_lq_scam.lq32 lk_lq_lcam.lq32 \
+  lk_lq_entries.lq32
+PNR_UNITS := lk_alloc lk_regs lk_agu lk_rpl lk_mdp lk_fwd.sq24 lk_sq.sq24 \
+  $(PNR_TLB_PARTS) $(PNR_DIS_PARTS) $(PNR_SB_PARTS) $(PNR_LQ_PARTS) $(PNR_DC_PARTS)
 PNR_UNIT := $(firstword $(PNR_UNITS))
 PNR_CELL_LIMIT := 40000
 PNR_CONFIG := syn/layout.mk
@@ -255,7 +257,7 @@ PNR_CORES := 4
 # Units past the limit with no smaller size variant are laid out by their parts, which have no
 # parameters. A part is read from the file list of its unit.
 PNR_PARTS := $(PNR_TLB_PARTS:%=%:lk_tlb) $(foreach part,$(PNR_DIS_PARTS),$(call module_of,$(part)):lk_dis) \
-  $(PNR_SB_PARTS:%=%:lk_sb) $(PNR_DC_PARTS:%=%:lk_dc)
+  $(PNR_SB_PARTS:%=%:lk_sb) $(foreach part,$(PNR_LQ_PARTS),$(call module_of,$(part)):lk_lq) $(PNR_DC_PARTS:%=%:lk_dc)
 PNR_MODULE = $(call module_of,$(PNR_UNIT))
 PNR_PARAMS = $(if $(call variant_of,$(PNR_UNIT)),$(params.$(call variant_of,$(PNR_UNIT))))
 PNR_PARENT = $(or $(patsubst $(PNR_MODULE):%,%,$(filter $(PNR_MODULE):%,$(PNR_PARTS))),$(PNR_MODULE))
