@@ -699,7 +699,9 @@ class lk_core;
 
   function void drive_loads(longint now, bit blocked[2]);
     for (int p = 0; p < LK_LD_PIPES; p++) begin
-      lk_op pick;
+      // In Verilator a handle declared in a loop body keeps the previous pass's
+      // value, so it is cleared here by hand.
+      lk_op pick = null;
       int   first = $urandom_range(1);
       for (int k = 0; k < 2 && pick == null; k++) begin
         int t = first ^ k;
