@@ -411,29 +411,82 @@ collects the cover points below. ``make mutants`` (exists, no rows yet) runs
 the 30 one-line mutants of ``dv/mutants/mutants.tsv`` against their catching
 tests.
 
-Cover points (planned, in the bound checkers):
+Cover points
+~~~~~~~~~~~~
 
-- every writeback outcome and replay reason on each pipe
-- each store-load race offset from -3 to +3, split and not split
-- bank conflict on the same row and on different rows, urgent background
-  request
-- filter saturation entered and left, needless search
-- violation from the store check, a snoop, an eviction and a sibling write,
-  and each with a core flush in the same cycle (older, equal, younger)
-- alloc ready low for a full queue, the cap and the miss cap, both threads
-  allocating in one cycle, a full group of three loads and one store
-- replay queue at 8 entries with the sibling active and 16 alone, the wait
-  limit of 4 reached, parked loads woken
-- all 12 MSHRs in use, a thread at its quota of 6, a merge into an MSHR
-- UPGRADE answered with DATA, a snoop served from a writeback buffer, a
-  snoop held by a read-modify-write and by an LR hold until expiry, a PUTM
-  overtaken by a snoop, both writeback buffers busy
-- store buffer full, a thread at 12 entries, write combining, a drain held
-  by an older fence epoch, sub-word read-modify-write
-- TLB hit on every page size, a thread at 40 entries, a stale walk, a held
-  fault, each SFENCE.VMA form
-- every exception cause, an upper-half fault, both halves faulting
-- SC success, SC failure after a sibling write, a snoop and an eviction, SC
-  without a reservation
-- reset asserted with every queue non-empty
-- probe queue full with the event source held
+The cover points are cover properties in ``dv/sva/lk_cov.sv``, bound to
+``lk_lsu``, ``lk_agu_wb``, ``lk_sb_resv`` and ``lk_tlb_entry`` like the other
+checkers. They run in every simulation, and ``make coverage`` reads their
+counts from the merged data and reports each as hit or not hit. A cover point
+that is not hit must be named in the known issues, or the target fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Cover properties
+   * - every writeback outcome and replay reason on each pipe
+     - ``c_wb_p0_hit`` to ``c_wb_p1_except`` for the five outcomes on pipes 0
+       and 1, and ``c_replay_p0_bank`` to ``c_replay_p1_probe`` for the eight
+       reasons
+   * - each store-load race offset from -3 to +3, split and not split
+     - ``c_race_m3`` to ``c_race_p3`` and ``c_race_upper_m3`` to
+       ``c_race_upper_p3``, where the offset is the load's stage 2 cycle less
+       the store's S2 cycle on the same line, and ``upper`` names the upper
+       half of a split store
+   * - bank conflict on the same row and on different rows, urgent background
+       request
+     - ``c_bank_same_row``, ``c_bank_other_row`` (both pipes in stage 2 on one
+       bank), ``c_bank_urgent``
+   * - filter saturation entered and left, needless search
+     - ``c_saturation_enter_t0``, ``c_saturation_leave_t0`` and the same for
+       thread 1, ``c_needless_search``
+   * - violation from the store check, a snoop, an eviction and a sibling
+       write, with a core flush in the same cycle (older, equal, younger)
+     - ``c_viol_store_check``, ``c_viol_after_snoop``,
+       ``c_viol_after_eviction``, ``c_viol_after_sibling_write`` (source of a
+       line violation taken from the line event that entered the probe queue
+       last), ``c_viol_flush_older``, ``c_viol_flush_equal``,
+       ``c_viol_flush_younger`` (any source)
+   * - alloc ready low for a full queue, the cap and the miss cap, both
+       threads allocating in one cycle, a full group of three loads and one
+       store
+     - ``c_alloc_full_queue``, ``c_alloc_cap``, ``c_alloc_miss_cap``,
+       ``c_alloc_two_threads``, ``c_alloc_full_group``
+   * - replay queue at 8 entries with the sibling active and 16 alone, the
+       wait limit of 4 reached, parked loads woken
+     - ``c_rpl_shared_max``, ``c_rpl_alone_full``, ``c_rpl_wait_limit``,
+       ``c_rpl_parked_woken``
+   * - all 12 MSHRs in use, a thread at its quota of 6, a merge into an MSHR
+     - ``c_mshr_all_busy``, ``c_mshr_quota``, ``c_mshr_merge``
+   * - UPGRADE answered with DATA, a snoop served from a writeback buffer, a
+       snoop held by a read-modify-write and by an LR hold until expiry, a
+       PUTM overtaken by a snoop, both writeback buffers busy
+     - ``c_upgrade_data``, ``c_snoop_from_wbuf``, ``c_snoop_held_rmw``,
+       ``lk_cov_resv.c_lr_hold_expired``, ``c_snoop_over_putm``,
+       ``c_wbuf_both_busy``
+   * - store buffer full, a thread at 12 entries, write combining, a drain
+       held by an older fence epoch, sub-word read-modify-write
+     - ``c_sb_full``, ``c_sb_thread_max``, ``c_sb_combine``,
+       ``c_sb_fence_epoch``, ``c_sb_rmw``
+   * - TLB hit on every page size, a thread at 40 entries, a stale walk, a
+       held fault, each SFENCE.VMA form
+     - ``lk_cov_tlb_entry.c_hit_4k``, ``c_hit_2m``, ``c_hit_1g``,
+       ``c_hit_512g``, ``c_tlb_thread_max``, ``c_tlb_stale_walk``,
+       ``c_tlb_held_fault``, ``c_sfence_all``, ``c_sfence_va``,
+       ``c_sfence_asid``, ``c_sfence_va_asid``
+   * - every exception cause, an upper-half fault, both halves faulting
+     - ``c_cause_ld_misalign``, ``c_cause_ld_access``,
+       ``c_cause_st_misalign``, ``c_cause_st_access``, ``c_cause_ld_page``,
+       ``c_cause_st_page`` (on either pipe or the store complete),
+       ``lk_cov_half.c_upper_fault``, ``lk_cov_half.c_both_fault``
+   * - SC success, SC failure after a sibling write, a snoop and an eviction,
+       SC without a reservation
+     - ``lk_cov_resv.c_sc_success``, ``c_sc_fail_sibling_write``,
+       ``c_sc_fail_line_event`` (a snoop invalidation or an eviction, which
+       the reservation does not tell apart), ``c_sc_no_reservation``
+   * - reset asserted with every queue non-empty
+     - ``c_reset_busy`` (LQ, SQ, store buffer and replay queue)
+   * - probe queue full with the event source held
+     - ``c_probe_full_held``

@@ -20,4 +20,5 @@ dv/sva/lk_tlb_chk.sv
 dv/sva/lk_dc_chk.sv
 dv/sva/lk_mdp_chk.sv
 dv/sva/lk_dis_chk.sv
+dv/sva/lk_cov.sv
 dv/top/tb.sv
