@@ -179,6 +179,95 @@ $(BUILD)/model/%.log: model/%.m FORCE
 	cc -O2 -mcx16 $(BUILD)/model/$*.c -o $(BUILD)/model/$* -lpthread
 	@if timeout $(MODEL_TIMEOUT) $(BUILD)/model/$* > $@ 2>&1; then tail -n 4 $@; else cat $@; echo "FAILED      model $*"; exit 1; fi
 
+# COVERAGE
+# Line, branch and cover-point coverage in Verilator, over the runs of the coverage list.
+# A coverage run is built from the same file list as its test, once per bench and
+# parameter set, with the testbench and the existing checkers left uninstrumented.
+COVERAGE_MIN := 90
+COVERAGE_LIST := dv/coverage/tests.list
+COVERAGE_EXCLUSIONS := dv/coverage/exclusions
+COVERAGE_CONFIG := dv/coverage/verilator.vlt
+COVERAGE_REPORT := dv/coverage/report.py
+COVERAGE_COVERS := dv/sva/lk_cov.sv
+COVERAGE_TIMEOUT := 900
+COVERAGE_BUILD_TIMEOUT := 3600
+# The top-level bench's C++ is large. At -O1 its build took 13 CPU minutes against 8 at
+# -O0, which saves more than the runs of the coverage list lose by running slower.
+COVERAGE_OPT := -O0
+COVERAGE_ERROR_RE := ^%(Error|Fatal)|^(ERROR|FATAL)\b
+COV_DIR := $(BUILD)/coverage
+COVERAGE_IDS := $(shell sed -e 's/$(HASH).*//' $(COVERAGE_LIST) 2>/dev/null | awk 'NF {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
+COVERAGE_DATA = $(COVERAGE_IDS:%=$(COV_DIR)/run/%/coverage.dat)
+
+# A build is named after the test and its -G words, so runs that differ only in seed
+# and plusargs share it.
+cov_space := $(subst ,, )
+cov_build = $(call test_name,$1)$(subst $(cov_space),,$(patsubst %,.%,$(subst =,-,$(call test_params,$1))))
+cov_build_name = $(word 1,$(subst ., ,$1))
+cov_build_params = $(subst -,=,$(wordlist 2,$(words $(subst ., ,$1)),$(subst ., ,$1)))
+COVERAGE_BUILDS := $(sort $(foreach id,$(COVERAGE_IDS),$(call cov_build,$(id))))
+
+.PHONY: coverage check-coverage-list
+
+check-coverage-list: $(COVERAGE_LIST) $(TEST_LIST)
+	@sed -e 's/$(HASH).*//' $(COVERAGE_LIST) | awk 'NF {$$1 = $$1; print}' | while read -r line; do \
+	  sed -e 's/$(HASH).*//' $(TEST_LIST) | awk 'NF {$$1 = $$1; print}' | grep -qxF -- "$$line" \
+	    || { echo "$(COVERAGE_LIST): not a line of $(TEST_LIST): $$line"; exit 1; }; \
+	done
+	@[ -n "$(COVERAGE_IDS)" ] || { echo "$(COVERAGE_LIST) lists no runs"; exit 1; }
+
+coverage: $(COVERAGE_IDS:%=$(COV_DIR)/run/%/status) | check-coverage-list
+	@failed=0; for id in $(COVERAGE_IDS); do \
+	  [ "$$(cat $(COV_DIR)/run/$$id/status)" = PASS ] || failed=1; \
+	done; \
+	[ $$failed = 0 ] || { echo "FAILED      coverage (a run did not pass, see above)"; exit 1; }
+	@rm -f $(COV_DIR)/merged.dat
+	@verilator_coverage --write $(COV_DIR)/merged.dat $(COVERAGE_DATA) > $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "FAILED      coverage (merge, log $(COV_DIR)/merge.log)"; exit 1; }
+	@verilator_coverage --write-info $(COV_DIR)/merged.info $(COV_DIR)/merged.dat >> $(COV_DIR)/merge.log 2>&1 \
+	  || { cat $(COV_DIR)/merge.log; echo "FAILED      coverage (info, log $(COV_DIR)/merge.log)"; exit 1; }
+	@python3 $(COVERAGE_REPORT) --data $(COV_DIR)/merged.dat --info $(COV_DIR)/merged.info \
+	  --exclusions $(COVERAGE_EXCLUSIONS) --sources $(TOP_FILES) --covers $(COVERAGE_COVERS) --known $(KNOWN_ISSUES) \
+	  --min $(COVERAGE_MIN) --out $(COV_DIR)/report.txt
+
+# A build is redone when any source changes. Its C++ make takes its compiler jobs from
+# the make -j slots.
+COVERAGE_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/*/*.v rtl/*/*.vh rtl/*/*.f dv/macros/* dv/sva/*.sv dv/top/* dv/unit/*/*)
+
+$(COV_DIR)/build/%/stamp: $(COVERAGE_CONFIG) $(COVERAGE_SOURCES)
+	@dir=$(@D); name=$(call cov_build_name,$*); files=$(call test_files,$(call cov_build_name,$*)); \
+	rm -f $@; mkdir -p $$dir; \
+	if [ ! -f $$files ]; then echo "FAILED      coverage build $* ($$files is missing)"; exit 1; fi; \
+	if timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
+	     -Wno-fatal -Wno-lint -Wno-style --top-module tb $(COVERAGE_CONFIG) -f $$files \
+	     $(addprefix -G,$(call cov_build_params,$*)) -Mdir $$dir > $$dir/build.log 2>&1 \
+	   && timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) $(MAKE) --no-print-directory -C $$dir -f Vtb.mk \
+	     OPT_FAST=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT) >> $$dir/build.log 2>&1; then \
+	  touch $@; echo "built       coverage $*"; \
+	else \
+	  echo "FAILED      coverage build $* (log $$dir/build.log)"; exit 1; \
+	fi
+
+$(foreach id,$(COVERAGE_IDS),$(eval $(COV_DIR)/run/$(id)/status: $(COV_DIR)/build/$(call cov_build,$(id))/stamp))
+$(foreach id,$(filter %.+TEST-trace %.+TEST-trace.%,$(COVERAGE_IDS)),$(eval $(COV_DIR)/run/$(id)/status: $(TRACE_STREAMS)))
+
+# A run passes as a test does: exit 0, TEST PASSED and no error line. Its data is kept
+# only then, so that the merge fails on a missing file.
+$(COV_DIR)/run/%/status: FORCE
+	@dir=$(@D); rm -rf $$dir; mkdir -p $$dir; log=$$dir/sim.log; \
+	bin=$(COV_DIR)/build/$(call cov_build,$*)/Vtb; \
+	timeout -k 10 $(COVERAGE_TIMEOUT) $$bin +verilator+seed+$(call test_seed,$*) \
+	  +verilator+coverage+file+$$dir/run.dat $(call test_plusargs,$*) \
+	  $(if $(filter +TEST=trace,$(call test_plusargs,$*)),+TRACE_DIR=$(BUILD)/traces) > $$log 2>&1; code=$$?; \
+	if [ $$code = 124 ] || [ $$code = 137 ]; then result=TIMEOUT; \
+	elif [ $$code != 0 ]; then result=FAIL; \
+	elif ! grep -qx 'TEST PASSED' $$log; then result=FAIL; \
+	elif grep -qE '$(COVERAGE_ERROR_RE)' $$log; then result=FAIL; \
+	elif [ ! -s $$dir/run.dat ]; then result=FAIL; \
+	else result=PASS; mv $$dir/run.dat $$dir/coverage.dat; fi; \
+	echo $$result > $@; \
+	echo "$$(printf '%-11s' $$result) coverage $(call test_label,$*)$$([ $$result = PASS ] || echo " (log $$log)")"
+
 clean:
 	rm -rf $(BUILD)
 

@@ -64,3 +64,45 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
        next slot, still ahead of core issue.
+   * - Cover points not hit
+     - ``make coverage`` reports these cover points of ``dv/sva/lk_cov.sv`` as
+       not hit by the runs of the coverage list. Each condition has been read
+       against its signals but not traced in a waveform, so a cover whose
+       condition is written wrongly cannot yet be told from a case the runs miss.
+
+       - ``lk_cov.c_replay_p0_atomic``, ``lk_cov.c_replay_p1_atomic``,
+         ``lk_cov.c_sb_fence_epoch``: the coverage list holds no random run
+         with atomics or fences, which were cut for time.
+       - ``lk_cov.c_rpl_alone_full``, ``lk_cov.c_rpl_shared_max``: no run
+         keeps 8 or 16 loads of one thread waiting in the replay queue.
+       - ``lk_cov.c_tlb_thread_max``, ``lk_cov_tlb_entry.c_hit_1g``,
+         ``lk_cov_tlb_entry.c_hit_512g``: the translated runs with 1 GiB and
+         512 GiB leaves and many pages were cut for time.
+       - ``lk_cov.c_viol_flush_older``, ``lk_cov.c_viol_flush_equal``,
+         ``lk_cov.c_viol_flush_younger``: no case file puts a core flush in
+         the cycle of a violation (``dir_flush_rules`` is planned).
+       - ``lk_cov.c_viol_after_eviction``, ``lk_cov.c_probe_full_held``: no
+         run evicts a line that a younger load has read before its older
+         loads, or fills the probe queue while an event waits.
+       - ``lk_cov.c_snoop_from_wbuf``, ``lk_cov.c_snoop_over_putm``,
+         ``lk_cov.c_wbuf_both_busy``: not hit although the random runs with
+         snoops evict dirty lines. The writeback buffer signals the covers
+         read (``busy_valid``, ``held_valid``) may not mean what the covers
+         assume.
+       - ``lk_cov_half.c_upper_fault``, ``lk_cov_half.c_both_fault``: not hit
+         although ``dir_xcpt_split`` and ``dir_page_cross_fault`` run, so the
+         use of ``split_s4`` and ``half_s4`` in these covers is suspect.
+   * - Coverage run set
+     - At the deadline the coverage list held the RAM wrapper benches, six
+       short top-level runs and every case file. Under Verilator with the C++
+       compiled at -O0 a random run with translation and atomics took 50 to
+       90 s of CPU, so the longer random runs, the size variants, the trace
+       runs and the measurements were left out. The other unit benches are not
+       built under Verilator yet. Several declare class handles in loop
+       bodies, which Verilator does not reset on each pass (the fault the
+       top-level core model had), and each such place needs a look first.
+   * - Assertions of the top-level checker under Verilator
+     - Before the core model's load pick was cleared by hand, Verilator issued
+       one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every
+       coverage run passes with all assertions on, but only the runs of the
+       coverage list have been run under Verilator.

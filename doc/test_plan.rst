@@ -405,11 +405,61 @@ to a reserved line (``dir_lr_sibling``), multi-word drains
 Coverage and mutants
 --------------------
 
-``make coverage`` (planned) runs the tests in Verilator for line and branch
-coverage, with a target of 90 % and a reason for every exclusion, and
-collects the cover points below. ``make mutants`` (exists, no rows yet) runs
-the 30 one-line mutants of ``dv/mutants/mutants.tsv`` against their catching
-tests.
+``make coverage`` (exists, not yet in ``make ci``) builds the benches of the
+runs listed in ``dv/coverage/tests.list`` in Verilator with line, branch and
+cover-point coverage, runs them, merges their data with
+``verilator_coverage`` and prints the line and branch figures of rtl/ as a
+whole and of each unit folder. Every line of the coverage list is a line of
+``dv/unit/tests.list``, chosen for reach within about ten minutes on eight
+cores. It holds the top-level runs at the default sizes that press
+translation, atomics and fences, flushes, resets, snoops, registers and the
+measurements, every case file, and the RAM wrapper benches at every shape,
+because the default build elaborates none of the wrappers' procedural code.
+
+Only points whose source file is under rtl/ are counted, a branch once over
+every instance of its module. The testbench, the checkers and the macro
+models are not instrumented. The lines of ``dv/coverage/exclusions`` are left
+out, each with its reason on its line, and only code that cannot be reached
+by design or is off in the default build may be listed there. A run counts
+only if it passes as in the simulator (exit 0, ``TEST PASSED`` and no error
+line) with every assertion on. The target fails on a run that does not pass,
+on missing data, a missing figure or an RTL file with procedural code and no
+points, on a cover point that is neither hit nor named in the known issues,
+and when the line or branch figure of rtl/ is under ``COVERAGE_MIN`` (90 %).
+
+The figures of ``make coverage`` on the current RTL, with no exclusions, are:
+
+============ ================ ==================
+Folder       Lines            Branches
+============ ================ ==================
+rtl/ (all)   98.7 % of 4,218  96.6 % of 1,338
+agu          100.0 % of 400   100.0 % of 70
+alloc        100.0 % of 172   100.0 % of 44
+common       100.0 % of 20    100.0 % of 16
+dc           97.9 % of 1,125  96.1 % of 388
+dis          100.0 % of 348   98.9 % of 90
+fwd          94.9 % of 117    100.0 % of 20
+lq           98.7 % of 470    96.2 % of 132
+mdp          99.4 % of 176    98.4 % of 64
+rpl          99.4 % of 351    96.9 % of 96
+rtl (top)    100.0 % of 70    96.2 % of 26
+sb           98.0 % of 405    92.9 % of 210
+sq           100.0 % of 299   100.0 % of 114
+tlb          96.9 % of 255    94.1 % of 68
+============ ================ ==================
+
+85 of the 103 cover points are hit, and the others are listed in the known
+issues. Verilator counts a line only inside procedural code, so ten RTL files
+of continuous assignments and instances alone carry no point. With the
+benches already built, the 60 runs took 4 min 12 s at ``make -j3`` on a
+shared machine (5 CPU minutes). The top-level build took about 9 CPU
+minutes, one of them in Verilator on a single core, and 14 minutes of wall
+time at ``-j3`` there. The RAM wrapper builds were not timed apart. On eight
+free cores we expect the whole target, builds included, to stay within
+10 minutes, but that has not been measured.
+
+``make mutants`` (exists, no rows yet) runs the 30 one-line mutants of
+``dv/mutants/mutants.tsv`` against their catching tests.
 
 Cover points
 ~~~~~~~~~~~~
