@@ -72,12 +72,12 @@ the run. A listed test that passes is reported so that its row can be removed.
 
        - ``lk_cov.c_replay_p0_atomic``, ``lk_cov.c_replay_p1_atomic``,
          ``lk_cov.c_sb_fence_epoch``: the coverage list holds no random run
-         with atomics or fences, which were cut for time.
+         with atomics or fences, which were left out for time.
        - ``lk_cov.c_rpl_alone_full``, ``lk_cov.c_rpl_shared_max``: no run
          keeps 8 or 16 loads of one thread waiting in the replay queue.
        - ``lk_cov.c_tlb_thread_max``, ``lk_cov_tlb_entry.c_hit_1g``,
          ``lk_cov_tlb_entry.c_hit_512g``: the translated runs with 1 GiB and
-         512 GiB leaves and many pages were cut for time.
+         512 GiB leaves and many pages were left out for time.
        - ``lk_cov.c_viol_flush_older``, ``lk_cov.c_viol_flush_equal``,
          ``lk_cov.c_viol_flush_younger``: no case file puts a core flush in
          the cycle of a violation (``dir_flush_rules`` is planned).
@@ -93,11 +93,13 @@ the run. A listed test that passes is reported so that its row can be removed.
          although ``dir_xcpt_split`` and ``dir_page_cross_fault`` run, so the
          use of ``split_s4`` and ``half_s4`` in these covers is suspect.
    * - Coverage run set
-     - At the deadline the coverage list held the RAM wrapper benches, six
-       short top-level runs and every case file. Under Verilator with the C++
-       compiled at -O0 a random run with translation and atomics took 50 to
-       90 s of CPU, so the longer random runs, the size variants, the trace
-       runs and the measurements were left out. The other unit benches are not
+     - The coverage list holds the RAM wrapper benches, five short top-level
+       runs and every case file. Under Verilator with the C++ compiled at -O0
+       a random run with translation, atomics and fences took 49 s of CPU, and
+       one with translation, registers and atomics had not finished after
+       12 minutes on the shared machine. So the longer random runs, the size
+       variants, the trace runs and the measurements were left out, and the
+       cover points they would reach are missed. The other unit benches are not
        built under Verilator yet. Several declare class handles in loop
        bodies, which Verilator does not reset on each pass (the fault the
        top-level core model had), and each such place needs a look first.

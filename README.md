@@ -72,7 +72,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
-Formal proofs, line and branch coverage, place and route and the equivalence check are not yet in the flow.
+Formal proofs, place and route and the equivalence check are not yet in the flow. Line, branch and cover-point coverage runs through `make coverage`, not yet in CI.
 Every failing test, missed target and known weakness is listed in doc/known_issues.rst.
 
 ## Documents
@@ -107,6 +107,7 @@ make ci
 | `make perf` | The `top_perf`, `top_isolation` and `top_filter` runs of the test list, and their measured figures |
 | `make synth` | Synthesis of the whole block (or of one unit with `SYNTH_TOP=<module>`) at the slow corner with `syn/lk_lsu.sdc`, reporting the worst slack, the total negative slack and the ten worst paths (not in CI) |
 | `make traces` | The trace programs of `dv/tests/cases` compiled and run in QEMU, and their memory streams under `build/traces/` (the `top_trace` runs make them first) |
+| `make coverage` | A subset of the test list in Verilator with line, branch and cover-point coverage, printing the figures of rtl/ and of each unit folder, and failing under `COVERAGE_MIN` (90 %) (not yet in CI) |
 | `make model` | The Murphi models in `model/` through Rumur, at most five minutes each (not in CI) |
 
 A run passes only if the simulator exits 0 and its log holds the line `TEST PASSED` and no error line.
