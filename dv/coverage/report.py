@@ -208,8 +208,9 @@ def main():
         covers[name] = max(covers.get(name, 0), point["count"])
     if not covers:
         fail(f"no cover point of {options.covers} in the data")
-    known = open(options.known).read() if os.path.isfile(options.known) else fail(
-        f"{options.known} is missing")
+    if not os.path.isfile(options.known):
+        fail(f"{options.known} is missing")
+    known = open(options.known).read()
     unlisted = []
     report.append("")
     report.append(f"cover points: {sum(1 for c in covers.values() if c)} of {len(covers)} hit")
