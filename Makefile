@@ -205,7 +205,6 @@ cov_space := $(subst ,, )
 cov_build = $(call test_name,$1)$(subst $(cov_space),,$(patsubst %,.%,$(subst =,-,$(call test_params,$1))))
 cov_build_name = $(word 1,$(subst ., ,$1))
 cov_build_params = $(subst -,=,$(wordlist 2,$(words $(subst ., ,$1)),$(subst ., ,$1)))
-COVERAGE_BUILDS := $(sort $(foreach id,$(COVERAGE_IDS),$(call cov_build,$(id))))
 
 .PHONY: coverage check-coverage-list
 
@@ -235,7 +234,7 @@ coverage: $(COVERAGE_IDS:%=$(COV_DIR)/run/%/status) | check-coverage-list
 COVERAGE_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/*/*.v rtl/*/*.vh rtl/*/*.f dv/macros/* dv/sva/*.sv dv/top/* dv/unit/*/*)
 
 $(COV_DIR)/build/%/stamp: $(COVERAGE_CONFIG) $(COVERAGE_SOURCES)
-	@dir=$(@D); name=$(call cov_build_name,$*); files=$(call test_files,$(call cov_build_name,$*)); \
+	@dir=$(@D); files=$(call test_files,$(call cov_build_name,$*)); \
 	rm -f $@; mkdir -p $$dir; \
 	if [ ! -f $$files ]; then echo "FAILED      coverage build $* ($$files is missing)"; exit 1; fi; \
 	if timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
