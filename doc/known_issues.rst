@@ -86,9 +86,11 @@ the run. A listed test that passes is reported so that its row can be removed.
          loads, or fills the probe queue while an event waits.
        - ``lk_cov.c_snoop_from_wbuf``, ``lk_cov.c_snoop_over_putm``,
          ``lk_cov.c_wbuf_both_busy``: not hit although the random runs with
-         snoops evict dirty lines. The writeback buffer signals the covers
-         read (``busy_valid``, ``held_valid``) may not mean what the covers
-         assume.
+         snoops evict dirty lines. The covers are written too narrowly.
+         ``busy_valid`` of ``lk_dc_wb`` leaves out a buffer waiting for its
+         PUTACK, which only ``held_valid`` (with ``held_line``) marks, so
+         both buffers in use should read ``busy_valid | held_valid``, and a
+         snoop over a PUTM should match ``held_line``.
        - ``lk_cov_half.c_upper_fault``, ``lk_cov_half.c_both_fault``: not hit
          although ``dir_xcpt_split`` and ``dir_page_cross_fault`` run, so the
          use of ``split_s4`` and ``half_s4`` in these covers is suspect.
