@@ -450,13 +450,11 @@ tlb          96.9 % of 255    94.1 % of 68
 
 85 of the 103 cover points are hit, and the others are listed in the known
 issues. Verilator counts a line only inside procedural code, so ten RTL files
-of continuous assignments and instances alone carry no point. With the
-benches already built, the 60 runs took 4 min 12 s at ``make -j3`` on a
-shared machine (5 CPU minutes). The top-level build took about 9 CPU
-minutes, one of them in Verilator on a single core, and 14 minutes of wall
-time at ``-j3`` there. The RAM wrapper builds were not timed apart. On eight
-free cores we expect the whole target, builds included, to stay within
-10 minutes, but that has not been measured.
+of continuous assignments and instances alone carry no point. From an
+empty build folder, the whole target took 9 min 27 s at ``make -j3`` on a
+shared machine, and 17.8 CPU minutes, of which the 60 runs took about 5.
+With every bench already built it took 4 min 12 s. On eight free cores we
+expect it to stay well within 10 minutes, but that has not been measured.
 
 ``make mutants`` (exists, no rows yet) runs the 30 one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.
