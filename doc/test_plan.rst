@@ -521,35 +521,136 @@ the sibling's write to a reserved line (``dir_lr_sibling``) and reset
 Coverage and mutants
 --------------------
 
-``make coverage`` (planned) runs the tests in Verilator for line and branch
-coverage, with a target of 90 % and a reason for every exclusion, and
-collects the cover points below. ``make mutants`` (exists, no rows yet) runs
-the 30 one-line mutants of ``dv/mutants/mutants.tsv`` against their catching
-tests.
+``make coverage`` (exists, not yet in ``make ci``) builds the benches of the
+runs listed in ``dv/coverage/tests.list`` in Verilator with line, branch and
+cover-point coverage, runs them, merges their data with
+``verilator_coverage`` and prints the line and branch figures of rtl/ as a
+whole and of each unit folder. Every line of the coverage list is a line of
+``dv/unit/tests.list``, chosen for reach within about ten minutes on eight
+cores. It holds the top-level runs at the default sizes that press
+translation, atomics and fences, flushes, resets, snoops, registers and the
+measurements, every case file, and the RAM wrapper benches at every shape,
+because the default build elaborates none of the wrappers' procedural code.
 
-Cover points (planned, in the bound checkers):
+Only points whose source file is under rtl/ are counted, a branch once over
+every instance of its module. The testbench, the checkers and the macro
+models are not instrumented. The lines of ``dv/coverage/exclusions`` are left
+out, each with its reason on its line, and only code that cannot be reached
+by design or is off in the default build may be listed there. A run counts
+only if it passes as in the simulator (exit 0, ``TEST PASSED`` and no error
+line) with every assertion on. The target fails on a run that does not pass,
+on missing data, a missing figure or an RTL file with procedural code and no
+points, on a cover point that is neither hit nor named in the known issues,
+and when the line or branch figure of rtl/ is under ``COVERAGE_MIN`` (90 %).
 
-- every writeback outcome and replay reason on each pipe
-- each store-load race offset from -3 to +3, split and not split
-- bank conflict on the same row and on different rows, urgent background
-  request
-- filter saturation entered and left, needless search
-- violation from the store check, a snoop, an eviction and a sibling write,
-  and each with a core flush in the same cycle (older, equal, younger)
-- alloc ready low for a full queue, the cap and the miss cap, both threads
-  allocating in one cycle, a full group of three loads and one store
-- replay queue at 8 entries with the sibling active and 16 alone, the wait
-  limit of 4 reached, parked loads woken
-- all 12 MSHRs in use, a thread at its quota of 6, a merge into an MSHR
-- UPGRADE answered with DATA, a snoop served from a writeback buffer, a
-  snoop held by a read-modify-write and by an LR hold until expiry, a PUTM
-  overtaken by a snoop, both writeback buffers busy
-- store buffer full, a thread at 12 entries, write combining, a drain held
-  by an older fence epoch, sub-word read-modify-write
-- TLB hit on every page size, a thread at 40 entries, a stale walk, a held
-  fault, each SFENCE.VMA form
-- every exception cause, an upper-half fault, both halves faulting
-- SC success, SC failure after a sibling write, a snoop and an eviction, SC
-  without a reservation
-- reset asserted with every queue non-empty
-- probe queue full with the event source held
+The figures of ``make coverage`` on the current RTL, with no exclusions, are:
+
+============ ================ ==================
+Folder       Lines            Branches
+============ ================ ==================
+rtl/ (all)   98.7 % of 4,218  96.6 % of 1,338
+agu          100.0 % of 400   100.0 % of 70
+alloc        100.0 % of 172   100.0 % of 44
+common       100.0 % of 20    100.0 % of 16
+dc           97.9 % of 1,125  96.1 % of 388
+dis          100.0 % of 348   98.9 % of 90
+fwd          94.9 % of 117    100.0 % of 20
+lq           98.7 % of 470    96.2 % of 132
+mdp          99.4 % of 176    98.4 % of 64
+rpl          99.4 % of 351    96.9 % of 96
+rtl (top)    100.0 % of 70    96.2 % of 26
+sb           98.0 % of 405    92.9 % of 210
+sq           100.0 % of 299   100.0 % of 114
+tlb          96.9 % of 255    94.1 % of 68
+============ ================ ==================
+
+85 of the 103 cover points are hit, and the others are listed in the known
+issues. Verilator counts a line only inside procedural code, so ten RTL files
+of continuous assignments and instances alone carry no point. From an
+empty build folder, the whole target took 9 min 27 s at ``make -j3`` on a
+shared machine, and 17.8 CPU minutes, of which the 60 runs took about 5.
+With every bench already built it took 4 min 12 s. On eight free cores we
+expect it to stay well within 10 minutes, but that has not been measured.
+
+``make mutants`` (exists, no rows yet) runs the 30 one-line mutants of
+``dv/mutants/mutants.tsv`` against their catching tests.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are cover properties in ``dv/sva/lk_cov.sv``, bound to
+``lk_lsu``, ``lk_agu_wb``, ``lk_sb_resv`` and ``lk_tlb_entry`` like the other
+checkers. They run in every simulation, and ``make coverage`` reads their
+counts from the merged data and reports each as hit or not hit. A cover point
+that is not hit must be named in the known issues, or the target fails.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 45 55
+
+   * - Cover point
+     - Cover properties
+   * - every writeback outcome and replay reason on each pipe
+     - ``c_wb_p0_hit`` to ``c_wb_p1_except`` for the five outcomes on pipes 0
+       and 1, and ``c_replay_p0_bank`` to ``c_replay_p1_probe`` for the eight
+       reasons
+   * - each store-load race offset from -3 to +3, split and not split
+     - ``c_race_m3`` to ``c_race_p3`` and ``c_race_upper_m3`` to
+       ``c_race_upper_p3``, where the offset is the load's stage 2 cycle less
+       the store's S2 cycle on the same line, and ``upper`` names the upper
+       half of a split store
+   * - bank conflict on the same row and on different rows, urgent background
+       request
+     - ``c_bank_same_row``, ``c_bank_other_row`` (both pipes in stage 2 on one
+       bank), ``c_bank_urgent``
+   * - filter saturation entered and left, needless search
+     - ``c_saturation_enter_t0``, ``c_saturation_leave_t0`` and the same for
+       thread 1, ``c_needless_search``
+   * - violation from the store check, a snoop, an eviction and a sibling
+       write, with a core flush in the same cycle (older, equal, younger)
+     - ``c_viol_store_check``, ``c_viol_after_snoop``,
+       ``c_viol_after_eviction``, ``c_viol_after_sibling_write`` (source of a
+       line violation taken from the line event that entered the probe queue
+       last), ``c_viol_flush_older``, ``c_viol_flush_equal``,
+       ``c_viol_flush_younger`` (any source)
+   * - alloc ready low for a full queue, the cap and the miss cap, both
+       threads allocating in one cycle, a full group of three loads and one
+       store
+     - ``c_alloc_full_queue``, ``c_alloc_cap``, ``c_alloc_miss_cap``,
+       ``c_alloc_two_threads``, ``c_alloc_full_group``
+   * - replay queue at 8 entries with the sibling active and 16 alone, the
+       wait limit of 4 reached, parked loads woken
+     - ``c_rpl_shared_max``, ``c_rpl_alone_full``, ``c_rpl_wait_limit``,
+       ``c_rpl_parked_woken``
+   * - all 12 MSHRs in use, a thread at its quota of 6, a merge into an MSHR
+     - ``c_mshr_all_busy``, ``c_mshr_quota``, ``c_mshr_merge``
+   * - UPGRADE answered with DATA, a snoop served from a writeback buffer, a
+       snoop held by a read-modify-write and by an LR hold until expiry, a
+       PUTM overtaken by a snoop, both writeback buffers busy
+     - ``c_upgrade_data``, ``c_snoop_from_wbuf``, ``c_snoop_held_rmw``,
+       ``lk_cov_resv.c_lr_hold_expired``, ``c_snoop_over_putm``,
+       ``c_wbuf_both_busy``
+   * - store buffer full, a thread at 12 entries, write combining, a drain
+       held by an older fence epoch, sub-word read-modify-write
+     - ``c_sb_full``, ``c_sb_thread_max``, ``c_sb_combine``,
+       ``c_sb_fence_epoch``, ``c_sb_rmw``
+   * - TLB hit on every page size, a thread at 40 entries, a stale walk, a
+       held fault, each SFENCE.VMA form
+     - ``lk_cov_tlb_entry.c_hit_4k``, ``c_hit_2m``, ``c_hit_1g``,
+       ``c_hit_512g``, ``c_tlb_thread_max``, ``c_tlb_stale_walk``,
+       ``c_tlb_held_fault``, ``c_sfence_all``, ``c_sfence_va``,
+       ``c_sfence_asid``, ``c_sfence_va_asid``
+   * - every exception cause, an upper-half fault, both halves faulting
+     - ``c_cause_ld_misalign``, ``c_cause_ld_access``,
+       ``c_cause_st_misalign``, ``c_cause_st_access``, ``c_cause_ld_page``,
+       ``c_cause_st_page`` (on either pipe or the store complete),
+       ``lk_cov_half.c_upper_fault``, ``lk_cov_half.c_both_fault``
+   * - SC success, SC failure after a sibling write, a snoop and an eviction,
+       SC without a reservation
+     - ``lk_cov_resv.c_sc_success``, ``c_sc_fail_sibling_write``,
+       ``c_sc_fail_line_event`` (a snoop invalidation or an eviction, which
+       the reservation does not tell apart), ``c_sc_no_reservation``
+   * - reset asserted with every queue non-empty
+     - ``c_reset_busy`` (LQ, SQ, store buffer and replay queue)
+   * - probe queue full with the event source held
+     - ``c_probe_full_held``
