@@ -22,7 +22,7 @@ MODEL_TIMEOUT := 300
 
 .PHONY: ci lint elab test model mutants test-ids check-tools check-units check-tests clean FORCE
 
-ci: lint test elab mutants
+ci: lint test elab mutants formal coverage
 
 check-tools:
 	@for tool in $(firstword $(SIM)) $(firstword $(ELAB_LINT)) verilator slang eqy; do \
