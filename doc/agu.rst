@@ -42,7 +42,8 @@ stage 1 in c and writes back in c+3.
 
 Stage 1 does no address work besides the add. Only the low 12 bits are
 added, and the upper 52 bits are the base, the base plus one or the base
-minus one, picked by the low carry and the offset's sign. Split detect uses only the low three sum bits and the size.
+minus one, picked by the low carry and the offset's sign (see `Registers and
+timing`_). Split detect uses only the low three sum bits and the size.
 The upper half of a split computes its VA in its own stage 1 slot, from the
 lower half's stage 2 register, as ``(VA & ~7) + 8``. That is a 61-bit
 increment with no add in front of it.
@@ -570,12 +571,25 @@ kill compare runs in every stage in parallel with the stage work, and only
 gates the valid bit of the next stage.
 
 The base of a core load or store arrives at 40 % of the cycle, so the
-64-bit add is kept short. Only the 12 bits under the offset go through an
-adder. The bits above are the base's own bits, their increment or their
-decrement, all three formed beside the low add, and the low carry with the
-offset sign picks one: the increment for a carry out of a non-negative
-offset, the decrement for no carry with a negative one, and the base bits
-otherwise. Both load pipes and the store-address pipe form the VA this way.
+64-bit add is kept short. Each load pipe and the store-address pipe has its
+own address adder (``lk_agu_va_add``). Only the 12 bits under the offset go
+through an adder. The bits above take the increment for a carry out of a
+non-negative offset, the decrement for no carry with a negative one, and the
+base bits otherwise. We form them without a carry chain:
+
+- Two Sklansky prefix trees of two-input gates, beside the low add, find for
+  every bit from 12 up whether the base bits between it and bit 12 are all
+  ones or all zeros.
+- The high bits for a low carry are the base bits, each flipped when the
+  bits below it are all ones and the offset is not negative. The high bits
+  for no carry are the base bits, each flipped when the bits below it are
+  all zeros and the offset is negative.
+- The low carry picks one of the two in a single multiplexer per bit.
+
+The trees are written out gate by gate on purpose. Synthesis folded the
+earlier form (base plus one, base minus one and a select) into one ripple
+adder behind the low carry, and that chain left the stage 2 VA registers
+14 ps short in the whole block.
 
 The ``ld_ready`` registers take their budget and MSHR quota room from
 registers only: the replay credits, the stage 2 to 4 counts and the L1's

@@ -117,7 +117,6 @@ module lk_agu_ld_pipe #(
   localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
   localparam INDEX_W = LK_PAGE_OFF_W - LK_WORD_OFF_W;
   localparam SLOT_W = $clog2(LK_PROBE_QUEUE);
-  localparam HIGH_W = LK_XLEN - LK_OFFSET_W;
 
   input wire clk;
   input wire rst_n;
@@ -262,18 +261,13 @@ module lk_agu_ld_pipe #(
   reg [LK_LINE_W-1:0] line_s3;
 
   // CORE ADDRESS
-  // The bits above the 12-bit offset are the base's own bits plus one, minus one or unchanged,
-  // picked by the low carry and the offset sign. The increment and decrement run beside the
-  // low add rather than behind its carry, because the base arrives late in the cycle.
-  wire [LK_OFFSET_W:0] core_low = {1'b0, ld_base[LK_OFFSET_W-1:0]} + {1'b0, ld_offset};
-  wire [HIGH_W-1:0] base_high = ld_base[LK_XLEN-1:LK_OFFSET_W];
-  wire [HIGH_W-1:0] base_up = base_high + 1'b1;
-  wire [HIGH_W-1:0] base_down = base_high - 1'b1;
-  wire low_carry = core_low[LK_OFFSET_W];
-  wire offset_negative = ld_offset[LK_OFFSET_W-1];
-  wire [HIGH_W-1:0] core_high = (low_carry && !offset_negative) ? base_up :
-      (!low_carry && offset_negative) ? base_down : base_high;
-  wire [LK_XLEN-1:0] core_va = {core_high, core_low[LK_OFFSET_W-1:0]};
+  wire [LK_XLEN-1:0] core_va;
+
+  lk_agu_va_add u_va_add (
+      .base  (ld_base),
+      .offset(ld_offset),
+      .va    (core_va)
+  );
 
   // STAGE 1 SOURCE
   // The upper half of a split takes the lower half's fields from stage 2 and

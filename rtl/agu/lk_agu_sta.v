@@ -76,7 +76,6 @@ module lk_agu_sta #(
   localparam JW = LK_SQ_IDX_W;
   localparam T = LK_THREADS;
   localparam WORD_W = LK_PA_W - LK_WORD_OFF_W;
-  localparam HIGH_W = LK_XLEN - LK_OFFSET_W;
 
   input wire clk;
   input wire rst_n;
@@ -224,17 +223,13 @@ module lk_agu_sta #(
   reg [LK_XLEN-1:0] lower_va_s5;
 
   // CORE ADDRESS
-  // As in the load pipes, the bits above the offset take the base plus one, minus one or
-  // unchanged, formed beside the low add.
-  wire [LK_OFFSET_W:0] core_low = {1'b0, sta_base[LK_OFFSET_W-1:0]} + {1'b0, sta_offset};
-  wire [HIGH_W-1:0] base_high = sta_base[LK_XLEN-1:LK_OFFSET_W];
-  wire [HIGH_W-1:0] base_up = base_high + 1'b1;
-  wire [HIGH_W-1:0] base_down = base_high - 1'b1;
-  wire low_carry = core_low[LK_OFFSET_W];
-  wire offset_negative = sta_offset[LK_OFFSET_W-1];
-  wire [HIGH_W-1:0] core_high = (low_carry && !offset_negative) ? base_up :
-      (!low_carry && offset_negative) ? base_down : base_high;
-  wire [LK_XLEN-1:0] core_va = {core_high, core_low[LK_OFFSET_W-1:0]};
+  wire [LK_XLEN-1:0] core_va;
+
+  lk_agu_va_add u_va_add (
+      .base  (sta_base),
+      .offset(sta_offset),
+      .va    (core_va)
+  );
 
   // S1 SOURCE
   wire core_accept = sta_valid && sta_ready[sta_thread];
