@@ -681,3 +681,19 @@ the clock by the same estimate with 13 ps to spare (8,980 cells, 1,664 of
 them flops). The timing report of the netlist, which takes wires by
 fan-out, shows the stage 1 add of pipe 1 short by 22 ps, so the add remains
 the path to watch in layout.
+
+The whole block later missed the clock only at the stage 2 VA registers
+(-14.1 ps), because synthesis had turned the upper bits of the add into a
+ripple chain. With the address adder of `Registers and timing`_,
+``make synth SYNTH_TOP=lk_agu`` gives a worst slack of +54.1 ps and no
+negative slack (9,042 cells, 1,666 of them flops), and the layout estimate
+meets the clock with 21 ps to spare. The add is no longer the limit:
+
+- The worst end point is ``sq_rei_ready`` from ``sta_sq``.
+- The latest stage 2 VA path is the upper half's increment from ``va_s2``
+  itself (+279.5 ps).
+- From the core base and offset, the SQ write ``sta_s1_va`` has +93.1 ps
+  and the L1 index ``dc_ld_index_s1`` +92.3 ps.
+
+In ``make synth`` of the whole block no AGU end point is among the 500 worst,
+which end at +193.0 ps.

@@ -39,6 +39,16 @@ the run. A listed test that passes is reported so that its row can be removed.
        adds, and no LQ, SQ, probe queue, L1 or register end point fails. The
        nearest end points of these units are the SQ page number register
        behind the same add (+24.7 ps) and the replay credits (+55.9 ps).
+       The AGU's address add was then given prefix trees and a carry select.
+       With it, ``make synth`` gives worst slack -72.3 ps and total negative
+       slack -2,175.8 ps (696,257 cells). No AGU, SQ or replay queue end
+       point is among the 500 worst, which end at +193.0 ps. All 42 failing
+       end points are in the LQ removal walk, from an entry's ``removing_q``
+       into the removal lanes of ``u_lq.u_retire`` and back into
+       ``removing_q``. Synthesis now builds the walk's lowest-entry pick over
+       the 72 entries as a chain of about 50 AND gates. In the run before,
+       with the same LQ RTL, those lanes had +206 ps, so the walk's structure
+       depends on synthesis heuristics rather than on the LQ alone.
        Three rounds of fixes have been made (allocation picks, TLB victim,
        SQ flush; replay credits, violation select, counters; filter mode,
        LQ park and wake, SQ allocation, AGU add, readies, release counts).
