@@ -46,9 +46,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        end points are in the LQ removal walk, from an entry's ``removing_q``
        into the removal lanes of ``u_lq.u_retire`` and back into
        ``removing_q``. Synthesis now builds the walk's lowest-entry pick over
-       the 72 entries as a chain of about 50 AND gates. In the run before,
-       with the same LQ RTL, those lanes had +206 ps, so the walk's structure
-       depends on synthesis heuristics rather than on the LQ alone.
+       the 72 entries (``~removing + 1``) as a chain of about 50 AND gates.
+       ``make synth`` of the commit before the adder change, run again in the
+       same setup, still gives -14.1 ps and -54.0 ps with +206 ps on those
+       lanes, so synthesis picks the walk's structure by heuristics that a
+       change elsewhere can flip. Writing the pick without an add, as the
+       AGU now does, would take that choice away.
        Three rounds of fixes have been made (allocation picks, TLB victim,
        SQ flush; replay credits, violation select, counters; filter mode,
        LQ park and wake, SQ allocation, AGU add, readies, release counts).
