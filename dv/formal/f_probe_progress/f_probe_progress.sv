@@ -36,6 +36,7 @@ module f_probe_progress #(
   wire [1:0] probe_idx;
   wire lcam_valid;
   wire [2:0] lcam_slot;
+  wire [Q-1:0] lcam_hot;
   wire [33:0] lcam_line;
   wire search_thread;
   wire result_valid;
@@ -43,7 +44,6 @@ module f_probe_progress #(
   wire result_thread;
   wire [1:0] dis_probe_replay_s3;
   wire [5:0] dis_probe_slot_s3;
-  wire [1:0] dis_probe_pending;
   wire [2*Q-1:0] dis_probe_busy;
   wire [Q-1:0] dis_probe_done;
 
