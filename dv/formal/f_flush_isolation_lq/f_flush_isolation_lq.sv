@@ -64,6 +64,8 @@ module f_flush_isolation_lq #(
     input logic [31:0] cmt_rob,
     input logic [11:0] cmt_kind,
     input logic [15:0] kill_rob,
+    input logic [1:0] viol_kill,
+    input logic [7:0] viol_rob,
     input logic flt_walk_ready,
     input logic scam_valid,
     input logic scam_thread,
@@ -76,7 +78,7 @@ module f_flush_isolation_lq #(
     input logic [11:0] lsnap_pipe_lq,
     input logic [3:0] lsnap_pipe_half,
     input logic lcam_valid,
-    input logic [2:0] lcam_slot,
+    input logic [7:0] lcam_hot,
     input logic [33:0] lcam_line
 );
 
@@ -209,6 +211,8 @@ module f_flush_isolation_lq #(
         .cmt_kind         (cmt_kind),
         .kill_valid       (copy ? kill_b : kill_a),
         .kill_rob         (kill_rob),
+        .viol_kill        (viol_kill),
+        .viol_rob         (viol_rob),
         .flt_walk_ready   (flt_walk_ready),
         .rm_valid         (),
         .rm_thread        (),
@@ -233,7 +237,7 @@ module f_flush_isolation_lq #(
         .lsnap_pipe_lq    (lsnap_pipe_lq),
         .lsnap_pipe_half  (lsnap_pipe_half),
         .lcam_valid       (lcam_valid),
-        .lcam_slot        (lcam_slot),
+        .lcam_hot         (lcam_hot),
         .lcam_line        (lcam_line),
         .lcam_hit         (),
         .lcam_thread      (),
@@ -281,6 +285,7 @@ module f_flush_isolation_lq #(
   always_comb begin
     if (rst_n) begin
       assume (loads <= 3'd3 && commit_loads <= 3'd3);
+      assume ((lcam_hot & (lcam_hot - 8'd1)) == '0);
       assume ((alloc_sq_we & (alloc_sq_we - 4'd1)) == '0 && (alloc_sq_we & ~alloc_valid) == '0);
       for (int lane = 0; lane < 4; lane++)
       assume (!alloc_sq_we[lane] || alloc_kind[lane*3+:3] != LK_KIND_LOAD);

@@ -19,6 +19,8 @@ module f_lq_conserved #(
     input logic [11:0] cmt_kind,
     input logic [1:0] kill_valid,
     input logic [15:0] kill_rob,
+    input logic [1:0] viol_kill,
+    input logic [7:0] viol_rob,
     input logic flt_walk_ready
 );
 
@@ -178,6 +180,8 @@ module f_lq_conserved #(
       .cmt_kind         (cmt_kind),
       .kill_valid       (kill_valid),
       .kill_rob         (kill_rob),
+      .viol_kill        (viol_kill),
+      .viol_rob         (viol_rob),
       .flt_walk_ready   (flt_walk_ready),
       .rm_valid         (),
       .rm_thread        (),
@@ -202,7 +206,7 @@ module f_lq_conserved #(
       .lsnap_pipe_lq    ({4 * IW{1'b0}}),
       .lsnap_pipe_half  (4'd0),
       .lcam_valid       (1'b0),
-      .lcam_slot        (3'd0),
+      .lcam_hot         (8'd0),
       .lcam_line        (34'd0),
       .lcam_hit         (),
       .lcam_thread      (),
