@@ -40,6 +40,8 @@ module f_flush_isolation_sq #(
     input logic [1:0] sq_rel_ready,
     input logic [1:0] sq_rel_pair_ready,
     input logic [15:0] kill_rob,
+    input logic [1:0] viol_kill,
+    input logic [7:0] viol_rob,
     input logic sb_drain_valid,
     input logic sb_drain_thread,
     input logic [7:0] sb_drain_rob
@@ -155,6 +157,8 @@ module f_flush_isolation_sq #(
         .sq_rel_data         (),
         .kill_valid          (copy ? kill_b : kill_a),
         .kill_rob            (kill_rob),
+        .viol_kill           (viol_kill),
+        .viol_rob            (viol_rob),
         .sq_free             (),
         .sb_drain_valid      (sb_drain_valid),
         .sb_drain_thread     (sb_drain_thread),
