@@ -105,10 +105,10 @@ the run. A listed test that passes is reported so that its row can be removed.
        depth 4 did not finish in six minutes either. The conservation
        assertions of ``lk_lq_chk`` hold on every LQ and top-level run.
    * - Depth of the isolation proofs
-     - The LQ, SQ and replay isolation proofs are bounded at depths 4, 5 and 5
+     - The LQ, SQ and replay isolation proofs are bounded at depths 4, 6 and 5
        to stay near two minutes each, so a flush is checked only within the
-       first three, four and four cycles after reset. That reaches at most nine
-       loads in the LQ, four stores in the SQ and eight replay inserts, short of
+       first three, five and four cycles after reset. That reaches at most nine
+       loads in the LQ, five stores in the SQ and eight replay inserts, short of
        a full queue. The replay proof also fixes each thread's ROB window at
        reset, so it never sees the window wrap.
    * - Formal proofs and the allocation unit

@@ -447,24 +447,26 @@ f_flush_isolation_agu exists  ``lk_agu_ld_pipe``, two copies that see the same i
                               one kill: every stage holding a load of the other thread, and
                               that thread's stage counts, match in the next cycle (bounded,
                               depth 10, past the four stages of the pipe)
-f_flush_isolation_lq  exists  ``lk_lq``, two copies as above: the other thread's entries
-                              (every field once written), ring, age order, ordering list,
-                              re-issue register, removal lanes and frees match in the next
-                              cycle (bounded, depth 4)
+f_flush_isolation_lq  exists  ``lk_lq``, two copies as above, which share the violation
+                              kill: the other thread's entries (every field once written),
+                              ring, age order, ordering list, re-issue register, removal
+                              lanes and frees match in the next cycle (bounded, depth 4)
 f_flush_isolation_rpl exists  ``lk_rpl``, two copies of which only one takes the core flush:
                               the other thread's kill and violation report match in the flush
                               cycle, and its replay entries and re-issue registers in the next
                               (bounded, depth 5). The credits are left out, because they
                               count the sibling's entries against the shared cap
-f_flush_isolation_sq  exists  ``lk_sq``, two copies as above: the other thread's entries,
-                              ring, re-issue register, release offer, data wake and readies
-                              match in the next cycle (bounded, depth 5). The store buffer
+f_flush_isolation_sq  exists  ``lk_sq``, two copies as above, which share the violation
+                              kill: the other thread's entries, ring, re-issue register,
+                              release offer, data wake and readies match in the next cycle
+                              (bounded, depth 6). The store buffer
                               has no flush input, and the release offer is its only path
                               from a flush
-f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions:
-                              every entry is exactly once free, live in exactly one slot of
-                              its own thread's ring window, removing, or on ``lq_free``
-                              (bounded, depth 3, see the known issues)
+f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions,
+                              and core flushes and violations that kill the young end of a
+                              thread: every entry is exactly once free, live in exactly one
+                              slot of its own thread's ring window, removing, or on
+                              ``lq_free`` (bounded, depth 3, see the known issues)
 f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as assumptions:
                               every entry is exactly once free, valid in exactly one slot of
                               its own thread's ring window, or on ``sq_free`` after a release
