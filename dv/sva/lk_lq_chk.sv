@@ -408,7 +408,11 @@ module lk_lq_chk #(
     assert property (@(posedge clk) disable iff (!rst_n) hits[entry] == (entry_live[entry] ? 1 : 0));
   end
 
-  // A kill of one thread leaves the other thread's ring pointers to its own pushes and pops.
+  // A kill of one thread, by the core flush or the violation, leaves the other thread's ring
+  // pointers to its own pushes and pops.
+  logic [1:0] any_kill;
+  assign any_kill = kill_valid | viol_kill;
+
   logic [5:0] kept_pushes;  // per thread
   always_comb begin
     kept_pushes = '0;
@@ -433,7 +437,7 @@ module lk_lq_chk #(
 
     a_ring_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      kill_valid[1-thread] && !kill_valid[thread] |=>
+      any_kill[1-thread] && !any_kill[thread] |=>
       head_now == ring_step($past(head_now), $past(popped_now)) &&
       tail_now == ring_step($past(tail_now), $past(kept_now)) &&
       count_now == SLOT_W'($past(count_now) + $past(kept_now) - $past(popped_now)));
@@ -442,7 +446,7 @@ module lk_lq_chk #(
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_isolated
     a_entry_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      kill_valid != 2'b00 && !kill_valid[entry_thread[entry]] &&
+      any_kill != 2'b00 && !any_kill[entry_thread[entry]] &&
       (entry_live[entry] || entry_removing[entry]) && !pop_mask[entry] && !u_retire.walk_mask[entry] &&
       !alloc_hot[entry] |=>
       $stable(entry_live[entry]) && $stable(entry_removing[entry]) &&
@@ -452,7 +456,7 @@ module lk_lq_chk #(
 
   a_rei_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-    rei_valid && !rei_ready && !kill_valid[rei_thread] |=>
+    rei_valid && !rei_ready && !any_kill[rei_thread] |=>
     rei_valid && $stable(rei_lq) && $stable(rei_rob));
 
 endmodule

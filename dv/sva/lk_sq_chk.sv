@@ -314,18 +314,22 @@ module lk_sq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) (valid | sq_free) == held_q);
   assert property (@(posedge clk) disable iff (!rst_n) (alloc_we_entry & held_q & ~sq_free) == '0);
 
-  // A kill of one thread leaves the other thread's entries and held re-issue alone.
+  // A kill of one thread, by the core flush or the violation, leaves the other thread's entries
+  // and held re-issue alone.
+  logic [1:0] any_kill;
+  assign any_kill = kill_valid | viol_kill;
+
   for (genvar entry = 0; entry < N; entry++) begin : g_isolated
     assert property (@(posedge clk) disable iff (!rst_n)
-        kill_valid != 2'b00 && !kill_valid[sq_fwd_thread[entry]] && valid[entry] &&
+        any_kill != 2'b00 && !any_kill[sq_fwd_thread[entry]] && valid[entry] &&
         !release_we_entry[entry] |=>
         valid[entry] && !sq_free[entry] && $stable(sq_fwd_thread[entry]) &&
         $stable(sq_fwd_rob[entry*8+:8]) && (committed[entry] || !$past(committed[entry])));
   end
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_rei_valid && !sq_rei_ready && kill_valid != 2'b00 &&
-      !kill_valid[sq_fwd_thread[sq_rei_sq]] |=> sq_rei_valid && $stable(sq_rei_sq));
+      sq_rei_valid && !sq_rei_ready && any_kill != 2'b00 &&
+      !any_kill[sq_fwd_thread[sq_rei_sq]] |=> sq_rei_valid && $stable(sq_rei_sq));
 
 endmodule
 
