@@ -541,7 +541,12 @@ so the snapshot read is an AND-OR of the eight slots and the line compare
 starts at the clock edge.
 The removal walk picks the two lowest removing entries from the removing
 bits alone, and ``flt_walk_ready`` gates only the walk mask and the walk
-lanes' valid bits at the end.
+lanes' valid bits at the end. Each entry learns whether one or more than one
+removing entry lies below it from a prefix network of log2(N) levels. The
+picks were first written as the lowest set bit of the removing bits and of
+the rest (``x & (~x + 1)``), which synthesis sometimes built as a chain
+across all 72 entries, so the whole-block result depended on unrelated
+changes elsewhere.
 Re-issue picks from the registered woken set and loads the re-issue
 register, so a load woken in cycle c can leave in c+2. Each thread's kill
 mask, the age select of its oldest killed entry and its tail rollback are

@@ -230,10 +230,26 @@ module lk_lq_retire #(
   // REMOVAL WALK
   // Two removing entries per cycle, lowest numbers first. The picks come from registers alone,
   // and the filter's ready gates only the masks and valids at the end, because it reaches every
-  // entry.
-  wire [N-1:0] walk_first = entry_removing & (~entry_removing + {{(N - 1) {1'b0}}, 1'b1});
-  wire [N-1:0] walk_rest = entry_removing & ~walk_first;
-  wire [N-1:0] walk_second = walk_rest & (~walk_rest + {{(N - 1) {1'b0}}, 1'b1});
+  // entry. Each entry learns whether one or more than one removing entry lies below it from a
+  // prefix network of log2(N) levels, written out so that synthesis cannot fold the picks into
+  // an incrementer chain across the queue.
+  localparam WALK_LEVELS = $clog2(N);
+  wire [N-1:0] below_any[0:WALK_LEVELS];
+  wire [N-1:0] below_many[0:WALK_LEVELS];
+  assign below_any[0]  = {entry_removing[N-2:0], 1'b0};
+  assign below_many[0] = {N{1'b0}};
+  genvar walk_level;
+  generate
+    for (walk_level = 0; walk_level < WALK_LEVELS; walk_level = walk_level + 1) begin : g_walk_prefix
+      localparam SPAN = 1 << walk_level;
+      assign below_any[walk_level+1] = below_any[walk_level] | (below_any[walk_level] << SPAN);
+      assign below_many[walk_level+1] = below_many[walk_level] | (below_many[walk_level] << SPAN)
+          | (below_any[walk_level] & (below_any[walk_level] << SPAN));
+    end
+  endgenerate
+
+  wire [N-1:0] walk_first = entry_removing & ~below_any[WALK_LEVELS];
+  wire [N-1:0] walk_second = entry_removing & below_any[WALK_LEVELS] & ~below_many[WALK_LEVELS];
   assign walk_mask = (walk_first | walk_second) & {N{flt_walk_ready}};
 
   // REMOVAL LANES
