@@ -426,21 +426,38 @@ module lk_lq_chk #(
     ring_step = SLOT_W'((int'(slot) + int'(step)) % SLOTS);
   endfunction
 
+  // The cycle before is kept in registers of the checker rather than read through $past, so that
+  // every simulator compares the same values.
   for (genvar thread = 0; thread < 2; thread++) begin : g_isolated
     logic [SLOT_W-1:0] head_now, tail_now, count_now;
     logic [2:0] kept_now, popped_now;
+    logic [SLOT_W-1:0] head_then, tail_then, count_then;
+    logic [2:0] kept_then, popped_then;
+    logic sibling_killed_then;
     assign head_now   = thread ? ring_head1 : ring_head0;
     assign tail_now   = thread ? ring_tail1 : ring_tail0;
     assign count_now  = thread ? ring_count1 : ring_count0;
     assign kept_now   = kept_pushes[thread*3+:3];
     assign popped_now = 3'(thread ? u_retire.pop_count1 : u_retire.pop_count0);
 
+    always_ff @(posedge clk or negedge rst_n)
+      if (!rst_n) sibling_killed_then <= 1'b0;
+      else sibling_killed_then <= any_kill[1-thread] && !any_kill[thread];
+
+    always_ff @(posedge clk) begin
+      head_then   <= head_now;
+      tail_then   <= tail_now;
+      count_then  <= count_now;
+      kept_then   <= kept_now;
+      popped_then <= popped_now;
+    end
+
     a_ring_kept :
     assert property (@(posedge clk) disable iff (!rst_n)
-      any_kill[1-thread] && !any_kill[thread] |=>
-      head_now == ring_step($past(head_now), $past(popped_now)) &&
-      tail_now == ring_step($past(tail_now), $past(kept_now)) &&
-      count_now == SLOT_W'($past(count_now) + $past(kept_now) - $past(popped_now)));
+      sibling_killed_then |->
+      head_now == ring_step(head_then, popped_then) &&
+      tail_now == ring_step(tail_then, kept_then) &&
+      count_now == SLOT_W'(count_then + kept_then - popped_then));
   end
 
   for (genvar entry = 0; entry < N; entry++) begin : g_entry_isolated
