@@ -11,18 +11,15 @@ the run. A listed test that passes is reported so that its row can be removed.
 
    * - Test or item
      - Reason
-   * - Timing at 320 MHz
-     - ``make synth`` of the whole block at the slow corner, with inputs
-       arriving at 40 % of the period and outputs due at 60 %, misses the
-       clock. Before the last round of fixes it gave worst slack -196.6 ps and
-       total negative slack -174,155 ps, nearly all from the L1 service
-       port's line register into the MESI flops. The service port now reads
-       its set's state a cycle early, the register read data is picked ahead
-       of the strobes, the LQ and the SQ compare each op with the core flush
-       and the violation apart, the line search slot reaches the LQ one-hot
-       from registers, and the LQ removal walk applies ``flt_walk_ready``
-       last. Results of one netlist to the next swing by up to 200 ps with
-       small RTL changes, so each figure here names the RTL it came from.
+   * - Timing margin at 320 MHz
+     - ``make synth`` of the whole block meets the clock at the slow corner with
+       a worst setup slack of +9.4 ps and no failing end point (the layout
+       estimate of the same netlist meets with 19 ps to spare). Runs of nearly
+       the same RTL have given results up to 200 ps apart, because synthesis
+       chooses structures such as the address adds and the LQ removal walk by
+       heuristics that a change elsewhere can flip, so a later change may bring
+       a miss back. The latest paths run from ``cmt_valid`` into the LQ removal
+       lanes.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
@@ -66,14 +63,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        install that must evict still waits while the probe queue has no room
        for its line event, as the event rule requires.
    * - Protocol model run time
-     - ``make model`` allows each model five minutes. On the shared machine
-       (load average 30 to 45 on 8 cores) ``lsu_pipe.m`` passed in 232 s,
-       but ``l1_mesi.m``, with its snoop engine and outside core, was cut off
-       in its liveness proof in both runs, after a search of 153 s and 169 s
-       that found no error. Run without the limit beside the other model, it
-       found no error and proved liveness in 770 s (274 s of CPU). Under the
-       same load the model as it was before took 328 s, also past the limit.
-       It has not been timed on a quiet machine since the extension.
+     - ``make model`` allows each model five minutes. With the machine lightly
+       loaded, ``l1_mesi.m`` (5,587,676 states) finished in 165 s and
+       ``lsu_pipe.m`` (1,058,084 states) in 154 s, with no error and liveness
+       proved. With a load average of 30 to 45 on 8 cores, ``l1_mesi.m`` ran
+       past the limit, so the margin depends on the machine.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the

@@ -258,12 +258,10 @@ What the model leaves out
 Run
 ---
 
-``make model`` builds and runs the model. The runs below were made while
-the machine (8 cores) was shared with other jobs at a load average of about
-40, so their wall times are far above those of a quiet machine, and the CPU
-time is the better guide. Under the same load the model as it stood before
-the snoop engine and the outside core took 328 s (98 s of CPU), against 36
-to 70 s on a lightly loaded machine.
+``make model`` builds and runs the model. The first runs below were made
+while the machine (8 cores) was shared with other jobs at a load average of
+about 40, so their wall times are far above those of a quieter machine. The
+last ``make model`` run was made at a load average of about 5.
 
 .. list-table::
    :header-rows: 1
@@ -273,17 +271,23 @@ to 70 s on a lightly loaded machine.
      - Rules fired
      - Time
      - Result
-   * - ``l1_mesi.m``, every constant true, beside the pipeline model
+   * - ``l1_mesi.m``, every constant true, beside the pipeline model, load
+       about 40
      - 5,587,676
      - 28,871,796
      - 770 s (274 s of CPU)
      - no error, liveness proved
-   * - the same under ``make model``, two runs
+   * - the same under ``make model``, two runs, load about 40
      - all, as above
      - not printed
      - search done in 153 s and 169 s, cut off at 300 s in the liveness
        proof
      - no error in the search, liveness not proved
+   * - the same under ``make model``, load about 5
+     - 5,587,676
+     - 28,871,796
+     - 165 s
+     - no error, liveness proved
    * - ``ANSWER_IN_ORDER`` false
      - 14,829
      - 48,156
