@@ -161,27 +161,21 @@ the run. A listed test that passes is reported so that its row can be removed.
        against its signals but not traced in a waveform, so a cover whose
        condition is written wrongly cannot yet be told from a case the runs miss.
 
-       - ``lk_cov.c_replay_p0_atomic``, ``lk_cov.c_replay_p1_atomic``,
-         ``lk_cov.c_sb_fence_epoch``: the coverage list holds no random run
-         with atomics or fences, which were left out for time.
+       - ``lk_cov.c_sb_fence_epoch``: the coverage list holds no random run
+         with fences, which were left out for time.
        - ``lk_cov.c_rpl_alone_full``, ``lk_cov.c_rpl_shared_max``: no run
          keeps 8 or 16 loads of one thread waiting in the replay queue.
        - ``lk_cov.c_tlb_thread_max``, ``lk_cov_tlb_entry.c_hit_1g``,
          ``lk_cov_tlb_entry.c_hit_512g``: the translated runs with 1 GiB and
          512 GiB leaves and many pages were left out for time.
-       - ``lk_cov.c_viol_flush_older``, ``lk_cov.c_viol_flush_equal``,
-         ``lk_cov.c_viol_flush_younger``: no case file puts a core flush in
-         the cycle of a violation (``dir_flush_rules`` is planned).
        - ``lk_cov.c_viol_after_eviction``, ``lk_cov.c_probe_full_held``: no
          run evicts a line that a younger load has read before its older
          loads, or fills the probe queue while an event waits.
-       - ``lk_cov.c_snoop_from_wbuf``, ``lk_cov.c_snoop_over_putm``,
-         ``lk_cov.c_wbuf_both_busy``: not hit although the random runs with
-         snoops evict dirty lines. The covers are written too narrowly.
+       - ``lk_cov.c_wbuf_both_busy``: not hit although the random runs with
+         snoops evict dirty lines. The cover is written too narrowly.
          ``busy_valid`` of ``lk_dc_wb`` leaves out a buffer waiting for its
-         PUTACK, which only ``held_valid`` (with ``held_line``) marks, so
-         both buffers in use should read ``busy_valid | held_valid``, and a
-         snoop over a PUTM should match ``held_line``.
+         PUTACK, which only ``held_valid`` marks, so both buffers in use
+         should read ``busy_valid | held_valid``.
        - ``lk_cov_half.c_upper_fault``, ``lk_cov_half.c_both_fault``: not hit
          although ``dir_xcpt_split`` and ``dir_page_cross_fault`` run, so the
          use of ``split_s4`` and ``half_s4`` in these covers is suspect.

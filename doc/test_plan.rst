@@ -523,7 +523,7 @@ the sibling's write to a reserved line (``dir_lr_sibling``) and reset
 Coverage and mutants
 --------------------
 
-``make coverage`` (exists, not yet in ``make ci``) builds the benches of the
+``make coverage`` (exists, in ``make ci``) builds the benches of the
 runs listed in ``dv/coverage/tests.list`` in Verilator with line, branch and
 cover-point coverage, runs them, merges their data with
 ``verilator_coverage`` and prints the line and branch figures of rtl/ as a
@@ -550,31 +550,30 @@ The figures of ``make coverage`` on the current RTL, with no exclusions, are:
 ============ ================ ==================
 Folder       Lines            Branches
 ============ ================ ==================
-rtl/ (all)   98.7 % of 4,218  96.6 % of 1,338
-agu          100.0 % of 400   100.0 % of 70
+rtl/ (all)   99.1 % of 4,294  97.5 % of 1,338
+agu          100.0 % of 396   100.0 % of 62
 alloc        100.0 % of 172   100.0 % of 44
 common       100.0 % of 20    100.0 % of 16
-dc           97.9 % of 1,125  96.1 % of 388
-dis          100.0 % of 348   98.9 % of 90
-fwd          94.9 % of 117    100.0 % of 20
-lq           98.7 % of 470    96.2 % of 132
+dc           98.2 % of 1,173  96.7 % of 394
+dis          100.0 % of 350   98.9 % of 90
+fwd          100.0 % of 117   100.0 % of 20
+lq           98.8 % of 485    96.2 % of 132
 mdp          99.4 % of 176    98.4 % of 64
 rpl          99.4 % of 351    96.9 % of 96
-rtl (top)    100.0 % of 70    96.2 % of 26
-sb           98.0 % of 405    92.9 % of 210
-sq           100.0 % of 299   100.0 % of 114
+rtl (top)    100.0 % of 77    96.4 % of 28
+sb           99.8 % of 405    97.1 % of 210
+sq           100.0 % of 304   100.0 % of 114
 tlb          96.9 % of 255    94.1 % of 68
 ============ ================ ==================
 
-85 of the 103 cover points are hit, and the others are listed in the known
-issues. Verilator counts a line only inside procedural code, so ten RTL files
+92 of the 103 cover points are hit, and the others are listed in the known
+issues. Verilator counts a line only inside procedural code, so eleven RTL files
 of continuous assignments and instances alone carry no point. From an
 empty build folder, the whole target took 9 min 27 s at ``make -j3`` on a
-shared machine, and 17.8 CPU minutes, of which the 60 runs took about 5.
-With every bench already built it took 4 min 12 s. On eight free cores we
-expect it to stay well within 10 minutes, but that has not been measured.
+shared machine with 60 runs in the list, and 17.8 CPU minutes, of which the
+runs took about 5. The list now holds 70 runs.
 
-``make mutants`` (exists, no rows yet) runs the 30 one-line mutants of
+``make mutants`` (exists) runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.
 
 Cover points

@@ -66,14 +66,21 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Both threads, random L1 hits free of bank conflicts, 20,000 cycles | at least 1.85 loads and 0.9 stores per cycle | 1.963 loads and 0.981 stores per cycle | `make perf` (`top_perf`) |
 | Load-to-use latency on an idle pipe | 4 cycles | 4 cycles | `make perf` (`top_perf`) |
 | Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 90.6 % and 91.0 % | `make perf` (`top_isolation`) |
-| Thread 0 while thread 1 runs L1 hits of which 75 % are stores | at least 85 % of its solo throughput | 50.9 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
+| Thread 0 while thread 1 runs L1 hits of which 75 % are stores | no figure stated; held to the 85 % of the miss-heavy run | 50.9 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
 | Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
-| Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | -208.4 ps (missed, see doc/known_issues.rst) | `make synth` |
+| Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | +9.4 ps, no failing end point (695,801 cells; the synthesis tool's layout estimate meets with 19 ps to spare) | `make synth` |
+| Layout of every unit, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | laid out unit by unit (see below); the failing units and parts are listed in doc/known_issues.rst | `make pnr` |
+| Routed netlists equal to their RTL | every unit | every unit and part that was laid out | `make pnr` (`eqcheck`) |
+| Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` passes, and 132 cycles after resets show no unknown control output | `make gls`, `make gls-reset` |
+| Line and branch coverage of rtl/ | 90 % each | 99.1 % of lines and 97.5 % of branches, with no exclusion, and 92 of the 103 cover points hit (the others are listed in doc/known_issues.rst) | `make coverage` |
+| Formal proofs at LQ 8 and SQ 6 | every listed property | 11 proofs pass, 7 of them bounded (depths in doc/test_plan.rst) | `make formal` |
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
-Formal proofs, place and route and the equivalence check are not yet in the flow. Line, branch and cover-point coverage runs through `make coverage`, not yet in CI.
+The whole-block slack comes from one synthesis run, and runs of nearly the same RTL have differed by up to 200 ps, so the margin is thin.
+The block is far past the 40,000 cells that one layout may take, so `make pnr` lays out each unit top, at a smaller size variant where one brings it under the limit and by its sub-module tops where none does, from one flow config and the SDC of `make synth`.
+Each part's ports are then timed with the whole block's port budget, and the part-level misses are paths between parts. doc/layout.rst gives each unit's figures.
 Every failing test, missed target and known weakness is listed in doc/known_issues.rst.
 
 ## Documents
@@ -82,6 +89,7 @@ Every failing test, missed target and known weakness is listed in doc/known_issu
 - doc/registers.rst and sw/lk_lsu_regs.h: the register map and its C header.
 - doc/l1_protocol.rst and doc/ordering_model.rst: the two Murphi models and what they settled.
 - doc/design_review.rst: the review findings, their fixes and the tests that cover them.
+- doc/layout.rst: the layout flow, what is laid out and each unit's figures.
 - doc/test_plan.rst: every planned and existing test.
 - One note per unit (doc/alloc.rst, doc/lq.rst and so on) and doc/memories.rst for the RAM wrappers.
 
@@ -104,12 +112,14 @@ make ci
 | `make elab` | The synthesis tool's lint on the same builds, which refuses latches, combinational loops, and undriven or multiply driven nets |
 | `make test` | Every line of `dv/unit/tests.list` in the simulator, in parallel, each in its own folder under `build/test/`, ending with the line `N passed, N failed` |
 | `make mutants` | The rows of `dv/mutants/mutants.tsv` whose unit is listed in `dv/mutants/units.list`, each applied to a copy of the repository and run against its catching test |
-| `make ci` | `lint`, `test`, `elab` and `mutants` |
+| `make ci` | `lint`, `test`, `elab`, `mutants`, `formal` and `coverage` |
 | `make perf` | The `top_perf`, `top_isolation` and `top_filter` runs of the test list, and their measured figures |
 | `make synth` | Synthesis of the whole block (or of one unit with `SYNTH_TOP=<module>`) at the slow corner with `syn/lk_lsu.sdc`, reporting the worst slack, the total negative slack and the ten worst paths (not in CI) |
 | `make traces` | The trace programs of `dv/tests/cases` compiled and run in QEMU, and their memory streams under `build/traces/` (the `top_trace` runs make them first) |
-| `make formal` | Every proof folder of `dv/formal` through SymbiYosys, one line per proof with its result, mode and depth, passing only when every proof reports PASS (not yet in CI) |
-| `make coverage` | A subset of the test list in Verilator with line, branch and cover-point coverage, printing the figures of rtl/ and of each unit folder, and failing under `COVERAGE_MIN` (90 %) (not yet in CI) |
+| `make formal` | Every proof folder of `dv/formal` through SymbiYosys, one line per proof with its result, mode and depth, passing only when every proof reports PASS |
+| `make coverage` | A subset of the test list in Verilator with line, branch and cover-point coverage, printing the figures of rtl/ and of each unit folder, and failing under `COVERAGE_MIN` (90 %) or where a cover point that is not hit is missing from doc/known_issues.rst |
+| `make pnr` | Synthesis and layout of each unit or part of `PNR_UNITS` at the slow and fast corners, the equivalence check of each routed netlist, and one result line per unit (not in CI) |
+| `make gls`, `make gls-reset` | The whole block's netlist from `make synth` in the simulator, running `top_smoke`, and the same with resets and a check that every control output is known after each (not in CI) |
 | `make model` | The Murphi models in `model/` through Rumur, at most five minutes each (not in CI) |
 
 A run passes only if the simulator exits 0 and its log holds the line `TEST PASSED` and no error line.
