@@ -38,6 +38,8 @@ params.sq24 := SQ_ENTRIES=24
 params.sq64 := SQ_ENTRIES=64
 params.flt256 := FLT_COUNTERS=256
 params.flt2048 := FLT_COUNTERS=2048
+# Layout only: the LQ's entry array is past the layout's cell limit even at 32 entries.
+params.lq8 := LQ_ENTRIES=8
 
 # BUILDS UNDER CHECK
 # A build is named MODULE.VARIANT, and unit tops take the variant "unit".
@@ -334,7 +336,7 @@ PNR_TLB_PARTS := lk_tlb_entry lk_tlb_port lk_tlb_walk lk_tlb_repl
 PNR_DIS_PARTS := lk_dis_filter.flt256 lk_dis_queue lk_dis_store lk_dis_viol
 PNR_SB_PARTS := lk_sb_hold lk_sb_order lk_sb_release lk_sb_entry lk_sb_drain lk_sb_atomic
 PNR_LQ_PARTS := lk_lq_age lk_lq_ring lk_lq_reissue.lq32 lk_lq_retire.lq32 lk_lq_scam.lq32 lk_lq_lcam.lq32 \
-  lk_lq_entries.lq32
+  lk_lq_entries.lq8
 PNR_UNITS := lk_alloc lk_regs lk_agu lk_rpl lk_mdp lk_fwd.sq24 lk_sq.sq24 \
   $(PNR_TLB_PARTS) $(PNR_DIS_PARTS) $(PNR_SB_PARTS) $(PNR_LQ_PARTS) $(PNR_DC_PARTS)
 PNR_UNIT := $(firstword $(PNR_UNITS))

@@ -117,14 +117,13 @@ the run. A listed test that passes is reported so that its row can be removed.
        together (``lk_lq`` elaborates with conflicting drivers on ``kill_rob``).
        Every proof script therefore rewrites each RTL function as automatic in
        its own copy of the sources before reading them.
-   * - Layout of ``lk_lq``
-     - Synthesis gives 196,500 cells, and 81,052 at the smallest size variant
-       (``LQ_ENTRIES`` = 32). It is not laid out yet, so ``make pnr`` fails
-       on it at the cell limit.
    * - Layout of units by parts
-     - ``lk_dc`` (92,524 cells), ``lk_sb`` (78,722), ``lk_tlb`` (40,486) and
-       ``lk_dis`` (104,627) are laid out as their part tops by ``make pnr``,
-       the filter of ``lk_dis`` at ``FLT_COUNTERS`` = 256. The logic of each
+     - ``lk_dc`` (92,524 cells), ``lk_sb`` (78,722), ``lk_tlb`` (40,486),
+       ``lk_dis`` (104,627) and ``lk_lq`` (196,500) are laid out as their part
+       tops by ``make pnr``, the filter of ``lk_dis`` at ``FLT_COUNTERS`` =
+       256 and the LQ's entry array at ``LQ_ENTRIES`` = 8. No layout holds the
+       whole block, and no complete ``make pnr`` has been run on the current
+       RTL (doc/layout.rst says which units were). The logic of each
        unit top and the wires between its parts are not laid out, and each
        part's ports are timed with the block's port budget of the SDC, which
        is not their real budget.
@@ -137,17 +136,27 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Layout of ``lk_dc_svc``
      - ``make pnr-unit PNR_UNIT=lk_dc_svc`` routes the L1 service part with no
        DRC violation and proves it equal to its RTL, but misses setup at the
-       slow corner by 271.3 ps, from the input ``tag_rd_data[395]`` to the
-       output ``fil_res_retry``. That path is 25 cells of logic from the tag
-       compare to the fill retry, and the port budget leaves it 625 ps.
-       Synthesis of the part misses it by 294 ps as well. The other corners
-       and hold meet. No second attempt was made, because the miss is logic
-       depth that no placement or repair setting of the flow takes out.
+       slow corner by 277.6 ps on the current RTL (271.3 ps before the last
+       timing round), from the input ``tag_rd_data`` to the output
+       ``fil_res_retry``. That path is about 25 cells of logic from the tag
+       compare to the fill retry, and the port budget leaves it 625 ps,
+       although in the block the tag data comes from the RAM macros and the
+       retry goes to a register of the fill part. Synthesis of the part misses
+       it as well, and ``make synth`` of the whole block meets it. The other
+       corners and hold meet.
    * - Layout of ``lk_sb_atomic``
-     - The store buffer's atomic unit is in ``PNR_UNITS`` but has not been laid
-       out yet, so ``make pnr`` reports it as not synthesized. It has over
-       11,000 port bits, and the config gives it a core at 10 % utilization
-       for that reason.
+     - ``make pnr-unit PNR_UNIT=lk_sb_atomic`` (8,377 cells, a core at 10 %
+       utilization for its 11,000 port bits) routes with no DRC violation and
+       proves it equal to its RTL, but misses setup at the slow corner by
+       429.5 ps, from the input ``ent_banks`` to the output ``amo_data``, a
+       path through the part that the port budget leaves 625 ps. The other
+       corners and hold meet. Laid out once.
+   * - Layout of ``lk_lq_retire``
+     - ``make pnr-unit PNR_UNIT=lk_lq_retire.lq32`` routes with no DRC
+       violation and proves it equal to its RTL, but misses setup at the slow
+       corner by 105.7 ps, from the input ``viol_rob`` to the output
+       ``rollback_slots``, a path through the part that the port budget leaves
+       625 ps. The other corners and hold meet. Laid out once.
    * - Layout of ``lk_sb_drain``
      - ``make pnr-unit PNR_UNIT=lk_sb_drain`` routes the drain part (14,351
        cells) with no DRC violation and proves it equal to its RTL, but misses

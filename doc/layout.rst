@@ -91,15 +91,16 @@ What is laid out
        the others at full size
    * - ``lk_lq``
      - 196,500
-     - not laid out, 81,052 cells at ``LQ_ENTRIES`` = 32 (variant ``lq32``)
+     - by parts, the entry-sized parts at ``LQ_ENTRIES`` = 32 (variant
+       ``lq32``) and the entry array at ``LQ_ENTRIES`` = 8 (``lq8``)
 
 Cell counts are those of the netlist from synthesis, to which the limit
 applies. The routed netlist has more, mostly the buffers that the flow puts on
 every port and on long wires. A size variant is one of the sizes that
 ``make lint`` and ``make elab`` already check, and the smallest that brings a
-unit under the limit is used. ``lk_lq`` stays in ``PNR_UNITS`` at its
-``lq32`` size, so ``make pnr`` fails on it at the cell limit until it is laid
-out by parts.
+unit under the limit is used. The LQ's entry array is the exception: it has
+44,087 cells at 32 entries, so it is laid out at 8 entries, the size of the
+LQ unit test and of the formal proofs, which ``make lint`` does not build.
 
 Where no size variant brings a unit under the limit, we lay out its sub-module
 tops: the twelve parts of ``lk_dc`` (``lk_dc_banks`` to ``lk_dc_l2``), the four
@@ -107,7 +108,9 @@ of ``lk_tlb`` (one of its 48 entries, one lookup port, the walk control and
 the replacement) and the four of ``lk_dis`` (the filter of one thread, the
 probe queue, the store probe and the violation choice), and the six of
 ``lk_sb`` (one of its 16 entries, the release, the drain, the atomic unit,
-the hold and the order). ``lk_dis`` at its
+the hold and the order), and the seven of ``lk_lq`` (the age matrix, one
+thread's ring, the re-issue pick, the retire and removal walk, the store and
+line CAMs, and the entry array). ``lk_dis`` at its
 smallest variant still has 57,163 cells, and one filter at full size about
 47,000, so the filter is laid out at 256 counters. Each part's ports are timed
 with the block's port budget from the SDC, which is not their real budget, and
@@ -117,12 +120,19 @@ out.
 Results
 -------
 
-These figures come from ``make pnr-unit`` on each unit of ``PNR_UNITS``, on
-the RTL of this branch, each unit laid out once. Every layout is routed with
-no unrouted net and no DRC violation, and every proof that has finished
-passes. The two timing misses, ``lk_dc_svc`` and ``lk_sb_drain``, are
-input-to-output paths of a part. The known issues list gives them and the
-units that are not laid out.
+These figures come from ``make pnr-unit`` on each unit of ``PNR_UNITS``.
+The LQ parts, ``lk_sb_atomic``, and the units whose RTL changed in the last
+timing round (``lk_regs``, ``lk_agu``, ``lk_sq``, ``lk_dis_queue``,
+``lk_dc_state`` and ``lk_dc_svc``) were laid out on the current RTL. The
+other units were laid out on the RTL before that round, whose sources for
+them are unchanged except for a shared include that gained a function. A
+complete ``make pnr`` on the current RTL has not been run. Every layout is
+routed with no unrouted net and no DRC violation, and every routed netlist
+was proved equal to its RTL. 36 of the 40 units and parts pass. The four
+timing misses (``lk_dc_svc``, ``lk_sb_drain``, ``lk_sb_atomic`` and
+``lk_lq_retire``) are paths from a part's inputs to its outputs, which the
+block's port budget leaves a fifth of the period. The known issues list
+gives them.
 Cells are those of the netlist from synthesis and of the routed netlist,
 slacks are the worst of each corner in ps, and the time is that of the flow
 alone, on four cores of a machine shared with other runs.
@@ -155,28 +165,28 @@ alone, on four cores of a machine shared with other runs.
      - 1 min 59 s
      - pass
    * - ``lk_regs``
-     - 6,186
-     - 6,776
+     - 5,957
+     - 6,565
      - 0
      - 0
-     - 1226.7
-     - 71.7
-     - 1574.6
-     - 39.1
+     - 1206.4
+     - 74.6
+     - 1566.4
+     - 40.3
      - pass
-     - 1 min 40 s
+     - 1 min 26 s
      - pass
    * - ``lk_agu``
-     - 8,910
-     - 12,576
+     - 9,042
+     - 12,786
      - 0
      - 0
-     - 45.3
-     - 55.9
-     - 341.1
-     - 23.7
+     - 44.4
+     - 47.8
+     - 340.9
+     - 17.9
      - pass
-     - 3 min 45 s
+     - 1 min 30 s
      - pass
    * - ``lk_rpl``
      - 11,668
@@ -215,29 +225,101 @@ alone, on four cores of a machine shared with other runs.
      - 8 min 30 s
      - pass
    * - ``lk_sq.sq24``
-     - 27,570
-     - 35,252
+     - 28,013
+     - 35,943
      - 0
      - 0
-     - 47.9
-     - 26.9
-     - 339.2
-     - 37.2
+     - 43.0
+     - 38.8
+     - 333.8
+     - 39.7
      - pass
-     - 5 min 13 s
+     - 2 min 48 s
      - pass
-   * - ``lk_lq.lq32``
-     - 81,052
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - past the limit
+   * - ``lk_lq_age``
+     - 20,967
+     - 28,883
+     - 0
+     - 0
+     - 1323.5
+     - 96.9
+     - 1620.7
+     - 45.7
+     - pass
+     - 2 min 44 s
+     - pass
+   * - ``lk_lq_ring``
+     - 2,887
+     - 3,108
+     - 0
+     - 0
+     - 195.7
+     - 104.8
+     - 419.3
+     - 51.0
+     - pass
+     - 1 min 31 s
+     - pass
+   * - ``lk_lq_reissue.lq32``
+     - 1,742
+     - 5,023
+     - 0
+     - 0
+     - 209.2
+     - 77.4
+     - 425.0
+     - 36.0
+     - pass
+     - 1 min 30 s
+     - pass
+   * - ``lk_lq_retire.lq32``
+     - 7,394
+     - 11,083
+     - 0
+     - 0
+     - -105.7
+     - 146.6
+     - 260.9
+     - 103.7
+     - fail
+     - 3 min 13 s
+     - setup miss
+   * - ``lk_lq_scam.lq32``
+     - 12,088
+     - 19,345
+     - 0
+     - 0
+     - 549.5
+     - 167.9
+     - 1244.6
+     - 87.5
+     - pass
+     - 3 min 4 s
+     - pass
+   * - ``lk_lq_lcam.lq32``
+     - 13,176
+     - 19,862
+     - 0
+     - 0
+     - 474.3
+     - 82.9
+     - 1204.8
+     - 38.4
+     - pass
+     - 2 min 24 s
+     - pass
+   * - ``lk_lq_entries.lq8``
+     - 17,509
+     - 21,225
+     - 0
+     - 0
+     - 238.0
+     - 74.6
+     - 442.7
+     - 39.7
+     - pass
+     - 2 min 25 s
+     - pass
    * - ``lk_tlb_entry``
      - 672
      - 1,022
@@ -299,16 +381,16 @@ alone, on four cores of a machine shared with other runs.
      - 6 min 18 s
      - pass
    * - ``lk_dis_queue``
-     - 3,497
-     - 4,029
+     - 3,583
+     - 4,112
      - 0
      - 0
-     - 101.3
-     - 80.6
-     - 376.8
-     - 37.4
+     - 132.2
+     - 73.0
+     - 387.0
+     - 33.7
      - pass
-     - 4 min 52 s
+     - 1 min 23 s
      - pass
    * - ``lk_dis_store``
      - 474
@@ -395,17 +477,17 @@ alone, on four cores of a machine shared with other runs.
      - 4 min 13 s
      - setup miss
    * - ``lk_sb_atomic``
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     -
-     - not run yet
+     - 8,377
+     - 20,040
+     - 0
+     - 0
+     - -429.5
+     - 100.1
+     - 97.0
+     - 46.6
+     - fail
+     - 2 min 10 s
+     - setup miss
    * - ``lk_dc_banks``
      - 32
      - 6,502
@@ -431,28 +513,28 @@ alone, on four cores of a machine shared with other runs.
      - 2 min 14 s
      - pass
    * - ``lk_dc_state``
-     - 20,388
-     - 22,890
+     - 21,125
+     - 23,275
      - 0
      - 0
-     - 61.4
-     - 95.4
-     - 343.6
-     - 44.2
+     - 90.1
+     - 78.0
+     - 359.8
+     - 36.6
      - pass
-     - 6 min 26 s
+     - 2 min 11 s
      - pass
    * - ``lk_dc_svc``
-     - 6,920
-     - 9,710
+     - 7,327
+     - 10,152
      - 0
      - 0
-     - -271.3
-     - 78.2
-     - 186.0
+     - -277.6
+     - 78.1
+     - 183.6
      - 35.9
-     - exit 0;
-     - 2 min 43 s
+     - fail
+     - 1 min 32 s
      - setup miss
    * - ``lk_dc_mshr``
      - 29,121
