@@ -8,6 +8,12 @@ create_clock -name clk -period $clock_period [get_ports clk]
 # is given on a virtual clock of the same period rather than on the clock at its source.
 create_clock -name clk_core -period $clock_period
 
+# UNCERTAINTY
+# Setup keeps 50 ps for the jitter and the skew that the clock tree leaves behind.
+set_clock_uncertainty -setup 50 [all_clocks]
+# Hold keeps 10 ps for the skew between neighbouring flops.
+set_clock_uncertainty -hold 10 [all_clocks]
+
 # PORT BUDGET
 # The core spends the first 40% of the cycle on its side of every input, and its receiving logic
 # needs the last 40% of every output, so our outputs are due at 60%. A route from an input to an
