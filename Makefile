@@ -329,7 +329,7 @@ synth: | check-units
 # The whole block is far past the size that one layout may take, so each unit top is synthesized,
 # placed and routed on its own, from the one flow config and the SDC of synthesis, and its routed
 # netlist is proved equal to its RTL. A name MODULE.VARIANT lays the unit out at the sizes of a
-# size variant. Layouts run one at a time, smallest first.
+# size variant. PNR_JOBS layouts run side by side, each on PNR_CORES cores.
 PNR_DC_PARTS := lk_dc_banks lk_dc_tags lk_dc_state lk_dc_svc lk_dc_mshr lk_dc_lookup lk_dc_arb lk_dc_fill lk_dc_wb \
   lk_dc_snoop lk_dc_drain lk_dc_l2
 PNR_TLB_PARTS := lk_tlb_entry lk_tlb_port lk_tlb_walk lk_tlb_repl
@@ -344,6 +344,7 @@ PNR_CELL_LIMIT := 40000
 PNR_CONFIG := syn/layout.mk
 PNR_CHECK := syn/layout_check.py
 PNR_CORES := 4
+PNR_JOBS := 2
 # Units past the limit with no smaller size variant are laid out by their parts, which have no
 # parameters. A part is read from the file list of its unit.
 PNR_PARTS := $(PNR_TLB_PARTS:%=%:lk_tlb) $(foreach part,$(PNR_DIS_PARTS),$(call module_of,$(part)):lk_dis) \
@@ -355,12 +356,10 @@ PNR_FILES = $(call files_of,$(PNR_PARENT).unit)
 PNR_DIR = $(BUILD)/pnr/$(PNR_UNIT)
 PNR_NETLIST = $(PNR_DIR)/flow/results/asap7/$(PNR_MODULE)/base/6_final.v
 
-.PHONY: pnr pnr-unit pnr-check eqcheck eqcheck-unit
+.PHONY: pnr pnr-unit pnr-check equiv equiv-unit
 
 pnr: | check-units
-	@for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit PNR_UNIT=$$unit || true; \
-	done; \
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I {} $(MAKE) --no-print-directory pnr-unit PNR_UNIT={} || true; \
 	python3 $(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
 
 pnr-check:
@@ -388,25 +387,25 @@ pnr-unit: | check-units
 	fi; \
 	echo $$(( $$(date +%s) - start )) > $$dir/layout_seconds; \
 	echo "laid out $(PNR_UNIT) in $$(cat $$dir/layout_seconds) s"; \
-	$(MAKE) --no-print-directory eqcheck-unit PNR_UNIT=$(PNR_UNIT)
+	$(MAKE) --no-print-directory equiv-unit PNR_UNIT=$(PNR_UNIT)
 
-eqcheck:
+equiv:
 	@failed=0; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory eqcheck-unit PNR_UNIT=$$unit || failed=1; \
+	  $(MAKE) --no-print-directory equiv-unit PNR_UNIT=$$unit || failed=1; \
 	done; \
 	[ $$failed = 0 ]
 
 # Only the checker's exit 0 passes, and its code is kept for the layout check.
-eqcheck-unit: SYNTH_PARAMS = $(PNR_PARAMS)
-eqcheck-unit: | check-units
+equiv-unit: SYNTH_PARAMS = $(PNR_PARAMS)
+equiv-unit: | check-units
 	@dir=$(PNR_DIR); rm -rf $$dir/equiv; start=$$(date +%s); \
-	if [ ! -f $(PNR_NETLIST) ]; then echo "FAILED      eqcheck $(PNR_UNIT) ($(PNR_NETLIST) is missing)"; exit 1; fi; \
+	if [ ! -f $(PNR_NETLIST) ]; then echo "FAILED      equiv $(PNR_UNIT) ($(PNR_NETLIST) is missing)"; exit 1; fi; \
 	if $(call equiv_run,$(PNR_MODULE),$(PNR_FILES),$(PNR_NETLIST),$$dir/synth/stages,$$dir/equiv,$(SYNTH_LIBS),$(INCDIRS)) > $$dir/equiv.log 2>&1; then \
-	  echo "ok          eqcheck $(PNR_UNIT) ($$(( $$(date +%s) - start )) s)"; \
+	  echo "ok          equiv $(PNR_UNIT) ($$(( $$(date +%s) - start )) s)"; \
 	else \
 	  tail -n 5 $$dir/equiv.log; \
-	  echo "FAILED      eqcheck $(PNR_UNIT) (exit $$(cat $$dir/equiv/exit_code 2> /dev/null || echo none), log $$dir/equiv.log)"; exit 1; \
+	  echo "FAILED      equiv $(PNR_UNIT) (exit $$(cat $$dir/equiv/exit_code 2> /dev/null || echo none), log $$dir/equiv.log)"; exit 1; \
 	fi
 
 # GATE-LEVEL SIMULATION

@@ -12,10 +12,11 @@ then proves equal to the unit's RTL.
 Flow
 ----
 
-``make pnr`` runs every unit of ``PNR_UNITS`` in turn, one layout at a time
-on four cores, and ends with the report check. ``make pnr-unit
-PNR_UNIT=lk_agu`` runs one unit, ``make pnr-check`` judges the reports that
-are already there, and ``make eqcheck`` repeats the equivalence step.
+``make pnr`` runs every unit of ``PNR_UNITS``, two layouts side by side on
+four cores each (``PNR_JOBS`` and ``PNR_CORES``), and ends with the report
+check. ``make pnr-unit PNR_UNIT=lk_agu`` runs one unit, ``make pnr-check``
+judges the reports that are already there, and ``make equiv`` repeats the
+equivalence step.
 
 Each unit goes through these steps:
 

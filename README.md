@@ -71,7 +71,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
 | Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | +9.4 ps, no failing end point (695,801 cells; the synthesis tool's layout estimate meets with 19 ps to spare) | `make synth` |
 | Layout of every unit, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | laid out unit by unit (see below): 36 of 40 units and parts pass, and 4 parts miss setup at the slow corner on paths through the part, by up to 429.5 ps (listed in doc/known_issues.rst) | `make pnr` |
-| Routed netlists equal to their RTL | every unit | all 40 units and parts | `make pnr` (`eqcheck`) |
+| Routed netlists equal to their RTL | every unit | all 40 units and parts | `make pnr` (`equiv`) |
 | Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` passes, and 132 cycles after resets show no unknown control output | `make gls`, `make gls-reset` |
 | Line and branch coverage of rtl/ | 90 % each | 99.1 % of lines and 97.5 % of branches, with no exclusion, and 92 of the 103 cover points hit (the others are listed in doc/known_issues.rst) | `make coverage` |
 | Formal proofs at LQ 8 and SQ 6 | every listed property | 11 proofs pass, 7 of them bounded (depths in doc/test_plan.rst) | `make formal` |
