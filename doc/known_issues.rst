@@ -204,11 +204,3 @@ the run. A listed test that passes is reported so that its row can be removed.
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every
        coverage run passes with all assertions on, but only the runs of the
        coverage list have been run under Verilator.
-   * - Random runs and a flush in a violation cycle
-     - The core model of the random test drives no transfer and no core flush
-       of a thread in the cycle of its own violation, so no listed
-       ``top_random`` line makes a core flush and a violation of one thread
-       meet, and only ``dir_flush_rules`` (with ``+VIOL_TRANSFERS=1``) does.
-       After the LQ and the SQ took the two kills apart we ran 18 random seeds
-       with ``+VIOL_TRANSFERS=1`` at the three sizes, and all passed. The
-       testbench does not count how often the two met in those runs.

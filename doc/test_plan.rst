@@ -107,8 +107,12 @@ plus the generic testbench. A case file can also reset the block (``reset
 cycles=N``, with ``rst_n`` low from its own cycle) and check ``alloc_ready``
 of a thread in one cycle (``expect C ready t0 low``). With
 ``+VIOL_TRANSFERS=1`` the core model keeps driving a thread in the cycle of
-its own violation, and with ``+FIRST_PORTS=7`` it offers an SFENCE.VMA, a
-register read and a snoop in the first cycle after every reset.
+its own violation, and in a random run it also flushes the thread in that
+cycle in ``+VIOL_FLUSH`` percent of them (50 by default), from an op older
+than the violating load, from the load itself or from a younger op. The
+testbench counts these cycles and fails a run with the knob that has none.
+With ``+FIRST_PORTS=7`` the core model offers an SFENCE.VMA, a register read
+and a snoop in the first cycle after every reset.
 
 In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
 ``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the

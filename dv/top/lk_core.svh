@@ -180,6 +180,7 @@ class lk_core;
   int alloc_pct = 100;
   bit perf_banks = 0;  // keep the two loads of a cycle on different banks
   bit viol_transfers = 0;  // a thread keeps its transfers and flush in its violation cycle
+  int viol_flush_pct = 50;  // with viol_transfers, random runs flush a thread in its violation cycle
   bit xlat = 0;
   bit [63:0] satp[2];
   bit [43:0] root[2];
@@ -231,6 +232,7 @@ class lk_core;
   longint ops_committed;
   longint flushes;
   longint violations;
+  longint viol_meets[3];  // core flush in a violation cycle of its thread, older, equal, younger
   longint replays;
   longint exceptions;
   longint ordered_done;
@@ -571,12 +573,32 @@ class lk_core;
       end else if (script != null) begin
         lk_op target = script.flush_due(t, now);
         if (target != null) flush_at(t, target);
+      end else if (viol_transfers && vif.viol_valid === 1'b1 && vif.viol_thread == t &&
+                   $urandom_range(99) < viol_flush_pct) begin
+        lk_op target = around_violation(t, vif.viol_rob);
+        if (target != null) flush_at(t, target);
       end else if (flush_per_mille != 0 && $urandom_range(999) < flush_per_mille) begin
         int first_open = index_of(t, oldest.rob);
         int pick = $urandom_range(live[t].size() - 1, first_open);
         flush_at(t, live[t][pick]);
       end
     end
+  endfunction
+
+  // An uncommitted op older than the violation's load, the load itself or a
+  // younger op, one of the three at random where the thread has it.
+  function lk_op around_violation(int t, bit [7:0] rob);
+    int first_open;
+    int at = index_of(t, rob);
+    int pick;
+    if (at < 0) return null;
+    first_open = index_of(t, oldest_uncommitted(t).rob);
+    case ($urandom_range(2))
+      0: pick = at > first_open ? $urandom_range(at - 1, first_open) : at;
+      1: pick = at;
+      default: pick = at < live[t].size() - 1 ? $urandom_range(live[t].size() - 1, at + 1) : at;
+    endcase
+    return live[t][pick];
   endfunction
 
   function void flush_at(int t, lk_op op);
@@ -908,7 +930,13 @@ class lk_core;
     else predictions_ignored++;
   endfunction
 
+  function longint viol_meet_count();
+    return viol_meets[0] + viol_meets[1] + viol_meets[2];
+  endfunction
+
   function void report();
+    $display("core: %0d flushes in a violation cycle of their thread (%0d older, %0d equal, %0d younger)",
+             viol_meet_count(), viol_meets[0], viol_meets[1], viol_meets[2]);
     $display(
         "core: %0d predictions, %0d honoured, %0d issued before the prediction, %0d issued before their store's sta",
         predictions, predictions_honoured, predictions_late, predictions_ignored);
@@ -1019,35 +1047,51 @@ class lk_core;
   endfunction
 
   // A core flush and a violation of one cycle each discard from their own id,
-  // and the violation is ignored when the flush already took its load.
+  // and the violation is ignored when the flush already took its load. The load
+  // it names is looked up before the flush, so that a flush in its cycle
+  // excuses no violation of an op that was never live.
   function void take_discards(longint now);
+    lk_op viol_op = null;
+    bit viol = vif.viol_valid === 1'b1;
+    int viol_thread = vif.viol_thread;
+    bit [7:0] viol_rob = vif.viol_rob;
+    if (viol) begin
+      viol_op = find(viol_thread, viol_rob);
+      violations++;
+      last_viol_cycle = now;
+      if (viol_op == null)
+        fail($sformatf(
+             "violation names t%0d rob=0x%02h, which is no live uncommitted op", viol_thread, viol_rob
+             ));
+      else if (viol_op.kind != LK_KIND_LOAD)
+        fail($sformatf("violation names %s, which is no load", viol_op.describe()));
+      else if (!viol_op.ld_done)
+        fail($sformatf("violation names %s, which has not issued", viol_op.describe()));
+      else if (vif.viol_pc != viol_op.pc)
+        fail($sformatf(
+             "violation of %s carries pc 0x%0h, expected 0x%0h",
+             viol_op.describe(),
+             vif.viol_pc,
+             viol_op.pc
+             ));
+    end
     if (drv_flush) begin
       lk_op op = find(drv_flush_thread, drv_flush_rob);
       lk_op trapped = oldest_uncommitted(drv_flush_thread);
       bit   trap = trapped != null && trapped.except && trapped.rob == drv_flush_rob;
+      if (viol_op != null && drv_flush_thread == viol_thread && op != null) begin
+        int flush_index = index_of(viol_thread, drv_flush_rob);
+        int viol_index = index_of(viol_thread, viol_rob);
+        viol_meets[flush_index < viol_index ? 0 : flush_index == viol_index ? 1 : 2]++;
+      end
       flushes++;
       discard(drv_flush_thread, drv_flush_rob, trap);
       if (op == null)
         fail($sformatf("flush of t%0d rob=0x%02h found no op", drv_flush_thread, drv_flush_rob));
     end
-    if (vif.viol_valid === 1'b1) begin
-      int   t = vif.viol_thread;
-      lk_op op = find(t, vif.viol_rob);
-      violations++;
-      last_viol_cycle = now;
-      if (op != null) begin
-        if (op.kind != LK_KIND_LOAD)
-          fail($sformatf("violation names %s, which is no load", op.describe()));
-        if (vif.viol_pc != op.pc)
-          fail($sformatf(
-               "violation of %s carries pc 0x%0h, expected 0x%0h", op.describe(), vif.viol_pc, op.pc
-               ));
-        op.violated = 1;
-        discard(t, vif.viol_rob, 0);
-      end else if (!(drv_flush && drv_flush_thread == t)) begin
-        fail($sformatf(
-             "violation names t%0d rob=0x%02h, which is no live uncommitted op", t, vif.viol_rob));
-      end
+    if (viol_op != null && !viol_op.discarded) begin
+      viol_op.violated = 1;
+      discard(viol_thread, viol_rob, 0);
     end
   endfunction
 

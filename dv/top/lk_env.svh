@@ -289,6 +289,7 @@ class lk_env;
     core.dis = knob("DIS", 1);
     core.follow_pred = knob("PRED", 1);
     core.viol_transfers = knob("VIOL_TRANSFERS", 0) != 0;
+    core.viol_flush_pct = knob("VIOL_FLUSH", core.viol_flush_pct);
     core.flush_per_mille = knob("FLUSH", core.flush_per_mille);
     core.watchdog = knob("WATCHDOG", 5000);
     l2.latency = knob("L2_LAT", l2.latency);
@@ -806,6 +807,8 @@ class lk_env;
         lk_cycle, core.ops_committed, core.loads_done, core.stores_done, core.replays,
         core.flushes, core.violations, core.exceptions, core.ordered_done, core.resets_seen);
     core.report();
+    if (core.viol_transfers && core.viol_meet_count() == 0)
+      fail("+VIOL_TRANSFERS: no core flush met a violation of its thread");
     if (!core.idle())
       fail($sformatf(
            "the run ends with %0d ops allocated and %0d waiting for alloc",
