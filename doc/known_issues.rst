@@ -82,10 +82,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        they share. Every store of thread 1 is therefore taken from thread 0.
        Meeting the figure would need more store bandwidth or a priority between
        the threads, which the specification does not give.
-   * - ``dir_snoop`` and a pending UPGRADE
-     - The case sends a snoop while an UPGRADE of the line is outstanding, but
-       the L2 model answered the UPGRADEs of the run with DATA, and the case
-       does not check that the snoop met the UPGRADE in flight.
    * - Two snoops of one line in the snoop engine
      - The L2 serializes the snoops of each line, so two snoops of one line
        never reach the engine together and the rule that the younger one waits

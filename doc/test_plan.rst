@@ -114,6 +114,13 @@ testbench counts these cycles and fails a run with the knob that has none.
 With ``+FIRST_PORTS=7`` the core model offers an SFENCE.VMA, a register read
 and a snoop in the first cycle after every reset.
 
+A case line ``l2 race pa=PA data=D`` makes the L2 model hold the first
+UPGRADE of that line. It first sends a SNPINV of the line, which writes D at
+PA for another core (without ``data=`` it only invalidates), and answers the
+UPGRADE with DATA granting M once the snoop is answered. The case fails
+unless the L2 model recorded that the L1 took the snoop while the UPGRADE was
+open, answered it with ACK, and got the DATA after that.
+
 In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
 ``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the
 known issues). ``rnd_mix`` runs as ``top_random``, ``rnd_isa`` as
@@ -243,7 +250,7 @@ dir_flush_rules   exists  commit and flush of different threads in one cycle, a 
                           both threads from one snoop
 dir_alloc_limits  exists  cap, full SQ, miss cap, the reservation held against a sibling
                           that has used the shared pool, and the ready after a flush
-dir_snoop         exists  a snoop meets an UPGRADE, a writeback buffer, a
+dir_snoop         exists  a snoop meets an UPGRADE in flight, a writeback buffer, a
                           read-modify-write and an LR hold. Both snoop kinds on every
                           line state. A second snoop taken behind the one held by the
                           LR hold is answered after it

@@ -265,6 +265,7 @@ class lk_env;
         gen.ops_per_thread = 0;
         if (!script.load({"dv/tests/cases/", case_name, ".txt"}))
           fail($sformatf("cannot read dv/tests/cases/%s.txt", case_name));
+        else configure_races();
       end
       "trace": begin
         for (int t = 0; t < 2; t++) trace[t] = lk_trace::open(t);
@@ -353,6 +354,27 @@ class lk_env;
     $display("test %s: %0d ops per thread, DIS=%0d PRED=%0d XLAT=%0d RESETS=%0d REGS=%0d", test,
              gen.ops_per_thread, core.dis, core.follow_pred, core.xlat, resets,
              regs.access_per_mille);
+  endfunction
+
+  // A case line "l2 race pa=PA [data=DATA]" has the L2 model snoop the line
+  // ahead of its first UPGRADE, with an outside write of DATA at PA if given.
+  function void configure_races();
+    foreach (script.events[i]) begin
+      lk_case_event e = script.events[i];
+      string value;
+      bit [39:0] pa;
+      bit [63:0] data;
+      bit write;
+      if (e.verb != "l2" || e.words.size() < 2 || e.words[1] != "race") continue;
+      if (!script.field(e.words, "pa", value)) begin
+        fail($sformatf("case line %0d: a race needs pa=: %s", e.number, e.line));
+        continue;
+      end
+      pa = script.number(value);
+      write = script.field(e.words, "data", value);
+      data = write ? script.number(value) : 0;
+      l2.race_upgrade(pa, write, data);
+    end
   endfunction
 
   // Thread 0 translates with Sv39 and thread 1 with Sv48, each with its own
@@ -875,7 +897,7 @@ class lk_env;
     if (xlat != null && xlat.walk_error_pct != 0 && !ptw.count.exists("WALK_INJECTED_FAULT"))
       fail("+PTW_ERR: the walker answered no walk with an injected fault");
     model.report();
-    total = errors + core.errors + model.errors + regs.errors +
+    total = errors + core.errors + model.errors + regs.errors + l2.errors +
         (script != null ? script.errors : 0);
     foreach (trace[t]) if (trace[t] != null) total += trace[t].errors;
     if (script == null && model.checked == 0) fail("the reference model checked no load");

@@ -38,6 +38,26 @@ class lk_l2_snoop;
   longint  taken;
 endclass
 
+// An UPGRADE held until a SNPINV of its line, sent after the UPGRADE arrived, has
+// been answered, as when another writer is ordered first. The L1 then no longer
+// holds the line, and the UPGRADE is answered with DATA granting M.
+class lk_l2_race;
+  bit [33:0] line;
+  bit write;  // the snoop is an outside write of the doubleword at pa
+  bit [39:0] pa;
+  bit [63:0] data;
+  lk_l2_op upgrade;
+  lk_l2_op snoop;
+  longint upgrade_taken = -1;
+  longint snoop_taken = -1;
+  longint snoop_answered = -1;
+  longint answer_sent = -1;
+  bit open_at_snoop;  // the UPGRADE was open and unanswered when the L1 took the snoop
+  bit snoop_data;  // answered with ACKDATA
+  int answer = -1;  // opcode that answered the UPGRADE
+  bit [1:0] grant;
+endclass
+
 class lk_l2_model;
   localparam int OP_REQ = 0;
   localparam int OP_SNOOP = 1;
@@ -66,6 +86,7 @@ class lk_l2_model;
   int beat_gap_pct = 0;  // chance of an idle cycle between the DATA beats
   bit [39:0] shared_lines[$];
   lk_outside_write writes[$];
+  lk_l2_race races[bit [33:0]];  // by line, for the first UPGRADE of each
 
   // STATE
   longint now;
@@ -200,6 +221,83 @@ class lk_l2_model;
     end
   endfunction
 
+  // UPGRADE RACES
+  function void race_upgrade(bit [39:0] pa, bit write, bit [63:0] data);
+    lk_l2_race race = new();
+    race.line = pa[39:6];
+    race.write = write;
+    race.pa = {pa[39:3], 3'b000};
+    race.data = data;
+    races[race.line] = race;
+  endfunction
+
+  // The first UPGRADE of a race line goes back to the head of its line's queue,
+  // behind a SNPINV that the L2 orders ahead of it.
+  function bit hold_upgrade(lk_l2_line entry, lk_l2_op op);
+    lk_l2_race race;
+    lk_l2_op   snoop = new();
+    if (!races.exists(op.line) || races[op.line].upgrade != null) return 0;
+    race = races[op.line];
+    race.upgrade = op;
+    race.upgrade_taken = op.accepted;
+    snoop.kind = race.write ? OP_WRITE : OP_SNOOP;
+    snoop.line = op.line;
+    snoop.inv = 1;
+    snoop.pa = race.pa;
+    snoop.mask = 8'hff;
+    snoop.wdata = race.data;
+    snoop.accepted = now;
+    race.snoop = snoop;
+    entry.queue.push_front(op);
+    waiting[op.line] = 1;
+    entry.cur = snoop;
+    entry.stage = STAGE_SNOOP;
+    snp_out.push_back(snoop);
+    bump("UPGRADE_HELD");
+    return 1;
+  endfunction
+
+  function lk_l2_race race_of_snoop(lk_l2_op op);
+    if (races.exists(op.line) && races[op.line].snoop == op) return races[op.line];
+    return null;
+  endfunction
+
+  function lk_l2_race race_of_upgrade(lk_l2_op op);
+    if (races.exists(op.line) && races[op.line].upgrade == op) return races[op.line];
+    return null;
+  endfunction
+
+  // Each race line must have met its race: the L1 took the SNPINV while its
+  // UPGRADE was open, answered it with ACK, and only then got DATA granting M.
+  function void check_races();
+    foreach (races[line]) begin
+      lk_l2_race race = races[line];
+      string seen = $sformatf(
+          "UPGRADE taken %0d, SNPINV taken %0d and answered %0d, answer opcode %0d grant %0d in %0d",
+          race.upgrade_taken,
+          race.snoop_taken,
+          race.snoop_answered,
+          race.answer,
+          race.grant,
+          race.answer_sent
+      );
+      if (race.upgrade == null) fail($sformatf("race line %h: the L1 sent no UPGRADE", line));
+      else if (!race.open_at_snoop || race.snoop_taken <= race.upgrade_taken)
+        fail($sformatf("race line %h: the SNPINV did not meet the open UPGRADE (%s)", line, seen));
+      else if (race.snoop_answered < race.snoop_taken || race.snoop_data)
+        fail($sformatf("race line %h: the SNPINV of the S copy was not answered with ACK (%s)", line,
+                       seen));
+      else if (race.answer != LK_L2_DATA || race.grant != LK_MESI_M ||
+               race.answer_sent < race.snoop_answered)
+        fail($sformatf("race line %h: the UPGRADE was not answered with DATA granting M after the snoop (%s)",
+                       line, seen));
+      else begin
+        bump("UPGRADE_RACE_MET");
+        $display("L2 model: race line %h met, %s", line, seen);
+      end
+    end
+  endfunction
+
   // REQUEST CHANNEL
   function bit line_has_open(bit [33:0] line, bit putm);
     for (int id = 0; id < IDS; id++) begin
@@ -318,9 +416,16 @@ class lk_l2_model;
         send_data(op, LK_MESI_M);
       end
       LK_L2_UPGRADE: begin
+        lk_l2_race race = race_of_upgrade(op);
+        if (race == null && hold_upgrade(entry, op)) return;
         entry.stage = STAGE_GRANT;
         entry.overtaken = 0;
         entry.others = 0;
+        if (race != null) begin
+          race.answer = entry.l1 == L1_S ? LK_L2_UPGRADEACK : LK_L2_DATA;
+          race.grant = LK_MESI_M;
+          race.answer_sent = now;
+        end
         if (entry.l1 == L1_S) begin
           push_rsp(due_of(op), LK_L2_UPGRADEACK, op.id, LK_MESI_M, 1'b0, '0);
           bump("UPGRADEACK");
@@ -400,7 +505,12 @@ class lk_l2_model;
     lk_l2_snoop head = snp_wait.pop_front();
     lk_l2_op op = head.op;
     lk_l2_line entry = line_of(op.line);
+    lk_l2_race race = race_of_snoop(op);
     lk_outside_write write;
+    if (race != null) begin
+      race.snoop_answered = now;
+      race.snoop_data = with_data;
+    end
     if (with_data) begin
       if (entry.l1 == L1_OWN) begin
         mem.write_line(op.line, '1, data);
@@ -468,6 +578,11 @@ class lk_l2_model;
       taken.op = snp_out.pop_front();
       taken.taken = now;
       snp_wait.push_back(taken);
+      if (race_of_snoop(taken.op) != null) begin
+        lk_l2_race race = race_of_snoop(taken.op);
+        race.snoop_taken = now;
+        race.open_at_snoop = id_state[race.upgrade.id] == ID_OPEN && id_op[race.upgrade.id] == race.upgrade;
+      end
       bump(taken.op.inv ? "SNPINV" : "SNPSHARED");
     end
     if (vif.snp_rsp_valid && snp_rsp_ready_q) begin
@@ -543,6 +658,7 @@ class lk_l2_model;
 
   function void report();
     string line = "L2 model:";
+    check_races();
     foreach (count[name]) line = {line, $sformatf(" %s %0d", name, count[name])};
     $display("%s", line);
     if (errors != 0) $error("L2 model: %0d protocol errors", errors);
