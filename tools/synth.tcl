@@ -1,7 +1,7 @@
 # ARGUMENTS
 set usage "gatesyn tools/synth.tcl -top T -files LIST -sdc FILE -out DIR\
  \[-lib FILE ..\] \[-lef FILE ..\] \[-include DIR ..\] \[-param NAME=VALUE ..\]\
- \[-dont_use PATTERN ..\] \[-threads N\] \[-paths N\] \[-stages DIR\]"
+ \[-dont_use PATTERN ..\] \[-threads N\] \[-paths N\] \[-stages DIR\] \[-keep MODULE ..\]"
 set top ""
 set file_list ""
 set sdc ""
@@ -14,6 +14,7 @@ set dont_use {}
 set threads 1
 set path_count 10
 set stages ""
+set keep {}
 
 if {[llength $argv] % 2 != 0} {
   puts stderr "synth: odd number of words\n$usage"
@@ -33,6 +34,7 @@ foreach {key value} $argv {
     -threads { set threads $value }
     -paths { set path_count $value }
     -stages { set stages $value }
+    -keep { lappend keep $value }
     default {
       puts stderr "synth: unknown word $key\n$usage"
       exit 2
@@ -116,6 +118,11 @@ if {[llength $lefs] > 0} {
 }
 
 # DESIGN
+# A kept module is built in place with the ports of its text, so that a gate-level testbench can
+# bind to them.
+if {[llength $keep] > 0} {
+  set_keep_hierarchy -in_place {*}$keep
+}
 set read_words [list -top $top]
 foreach folder [lsort -unique $includes] {
   lappend read_words -include $folder

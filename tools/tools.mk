@@ -25,11 +25,12 @@ EQUIV := eqcheck
 # SYNTHESIS RUN
 # $(call synth_run,TOP,FILE-LIST,SDC,OUT-DIR,LIBS,LEFS,INCDIRS,DONT-USE[,STAGES-DIR]) writes the
 # netlist, the reports and summary.txt into OUT-DIR, and with STAGES-DIR the hints of the
-# equivalence checker. SYNTH_PARAMS holds NAME=VALUE words for the top's parameters.
+# equivalence checker. SYNTH_PARAMS holds NAME=VALUE words for the top's parameters, and
+# SYNTH_KEEP names modules that keep their hierarchy and ports.
 SYNTH_SCRIPT := tools/synth.tcl
 SYNTH_THREADS := 4
 SYNTH_NOTE_RE := \[FLOW-04[0-2]\]
-synth_run = $(SYNTH) $(SYNTH_SCRIPT) -top $1 -files $2 -sdc $3 -out $4 $(addprefix -lib ,$5) $(addprefix -lef ,$6) $(addprefix -include ,$7) $(foreach pattern,$8,-dont_use '$(pattern)') -threads $(SYNTH_THREADS) $(addprefix -param ,$(SYNTH_PARAMS)) $(if $9,-stages $9)
+synth_run = $(SYNTH) $(SYNTH_SCRIPT) -top $1 -files $2 -sdc $3 -out $4 $(addprefix -lib ,$5) $(addprefix -lef ,$6) $(addprefix -include ,$7) $(foreach pattern,$8,-dont_use '$(pattern)') -threads $(SYNTH_THREADS) $(addprefix -param ,$(SYNTH_PARAMS)) $(addprefix -keep ,$(SYNTH_KEEP)) $(if $9,-stages $9)
 
 # ROUTER
 # The stock OpenROAD flow runs every step of the layout in the router.
