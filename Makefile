@@ -410,22 +410,27 @@ eqcheck-unit: | check-units
 	fi
 
 # GATE-LEVEL SIMULATION
-# The netlist of the whole block from `make synth` runs one top-level test in four states, every
-# flop starting at X, with the macro models and the PDK's cell models. The reset run adds resets
-# in mid-run and passes only where the bound checker saw every control output known in the cycles
-# after each release.
+# The netlist of the whole block runs one top-level test in four states, every flop starting at
+# X, with the macro models and the PDK's cell models. Its hot lines and repeated addresses make
+# loads read stored data back from the L1. The reset run adds resets in mid-run and passes only
+# where the test passes and the bound checker saw every control output known in the cycles after
+# each release. The netlist is synthesized as by `make synth`, but keeps the store buffer and the
+# L1 as modules of their own, so that the L1 write monitor binds to their ports as it does in
+# RTL. That changes the timing, so `make synth` keeps its own flat netlist.
 GLS_DIR = $(BUILD)/gls
-GLS_NETLIST = $(BUILD)/synth/$(TOP)/netlist.v
+GLS_SYNTH_DIR = $(GLS_DIR)/synth
+GLS_NETLIST = $(GLS_SYNTH_DIR)/netlist.v
+GLS_KEEP := lk_sb lk_dc
 GLS_FILES := dv/gls/files.f
 GLS_CELL_MODELS = $(sort $(wildcard $(PLATFORM_DIR)/verilog/stdcell/*_RVT_*.v)) $(PLATFORM_DIR)/verilog/stdcell/empty.v
 GLS_SEED := 1
-GLS_TEST := +TEST=smoke
-GLS_RESET_TEST := +TEST=smoke +RESETS=2
+GLS_TEST := +TEST=smoke +HOT=50 +REPEAT=50 +OPS=40
+GLS_RESET_TEST := $(GLS_TEST) +RESETS=2
 
 .PHONY: gls gls-reset gls-top
 
 $(GLS_NETLIST):
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP)
+	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP) SYNTH_KEEP="$(GLS_KEEP)" SYNTH_DIR=$(GLS_SYNTH_DIR)
 
 gls-top: $(GLS_NETLIST)
 	@mkdir -p $(GLS_DIR); \
@@ -440,11 +445,12 @@ gls_test = dir=$(GLS_DIR)/$1; rm -rf $$dir; mkdir -p $$dir; start=$$(date +%s); 
 	  tail -n 20 $$dir/build.log; echo "FAILED      $1 (log $$dir/build.log)"; exit 1; \
 	fi; \
 	$(call gls_run,$(GLS_FILES),tb,$(GLS_SEED),$$files $2) > $$dir/sim.log 2>&1; code=$$?; \
-	echo "$1 ran $$(( $$(date +%s) - start )) s, exit $$code"; grep -E '^core:|^RESET-X' $$dir/sim.log
+	echo "$1 ran $$(( $$(date +%s) - start )) s, exit $$code"; grep -E '^core: [0-9]+ cycles|^rvwmo: [0-9]+ (loads|L1)|^RESET-X' $$dir/sim.log; \
+	passed=no; if [ $$code = 0 ] && grep -qx 'TEST PASSED' $$dir/sim.log && ! grep -qE '$(SIM_ERROR_RE)' $$dir/sim.log; then passed=yes; fi
 
 gls: gls-top
 	@$(call gls_test,gls,$(GLS_TEST)); \
-	if [ $$code = 0 ] && grep -qx 'TEST PASSED' $$dir/sim.log && ! grep -qE '$(SIM_ERROR_RE)' $$dir/sim.log; then \
+	if [ $$passed = yes ]; then \
 	  echo "ok          gls $(GLS_TEST)"; \
 	else \
 	  grep -m 10 -E '$(SIM_ERROR_RE)' $$dir/sim.log; echo "FAILED      gls $(GLS_TEST) (log $$dir/sim.log)"; exit 1; \
@@ -452,10 +458,10 @@ gls: gls-top
 
 gls-reset: gls-top
 	@$(call gls_test,gls-reset,$(GLS_RESET_TEST)); \
-	if grep -qE '^RESET-X [1-9][0-9]* cycles checked after reset, 0 with' $$dir/sim.log && ! grep -qE 'RESET-X (cycle|no cycle)' $$dir/sim.log; then \
+	if [ $$passed = yes ] && grep -qE '^RESET-X [1-9][0-9]* cycles checked after reset, 0 with' $$dir/sim.log && ! grep -qE 'RESET-X (cycle|no cycle)' $$dir/sim.log; then \
 	  echo "ok          gls-reset (every control output known after each release)"; \
 	else \
-	  grep -m 10 'RESET-X' $$dir/sim.log; echo "FAILED      gls-reset (log $$dir/sim.log)"; exit 1; \
+	  grep -m 10 -E 'RESET-X|$(SIM_ERROR_RE)' $$dir/sim.log; echo "FAILED      gls-reset (log $$dir/sim.log)"; exit 1; \
 	fi
 
 # PERFORMANCE

@@ -123,12 +123,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        unit top and the wires between its parts are not laid out, and each
        part's ports are timed with the block's port budget of the SDC, which
        is not their real budget.
-   * - Gate-level run without the L1 write monitor
-     - The flat netlist has no ``lk_sb`` or ``lk_dc`` for the testbench's L1
-       write monitor and the unit checkers to bind to, so ``make gls`` and
-       ``make gls-reset`` leave them out. The reference model then sees no
-       store buffer write into the L1 (0 in the smoke run), so a load that
-       reads stored data back from the L1 would be flagged.
+   * - Unit checkers in the gate-level run
+     - ``make gls`` keeps only ``lk_sb`` and ``lk_dc`` as modules of their own,
+       for the L1 write monitor. The other units are flattened, so their bound
+       checkers are left out of the gate-level runs, and the checkers of
+       ``lk_sb`` and ``lk_dc`` are not bound there either.
    * - Layout of ``lk_dc_svc``
      - ``make pnr-unit PNR_UNIT=lk_dc_svc`` routes the L1 service part with no
        DRC violation and proves it equal to its RTL, but misses setup at the

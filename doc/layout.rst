@@ -636,19 +636,39 @@ alone, on four cores of a machine shared with other runs.
 Gate-level simulation
 ---------------------
 
-``make gls`` runs the top-level smoke test (``+TEST=smoke``, 16 operations per
-thread) on ``build/synth/lk_lsu/netlist.v`` from ``make synth`` in four
-states, so every flop starts at X. The simulator reads the macro models of
-``dv/macros`` and the ASAP7 cell models from the platform's own
+``make gls`` runs the top-level smoke test on a netlist of the whole block
+in four states, so every flop starts at X. The simulator reads the macro
+models of ``dv/macros`` and the ASAP7 cell models from the platform's own
 ``verilog/stdcell`` folder, without their delays. ``dv/gls/gate_top.py``
 renames the netlist's top and wraps it in a top of the RTL's name and
 parameters, so the top-level testbench runs unchanged.
+
+The netlist is not the flat one of ``make synth``. It is synthesized from the
+same RTL, SDC and libraries into ``build/gls/synth``, but ``lk_sb`` and
+``lk_dc`` keep their hierarchy and the ports of their text
+(``GLS_KEEP``), each built in place with the timing of the whole block. The
+L1 write monitor of the testbench binds to those ports as it does in RTL, so
+the reference model sees every store buffer write into the L1 with its ROB
+id, and the run fails if stores were committed while the monitor saw no
+write. The smoke test runs with hot lines and repeated addresses
+(``+HOT=50 +REPEAT=50 +OPS=40``), so that loads read stored data back from
+the L1. With the monitor's reports dropped in a scratch copy of the
+testbench, the same run flagged 6 of its loads and the missing writes, in RTL
+and on this netlist alike. The unit checkers are still left out.
+
+Because nothing is optimized across the two kept borders, this netlist times
+differently from the flat one. Its ``summary.txt`` gives a worst setup slack
+of -155.0 ps (703,630 cells, from ``u_sb/u_atomic`` to the store buffer's
+entry data), and the estimate of the layout meets the clock with 27 ps to
+spare. With only ``lk_dc`` kept the figures were -73.0 ps and 32 ps. The
+timing figures of the block remain those of the flat ``make synth``.
 
 ``make gls-reset`` runs the same test with two more resets in mid-run. The
 checker ``dv/gls/lk_reset_x_chk.sv`` is bound to the top in both runs and
 flags any unknown bit of the control outputs (every ``*_valid`` and
 ``*_ready`` output) in the 64 cycles after each release of reset. The run
-passes only where it checked at least one cycle and found no unknown bit.
+passes only where the test passes, it checked at least one cycle and it
+found no unknown bit.
 
 .. list-table::
    :header-rows: 1
@@ -658,19 +678,15 @@ passes only where it checked at least one cycle and found no unknown bit.
      - Result
      - Time
    * - ``make gls``
-     - smoke test, seed 1, 402 cycles, 19 loads checked by the reference model
+     - smoke test, seed 1, 474 cycles, 42 loads checked by the reference
+       model, 29 L1 writes seen by the monitor
      - pass
-     - 111 s
+     - 78 s
    * - ``make gls-reset``
-     - smoke test with two resets, seed 1, 132 cycles checked after the
-       releases
+     - the same test with two resets, seed 1, 407 cycles, 27 loads checked,
+       4 L1 writes seen, 132 cycles checked after the releases
      - pass, no unknown control output
-     - 113 s
+     - 91 s
 
 The reset check can fail. With one bit of ``pred_valid`` driven to X in a
 copy of the wrapper, it flagged all 132 cycles.
-
-The flat netlist has no ``lk_sb`` or ``lk_dc`` for the testbench's L1 write
-monitor and the unit checkers to bind to, so these are left out. The
-reference model then sees no store buffer write into the L1, and a load that
-reads stored data back from the L1 would be flagged.

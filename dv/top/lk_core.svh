@@ -230,6 +230,7 @@ class lk_core;
   longint stores_by[2];
   longint last_viol_cycle = -1;
   longint ops_committed;
+  longint stores_committed;
   longint flushes;
   longint violations;
   longint viol_meets[3];  // core flush in a violation cycle of its thread, older, equal, younger
@@ -891,6 +892,7 @@ class lk_core;
       op.commit_cycle = now;
       if (script != null) script.note("commit", op, op.commit_at, now);
       ops_committed++;
+      if (op.kind == LK_KIND_STORE) stores_committed++;
       last_progress = now;
       model.commit(op.thread, op.rob);
       if (op.is_ordered()) ord_wait[op.thread] = op;

@@ -72,7 +72,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Worst setup slack at 320 MHz, slow corner, whole block | 0 ps or more | +9.4 ps, no failing end point (695,801 cells; the synthesis tool's layout estimate meets with 19 ps to spare) | `make synth` |
 | Layout of every unit, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | laid out unit by unit (see below): 36 of 40 units and parts pass, and 4 parts miss setup at the slow corner on paths through the part, by up to 429.5 ps (listed in doc/known_issues.rst) | `make pnr` |
 | Routed netlists equal to their RTL | every unit | all 40 units and parts | `make pnr` (`eqcheck`) |
-| Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` passes, and 132 cycles after resets show no unknown control output | `make gls`, `make gls-reset` |
+| Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` (hot lines, 40 ops per thread) passes with 42 loads checked and 29 L1 writes seen, and 132 cycles after resets show no unknown control output (netlist with `lk_sb` and `lk_dc` kept, see doc/layout.rst) | `make gls`, `make gls-reset` |
 | Line and branch coverage of rtl/ | 90 % each | 99.1 % of lines and 97.5 % of branches, with no exclusion, and 92 of the 103 cover points hit (the others are listed in doc/known_issues.rst) | `make coverage` |
 | Formal proofs at LQ 8 and SQ 6 | every listed property | 11 proofs pass, 7 of them bounded (depths in doc/test_plan.rst) | `make formal` |
 
@@ -119,7 +119,7 @@ make ci
 | `make formal` | Every proof folder of `dv/formal` through SymbiYosys, one line per proof with its result, mode and depth, passing only when every proof reports PASS |
 | `make coverage` | A subset of the test list in Verilator with line, branch and cover-point coverage, printing the figures of rtl/ and of each unit folder, and failing under `COVERAGE_MIN` (90 %) or where a cover point that is not hit is missing from doc/known_issues.rst |
 | `make pnr` | Synthesis and layout of each unit or part of `PNR_UNITS` at the slow and fast corners, the equivalence check of each routed netlist, and one result line per unit (not in CI) |
-| `make gls`, `make gls-reset` | The whole block's netlist from `make synth` in the simulator, running `top_smoke`, and the same with resets and a check that every control output is known after each (not in CI) |
+| `make gls`, `make gls-reset` | A netlist of the whole block, synthesized as by `make synth` but with `lk_sb` and `lk_dc` kept as modules, in the simulator, running `top_smoke`, and the same with resets and a check that every control output is known after each (not in CI) |
 | `make model` | The Murphi models in `model/` through Rumur, at most five minutes each (not in CI) |
 
 A run passes only if the simulator exits 0 and its log holds the line `TEST PASSED` and no error line.
