@@ -503,8 +503,7 @@ class lk_core;
     // A thread with a violation in this cycle gets no transfers, so that none
     // names an op that the violation discards. A case that tests such transfers
     // turns this off (+VIOL_TRANSFERS).
-    for (int t = 0; t < 2; t++)
-    blocked[t] = !viol_transfers && vif.viol_valid === 1'b1 && vif.viol_thread == t;
+    for (int t = 0; t < 2; t++) blocked[t] = !viol_transfers && violated_now(t);
     choose_flush(now, blocked);
     if (drv_flush) blocked[drv_flush_thread] = 1;
     if (drv_flush) begin
@@ -574,8 +573,7 @@ class lk_core;
       end else if (script != null) begin
         lk_op target = script.flush_due(t, now);
         if (target != null) flush_at(t, target);
-      end else if (viol_transfers && vif.viol_valid === 1'b1 && vif.viol_thread == t &&
-                   $urandom_range(99) < viol_flush_pct) begin
+      end else if (viol_transfers && violated_now(t) && $urandom_range(99) < viol_flush_pct) begin
         lk_op target = around_violation(t, vif.viol_rob);
         if (target != null) flush_at(t, target);
       end else if (flush_per_mille != 0 && $urandom_range(999) < flush_per_mille) begin
@@ -588,13 +586,18 @@ class lk_core;
 
   // An uncommitted op older than the violation's load, the load itself or a
   // younger op, one of the three at random where the thread has it.
+  function bit violated_now(int t);
+    return vif.viol_valid === 1'b1 && vif.viol_thread == t;
+  endfunction
+
   function lk_op around_violation(int t, bit [7:0] rob);
     int first_open;
     int at = index_of(t, rob);
+    int side = $urandom_range(2);
     int pick;
     if (at < 0) return null;
     first_open = index_of(t, oldest_uncommitted(t).rob);
-    case ($urandom_range(2))
+    case (side)
       0: pick = at > first_open ? $urandom_range(at - 1, first_open) : at;
       1: pick = at;
       default: pick = at < live[t].size() - 1 ? $urandom_range(live[t].size() - 1, at + 1) : at;
@@ -937,8 +940,9 @@ class lk_core;
   endfunction
 
   function void report();
-    $display("core: %0d flushes in a violation cycle of their thread (%0d older, %0d equal, %0d younger)",
-             viol_meet_count(), viol_meets[0], viol_meets[1], viol_meets[2]);
+    $display(
+        "core: %0d flushes in a violation cycle of their thread (%0d older, %0d equal, %0d younger)",
+        viol_meet_count(), viol_meets[0], viol_meets[1], viol_meets[2]);
     $display(
         "core: %0d predictions, %0d honoured, %0d issued before the prediction, %0d issued before their store's sta",
         predictions, predictions_honoured, predictions_late, predictions_ignored);
@@ -1063,7 +1067,9 @@ class lk_core;
       last_viol_cycle = now;
       if (viol_op == null)
         fail($sformatf(
-             "violation names t%0d rob=0x%02h, which is no live uncommitted op", viol_thread, viol_rob
+             "violation names t%0d rob=0x%02h, which is no live uncommitted op",
+             viol_thread,
+             viol_rob
              ));
       else if (viol_op.kind != LK_KIND_LOAD)
         fail($sformatf("violation names %s, which is no load", viol_op.describe()));
@@ -1084,7 +1090,9 @@ class lk_core;
       if (viol_op != null && drv_flush_thread == viol_thread && op != null) begin
         int flush_index = index_of(viol_thread, drv_flush_rob);
         int viol_index = index_of(viol_thread, viol_rob);
-        viol_meets[flush_index < viol_index ? 0 : flush_index == viol_index ? 1 : 2]++;
+        if (flush_index < viol_index) viol_meets[0]++;
+        else if (flush_index == viol_index) viol_meets[1]++;
+        else viol_meets[2]++;
       end
       flushes++;
       discard(drv_flush_thread, drv_flush_rob, trap);

@@ -898,8 +898,10 @@ class lk_env;
       fail("+PTW_ERR: the walker answered no walk with an injected fault");
     model.report();
     if (core.stores_committed != 0 && model.l1_writes == 0)
-      fail($sformatf("%0d stores committed, but the L1 write monitor saw no write into the L1",
-                     core.stores_committed));
+      fail($sformatf(
+           "%0d stores committed, but the L1 write monitor saw no write into the L1",
+           core.stores_committed
+           ));
     total = errors + core.errors + model.errors + regs.errors + l2.errors +
         (script != null ? script.errors : 0);
     foreach (trace[t]) if (trace[t] != null) total += trace[t].errors;

@@ -285,12 +285,15 @@ class lk_l2_model;
       else if (!race.open_at_snoop || race.snoop_taken <= race.upgrade_taken)
         fail($sformatf("race line %h: the SNPINV did not meet the open UPGRADE (%s)", line, seen));
       else if (race.snoop_answered < race.snoop_taken || race.snoop_data)
-        fail($sformatf("race line %h: the SNPINV of the S copy was not answered with ACK (%s)", line,
-                       seen));
+        fail($sformatf(
+             "race line %h: the SNPINV of the S copy was not answered with ACK (%s)", line, seen));
       else if (race.answer != LK_L2_DATA || race.grant != LK_MESI_M ||
                race.answer_sent < race.snoop_answered)
-        fail($sformatf("race line %h: the UPGRADE was not answered with DATA granting M after the snoop (%s)",
-                       line, seen));
+        fail($sformatf(
+             "race line %h: the UPGRADE was not answered with DATA granting M after the snoop (%s)",
+             line,
+             seen
+             ));
       else begin
         bump("UPGRADE_RACE_MET");
         $display("L2 model: race line %h met, %s", line, seen);
