@@ -82,10 +82,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        they share. Every store of thread 1 is therefore taken from thread 0.
        Meeting the figure would need more store bandwidth or a priority between
        the threads, which the specification does not give.
-   * - ``dir_snoop`` and a pending UPGRADE
-     - The case sends a snoop while an UPGRADE of the line is outstanding, but
-       the L2 model answered the UPGRADEs of the run with DATA, and the case
-       does not check that the snoop met the UPGRADE in flight.
    * - Two snoops of one line in the snoop engine
      - The L2 serializes the snoops of each line, so two snoops of one line
        never reach the engine together and the rule that the younger one waits
@@ -127,12 +123,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        unit top and the wires between its parts are not laid out, and each
        part's ports are timed with the block's port budget of the SDC, which
        is not their real budget.
-   * - Gate-level run without the L1 write monitor
-     - The flat netlist has no ``lk_sb`` or ``lk_dc`` for the testbench's L1
-       write monitor and the unit checkers to bind to, so ``make gls`` and
-       ``make gls-reset`` leave them out. The reference model then sees no
-       store buffer write into the L1 (0 in the smoke run), so a load that
-       reads stored data back from the L1 would be flagged.
+   * - Unit checkers in the gate-level run
+     - ``make gls`` keeps only ``lk_sb`` and ``lk_dc`` as modules of their own,
+       for the L1 write monitor. The other units are flattened, so their bound
+       checkers are left out of the gate-level runs, and the checkers of
+       ``lk_sb`` and ``lk_dc`` are not bound there either.
    * - Layout of ``lk_dc_svc``
      - ``make pnr-unit PNR_UNIT=lk_dc_svc`` routes the L1 service part with no
        DRC violation and proves it equal to its RTL, but misses setup at the
@@ -204,11 +199,3 @@ the run. A listed test that passes is reported so that its row can be removed.
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every
        coverage run passes with all assertions on, but only the runs of the
        coverage list have been run under Verilator.
-   * - Random runs and a flush in a violation cycle
-     - The core model of the random test drives no transfer and no core flush
-       of a thread in the cycle of its own violation, so no listed
-       ``top_random`` line makes a core flush and a violation of one thread
-       meet, and only ``dir_flush_rules`` (with ``+VIOL_TRANSFERS=1``) does.
-       After the LQ and the SQ took the two kills apart we ran 18 random seeds
-       with ``+VIOL_TRANSFERS=1`` at the three sizes, and all passed. The
-       testbench does not count how often the two met in those runs.

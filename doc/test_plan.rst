@@ -107,8 +107,19 @@ plus the generic testbench. A case file can also reset the block (``reset
 cycles=N``, with ``rst_n`` low from its own cycle) and check ``alloc_ready``
 of a thread in one cycle (``expect C ready t0 low``). With
 ``+VIOL_TRANSFERS=1`` the core model keeps driving a thread in the cycle of
-its own violation, and with ``+FIRST_PORTS=7`` it offers an SFENCE.VMA, a
-register read and a snoop in the first cycle after every reset.
+its own violation, and in a random run it also flushes the thread in that
+cycle in ``+VIOL_FLUSH`` percent of them (50 by default), from an op older
+than the violating load, from the load itself or from a younger op. The
+testbench counts these cycles and fails a run with the knob that has none.
+With ``+FIRST_PORTS=7`` the core model offers an SFENCE.VMA, a register read
+and a snoop in the first cycle after every reset.
+
+A case line ``l2 race pa=PA data=D`` makes the L2 model hold the first
+UPGRADE of that line. It first sends a SNPINV of the line, which writes D at
+PA for another core (without ``data=`` it only invalidates), and answers the
+UPGRADE with DATA granting M once the snoop is answered. The case fails
+unless the L2 model recorded that the L1 took the snoop while the UPGRADE was
+open, answered it with ACK, and got the DATA after that.
 
 In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
 ``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the
@@ -239,7 +250,7 @@ dir_flush_rules   exists  commit and flush of different threads in one cycle, a 
                           both threads from one snoop
 dir_alloc_limits  exists  cap, full SQ, miss cap, the reservation held against a sibling
                           that has used the shared pool, and the ready after a flush
-dir_snoop         exists  a snoop meets an UPGRADE, a writeback buffer, a
+dir_snoop         exists  a snoop meets an UPGRADE in flight, a writeback buffer, a
                           read-modify-write and an LR hold. Both snoop kinds on every
                           line state. A second snoop taken behind the one held by the
                           LR hold is answered after it

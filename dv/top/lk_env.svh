@@ -265,6 +265,7 @@ class lk_env;
         gen.ops_per_thread = 0;
         if (!script.load({"dv/tests/cases/", case_name, ".txt"}))
           fail($sformatf("cannot read dv/tests/cases/%s.txt", case_name));
+        else configure_races();
       end
       "trace": begin
         for (int t = 0; t < 2; t++) trace[t] = lk_trace::open(t);
@@ -289,6 +290,7 @@ class lk_env;
     core.dis = knob("DIS", 1);
     core.follow_pred = knob("PRED", 1);
     core.viol_transfers = knob("VIOL_TRANSFERS", 0) != 0;
+    core.viol_flush_pct = knob("VIOL_FLUSH", core.viol_flush_pct);
     core.flush_per_mille = knob("FLUSH", core.flush_per_mille);
     core.watchdog = knob("WATCHDOG", 5000);
     l2.latency = knob("L2_LAT", l2.latency);
@@ -352,6 +354,27 @@ class lk_env;
     $display("test %s: %0d ops per thread, DIS=%0d PRED=%0d XLAT=%0d RESETS=%0d REGS=%0d", test,
              gen.ops_per_thread, core.dis, core.follow_pred, core.xlat, resets,
              regs.access_per_mille);
+  endfunction
+
+  // A case line "l2 race pa=PA [data=DATA]" has the L2 model snoop the line
+  // ahead of its first UPGRADE, with an outside write of DATA at PA if given.
+  function void configure_races();
+    foreach (script.events[i]) begin
+      lk_case_event e = script.events[i];
+      string value;
+      bit [39:0] pa;
+      bit [63:0] data;
+      bit write;
+      if (e.verb != "l2" || e.words.size() < 2 || e.words[1] != "race") continue;
+      if (!script.field(e.words, "pa", value)) begin
+        fail($sformatf("case line %0d: a race needs pa=: %s", e.number, e.line));
+        continue;
+      end
+      pa = script.number(value);
+      write = script.field(e.words, "data", value);
+      data = write ? script.number(value) : 0;
+      l2.race_upgrade(pa, write, data);
+    end
   endfunction
 
   // Thread 0 translates with Sv39 and thread 1 with Sv48, each with its own
@@ -806,6 +829,8 @@ class lk_env;
         lk_cycle, core.ops_committed, core.loads_done, core.stores_done, core.replays,
         core.flushes, core.violations, core.exceptions, core.ordered_done, core.resets_seen);
     core.report();
+    if (core.viol_transfers && core.viol_meet_count() == 0)
+      fail("+VIOL_TRANSFERS: no core flush met a violation of its thread");
     if (!core.idle())
       fail($sformatf(
            "the run ends with %0d ops allocated and %0d waiting for alloc",
@@ -872,7 +897,12 @@ class lk_env;
     if (xlat != null && xlat.walk_error_pct != 0 && !ptw.count.exists("WALK_INJECTED_FAULT"))
       fail("+PTW_ERR: the walker answered no walk with an injected fault");
     model.report();
-    total = errors + core.errors + model.errors + regs.errors +
+    if (core.stores_committed != 0 && model.l1_writes == 0)
+      fail($sformatf(
+           "%0d stores committed, but the L1 write monitor saw no write into the L1",
+           core.stores_committed
+           ));
+    total = errors + core.errors + model.errors + regs.errors + l2.errors +
         (script != null ? script.errors : 0);
     foreach (trace[t]) if (trace[t] != null) total += trace[t].errors;
     if (script == null && model.checked == 0) fail("the reference model checked no load");
