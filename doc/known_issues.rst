@@ -144,26 +144,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        retry goes to a register of the fill part. Synthesis of the part misses
        it as well, and ``make synth`` of the whole block meets it. The other
        corners and hold meet.
-   * - Layout of ``lk_sb_atomic``
-     - ``make pnr-unit PNR_UNIT=lk_sb_atomic`` (8,377 cells, a core at 10 %
-       utilization for its 11,000 port bits) routes with no DRC violation and
-       proves it equal to its RTL, but misses setup at the slow corner by
-       429.5 ps, from the input ``ent_banks`` to the output ``amo_data``, a
-       path through the part that the port budget leaves 625 ps. The other
-       corners and hold meet. Laid out once.
    * - Layout of ``lk_lq_retire``
      - ``make pnr-unit PNR_UNIT=lk_lq_retire.lq32`` routes with no DRC
        violation and proves it equal to its RTL, but misses setup at the slow
        corner by 105.7 ps, from the input ``viol_rob`` to the output
        ``rollback_slots``, a path through the part that the port budget leaves
        625 ps. The other corners and hold meet. Laid out once.
-   * - Layout of ``lk_sb_drain``
-     - ``make pnr-unit PNR_UNIT=lk_sb_drain`` routes the drain part (14,351
-       cells) with no DRC violation and proves it equal to its RTL, but misses
-       setup at the slow corner by 117.4 ps, from the input ``ent_thread[9]``
-       to the output ``pick_index[1]``, 20 cells through the drain pick, which
-       the port budget leaves 625 ps. Synthesis of the part misses by 82.5 ps.
-       The other corners and hold meet. No second attempt has been made yet.
    * - Cover points not hit
      - ``make coverage`` reports these cover points of ``dv/sva/lk_cov.sv`` as
        not hit by the runs of the coverage list. Each condition has been read

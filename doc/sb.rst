@@ -164,15 +164,23 @@ An LR, SC or AMO can be picked when it is IDLE, no older entry of its thread
 exists, no other atomic is executing, no entry of its line is locked and,
 for an LR, its line is not being yielded to a snoop (see LR hold).
 
+Each cycle one entry is picked and placed in the lock request register. The
+conditions above are evaluated a cycle ahead, and each thread's choice for
+the next cycle is registered: the oldest eligible entry whose banks were all
+free by ``dc_sb_bank_busy``, else the oldest eligible entry. The choice
+already leaves out the entry picked in the cycle it was made, entries of
+that entry's line, every atomic when that pick started one, and every LR
+when a yield starts. Any other change of state only makes an entry eligible
+later. An entry therefore becomes eligible one cycle after it becomes IDLE,
+and the bank hint is a cycle old when the pick uses it.
+
 An entry whose line the release register updates in the same cycle is not
 picked in that cycle, and its write is not loaded in that cycle, so a merge
-never races the pick or the write.
-
-Each cycle one entry is picked and placed in the lock request register. The
-threads alternate when both have a candidate. Within a thread, the oldest
-candidate whose banks are all free by ``dc_sb_bank_busy`` is taken, else the
-oldest candidate. The read banks are fixed at the pick, which is why a
-locked entry takes only the merges described under Release and merge.
+never races the pick or the write. When the registered choice of a thread
+is such an entry, the thread has no pick in that cycle. The threads
+alternate when both have a choice. The read banks are fixed at the pick,
+which is why a locked entry takes only the merges described under Release
+and merge.
 
 The lock request names the words to be read (``sb_dc_lock_rd_banks``): the
 doublewords whose mask is neither all zero nor all ones, or the doubleword
@@ -229,7 +237,8 @@ from ``d+1``, and the store buffer reports it on ``sb_drain_*`` and, when it
 wrote any byte, on ``sb_lev_*`` in ``d+1``.
 
 At most three writes are outstanding, counting those in WRWAIT other than
-the one whose done comes in the cycle. The L1 takes a write in the cycle
+the one whose done comes in the cycle. A counter of the WRWAIT entries
+stands for a count over the entries. The L1 takes a write in the cycle
 after it is loaded and reports it done two cycles later at the earliest, so
 three keep one write per cycle going. A write is sent only while
 ``dis_sb_ready`` is high, so a full probe queue holds back the drain.
@@ -254,7 +263,11 @@ Atomics
 
 An atomic executes when it is the oldest entry of its thread, one atomic at
 a time over both threads. It locks its line as a drain does, reading its
-doubleword. In AMOEXEC it computes in one cycle:
+doubleword. In the cycle after the pick, the atomic unit reads the op, size,
+line and rs2 operand from the entry into its own registers, extending a WORD
+operand as the compare needs, and the loaded doubleword is taken in the same
+way at the grant. AMOEXEC lasts two cycles. The result is computed and
+registered in the first, and written into the entry in the second:
 
 .. list-table::
    :header-rows: 1
@@ -540,12 +553,26 @@ registers and the age matrix themselves. The release applies in the cycle
 after it is taken: two 34-bit compares per entry, the free-entry picks and
 the byte merge. The doubleword check of a locked entry (the update's partly
 written doublewords against the entry's banks) is eight gates per entry
-beside the compare. The line hits of the release also hold back the pick and
-the write select, which adds one AND per entry to both. The drain select is one AND-OR over 16 bits per entry for
-each condition (age, line and epoch matrices), an oldest pick over the same
-matrix, and a thread alternation. The AMO ALU has its own cycle (AMOEXEC)
-because a 64-bit add and compare with the doubleword select do not fit
-behind the lock answer.
+beside the compare. The line hits of the release also hold back the write select, which adds
+one AND per entry. The drain conditions are one AND-OR over 16 bits per
+entry for each condition (age, line and epoch matrices) and an oldest pick
+over the same matrix, and they end in the registered choices. In the cycle
+of the pick only the line hits of the release against the two choices, the
+thread alternation and the index select remain.
+
+Two cycles were added for timing, and neither costs a stated figure:
+
+- An entry becomes eligible for the pick one cycle after it becomes IDLE,
+  because the drain conditions are registered. The pick rate stays one per
+  cycle, so the store drain rate is unchanged. An entry of a store stream
+  lives one cycle longer, which holds at most one more entry per stream (11
+  rather than 10 in the streaming phase of the unit test).
+- AMOEXEC lasts two cycles, because the 64-bit ALU takes most of a cycle at
+  the slow corner and its result goes into the entry data. An atomic holds
+  its line one cycle longer. No throughput figure counts atomics.
+
+The op fields of an atomic are read in the cycle after the pick, which is
+before the lock answer can come, so the ALU starts from registers.
 
 The release readies start from the L1's write-done report, which ends an
 entry's count in the same cycle. Each thread's kept entries and the free
@@ -562,8 +589,43 @@ cells (12,100 registers, most of them line data) and met the clock with
 57 ps to spare by the synthesis estimate of wires and buffers. The longest
 path runs from an entry's valid bit through the release compare and merge
 into the data of another entry. These figures were taken before the
-per-thread readies and ownership requests were added, and synthesis has not
-been run since. The unit has not been placed and routed.
+per-thread readies and ownership requests were added.
+
+The drain and the atomic unit were placed and routed as parts by
+``make pnr-unit``, each with its ports timed by the block's port budget
+(inputs at 40 % of the period, outputs due at 60 %, 50 ps of setup
+uncertainty). Both route with no DRC violation, are proved equal to their
+RTL, and meet setup and hold at both corners (slacks in ps):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells, synthesis
+     - Cells, routed
+     - WC setup
+     - WC hold
+     - BC setup
+     - BC hold
+   * - ``lk_sb_drain``
+     - 13,833
+     - 26,717
+     - 156.0
+     - 81.8
+     - 373.6
+     - 30.6
+   * - ``lk_sb_atomic``
+     - 3,191
+     - 6,504
+     - 215.4
+     - 79.3
+     - 400.9
+     - 31.7
+
+Before the drain choice was registered, and without the setup uncertainty,
+the drain part missed setup by 117.4 ps through the pick, and the atomic
+unit missed by 429.5 ps from the entry's banks through the ALU to the entry
+data.
 
 Reset
 -----
@@ -677,8 +739,9 @@ open entry per thread, line and epoch, the drain conditions with lines
 compared directly, writes only under a granted lock (so never after a
 LEAVING answer), write banks that match the mask, written doublewords that
 are either whole in the mask or were read under the lock, no merge into an
-entry whose write is loaded, one atomic at a time, the
-request handshakes, quiet outputs in reset, holds of at most 64 cycles and
+entry whose write is loaded, a write counter equal to the number of WRWAIT
+entries, one atomic at a time, an atomic's fields read before its lock
+answer, the request handshakes, quiet outputs in reset, holds of at most 64 cycles and
 never two holds on one line. For ownership requests it asserts that a
 request is shown only after a cycle with its thread's ready high, and that a
 pending request whose ready stays high is taken by the third cycle, whatever
@@ -687,3 +750,5 @@ the other thread does.
 An output register that loads a request whatever the ready and holds it
 until taken, as before the per-thread readies, fails seed 1 at once on the
 check that a request follows a cycle with its ready high.
+A write counter that misses the write done fails seed 1 on the counter
+check.

@@ -45,6 +45,9 @@ module lk_sb_chk #(
     input logic [1:0] dc_sb_own_ready,
     input logic sb_own_thread,
     input logic [1:0] own_pend_valid,
+    input logic [1:0] writes_out,
+    input logic amo_load,
+    input logic [3:0] amo_entry,
     input logic [1:0] sb_dc_hold_valid,
     input logic [2*34-1:0] sb_dc_hold_line,
     input logic ord_valid,
@@ -196,6 +199,20 @@ module lk_sb_chk #(
         dc_sb_lock_rsp_valid && dc_sb_lock_rsp_entry == e && dc_sb_lock_rsp_status == 2'd2 |=>
         !locked_q[e]);
   end
+
+  // The drain counts its writes in flight rather than its WRWAIT entries.
+  logic [B-1:0] wr_waiting;
+  always_comb begin
+    for (int e = 0; e < B; e++) wr_waiting[e] = ent_valid[e] && ent_state[e*3+:3] == WRWAIT;
+  end
+
+  write_count :
+  assert property (@(posedge clk) disable iff (!rst_n) writes_out == $countones(wr_waiting));
+
+  // The atomic unit reads its op fields from the entry before the lock answer can come.
+  atomic_fields_first :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      amo_load |-> !(dc_sb_lock_rsp_valid && dc_sb_lock_rsp_entry == amo_entry));
 
   one_atomic :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
@@ -424,6 +441,9 @@ bind lk_sb lk_sb_chk #(
     .dc_sb_own_ready      (dc_sb_own_ready),
     .sb_own_thread        (sb_own_thread),
     .own_pend_valid       (u_drain.pend_valid_q),
+    .writes_out           (u_drain.writes_q),
+    .amo_load             (u_atomic.amo_load_q),
+    .amo_entry            (u_atomic.amo_entry_q),
     .sb_dc_hold_valid     (sb_dc_hold_valid),
     .sb_dc_hold_line      (sb_dc_hold_line),
     .ord_valid            (ord_valid),

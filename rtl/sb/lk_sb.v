@@ -282,7 +282,8 @@ module lk_sb #(
   wire amo_is_sc;
   wire [LW-1:0] amo_line_addr;
   wire amo_write;
-  wire [DATA_W-1:0] amo_data;
+  wire [LK_XLEN-1:0] amo_data;
+  wire [B*LK_XLEN-1:0] ent_data0;
   wire [B-1:0] amo_we;
   wire amo_send;
 
@@ -290,6 +291,7 @@ module lk_sb #(
   wire [LK_THREADS*LW-1:0] resv_line;
   wire [LK_THREADS-1:0] yield_valid;
   wire [LK_THREADS*LW-1:0] yield_line;
+  wire [LK_THREADS-1:0] yield_set;
 
   // RELEASE AND MERGE
   lk_sb_release #(
@@ -384,6 +386,7 @@ module lk_sb #(
           .amo_we        (amo_we[e]),
           .amo_write     (amo_write),
           .amo_data      (amo_data),
+          .banks         (ent_banks[e*LK_BANKS+:LK_BANKS]),
           .wr_sent       (wr_sent[e]),
           .done          (done[e]),
           .valid         (ent_valid[e]),
@@ -407,6 +410,7 @@ module lk_sb #(
 
       assign ent_atomic[e] = (kind != LK_KIND_STORE);
       assign ent_lr[e] = (kind == LK_KIND_LR);
+      assign ent_data0[e*LK_XLEN+:LK_XLEN] = ent_data[e*DATA_W+:LK_XLEN];
       assign ent_idle[e] = ent_valid[e] && (state == SB_IDLE);
 
       // Hold back an atomic that took the entry of the one whose result waits to be sent,
@@ -454,6 +458,7 @@ module lk_sb #(
       .amo_entry           (amo_entry),
       .yield_valid         (yield_valid),
       .yield_line          (yield_line),
+      .yield_set           (yield_set),
       .pick                (pick),
       .pick_index          (pick_index),
       .reopen_ok           (reopen_ok),
@@ -516,7 +521,7 @@ module lk_sb #(
       .ent_line             (ent_line),
       .ent_state            (ent_state),
       .ent_mask             (ent_mask),
-      .ent_data             (ent_data),
+      .ent_data0            (ent_data0),
       .ent_atomic           (ent_atomic),
       .ent_banks            (ent_banks),
       .rsp_we               (rsp_we),
@@ -567,7 +572,8 @@ module lk_sb #(
       .hold_valid      (sb_dc_hold_valid),
       .hold_line       (sb_dc_hold_line),
       .yield_valid     (yield_valid),
-      .yield_line      (yield_line)
+      .yield_line      (yield_line),
+      .yield_set       (yield_set)
   );
 
   // ORDERED COMPLETION

@@ -5,10 +5,11 @@ module lk_sb_amo #(
     parameter FLT_COUNTERS = 512
 ) (
     op,
-    size,
+    word,
     upper,
     loaded,
-    operand,
+    a,
+    b,
     stored,
     value
 );
@@ -19,27 +20,16 @@ module lk_sb_amo #(
   /* verilator lint_on UNUSEDPARAM */
 
   input wire [LK_AMO_OP_W-1:0] op;
-  input wire [LK_SIZE_W-1:0] size;
+  input wire word;  // WORD access
   input wire upper;  // WORD access in bytes 7:4
   input wire [LK_XLEN-1:0] loaded;  // doubleword read from the L1
-  input wire [LK_XLEN-1:0] operand;  // rs2 in place
+  input wire [LK_XLEN-1:0] a;  // loaded value, extended as the compare needs
+  input wire [LK_XLEN-1:0] b;  // rs2, extended as the compare needs
   output wire [LK_XLEN-1:0] stored;  // doubleword to write back
   output wire [LK_XLEN-1:0] value;  // old value for the ordered completion
 
-  wire word = (size == LK_SIZE_WORD);
-  wire unsigned_op = (op == LK_AMO_MINU) || (op == LK_AMO_MAXU);
-
-  // OPERANDS
-  // A WORD operand is extended to 64 bits, by sign or by zero as the compare needs,
-  // so one 64-bit ALU serves both sizes.
-  wire [31:0] loaded_word = upper ? loaded[63:32] : loaded[31:0];
-  wire [31:0] operand_word = upper ? operand[63:32] : operand[31:0];
-  wire [LK_XLEN-1:0] a = !word ? loaded :
-      unsigned_op ? {32'b0, loaded_word} : {{32{loaded_word[31]}}, loaded_word};
-  wire [LK_XLEN-1:0] b = !word ? operand :
-      unsigned_op ? {32'b0, operand_word} : {{32{operand_word[31]}}, operand_word};
-
   // OPERATION
+  // A WORD operand comes extended to 64 bits, so one 64-bit ALU serves both sizes.
   wire less_signed = $signed(a) < $signed(b);
   wire less_unsigned = a < b;
   reg [LK_XLEN-1:0] result;
@@ -60,6 +50,8 @@ module lk_sb_amo #(
   end
 
   // RESULT IN PLACE
+  wire [31:0] loaded_word = upper ? loaded[63:32] : loaded[31:0];
+
   assign stored = !word ? result :
       upper ? {result[31:0], loaded[31:0]} : {loaded[63:32], result[31:0]};
   assign value = word ? {{32{loaded_word[31]}}, loaded_word} : loaded;

@@ -19,7 +19,7 @@ module lk_sb_atomic #(
     ent_line,
     ent_state,
     ent_mask,
-    ent_data,
+    ent_data0,
     ent_atomic,
     ent_banks,
 
@@ -60,7 +60,6 @@ module lk_sb_atomic #(
   localparam B = LK_SB_ENTRIES;
   localparam BW = LK_SB_IDX_W;
   localparam LW = LK_LINE_W;
-  localparam DATA_W = 8 * LK_LINE_BYTES;
 
   input wire clk;
   input wire rst_n;
@@ -78,14 +77,14 @@ module lk_sb_atomic #(
   input wire [B*LW-1:0] ent_line;
   input wire [B*SB_STATE_W-1:0] ent_state;
   input wire [B*LK_LINE_BYTES-1:0] ent_mask;
-  input wire [B*DATA_W-1:0] ent_data;
+  input wire [B*LK_XLEN-1:0] ent_data0;  // doubleword 0 of each entry
   input wire [B-1:0] ent_atomic;
   input wire [B*LK_BANKS-1:0] ent_banks;
 
   // LOCK ANSWER, WRITE DONE AND RESERVATIONS
   input wire [B-1:0] rsp_we;
   input wire [SB_RSP_W-1:0] dc_sb_lock_rsp_status;
-  input wire [DATA_W-1:0] dc_sb_lock_rsp_data;
+  input wire [8*LK_LINE_BYTES-1:0] dc_sb_lock_rsp_data;
   input wire [B-1:0] done;
   input wire [LK_THREADS-1:0] resv_valid;
   input wire [LK_THREADS*LW-1:0] resv_line;
@@ -104,7 +103,7 @@ module lk_sb_atomic #(
   output wire amo_is_sc;
   output wire [LW-1:0] amo_line_addr;
   output wire amo_write;
-  output wire [DATA_W-1:0] amo_data;
+  output wire [LK_XLEN-1:0] amo_data;  // doubleword to write under the entry's mask
   output wire [B-1:0] amo_we;
 
   integer i;
@@ -119,6 +118,7 @@ module lk_sb_atomic #(
   reg [LK_ROB_W-1:0] amo_rob_q;
   reg amo_aq_q;
   reg [LK_XLEN-1:0] amo_loaded_q;
+  reg [LK_XLEN-1:0] amo_loaded_ext_q;
   reg [LK_XLEN-1:0] amo_value_q;
   reg amo_result_q;
 
@@ -142,80 +142,118 @@ module lk_sb_atomic #(
     end
   end
 
+  // OP FIELDS
+  // The fields are taken from the entry in the cycle after the pick, before any lock answer
+  // can come, so the operand select and the ALU never sit behind the entry muxes. The release
+  // writes rs2 into every doubleword of the line and an atomic takes no merge, so until its
+  // grant fills the other bytes, doubleword 0 holds the operand in place.
+  reg amo_load_q;
+  reg [LK_KIND_W-1:0] amo_kind_q;
+  reg [LK_AMO_OP_W-1:0] amo_op_q;
+  reg amo_word_q;
+  reg amo_zero_q;  // WORD operands of MINU and MAXU are zero-extended
+  reg [LK_BANKS-1:0] amo_banks_q;
+  reg amo_upper_q;
+  reg [LK_XLEN-1:0] amo_operand_q;  // rs2, extended
+  reg [LW-1:0] amo_line_q;
+
+  // A WORD operand is extended to 64 bits, by sign or by zero as the compare needs.
+  function [LK_XLEN-1:0] extend;
+    input [LK_XLEN-1:0] doubleword;
+    input word;
+    input zero;
+    input upper;
+    reg [31:0] half;
+    begin
+      half = upper ? doubleword[63:32] : doubleword[31:0];
+      if (!word) extend = doubleword;
+      else if (zero) extend = {32'b0, half};
+      else extend = {{32{half[31]}}, half};
+    end
+  endfunction
+
+  // An SC writes rs2 as a SWAP would, so one ALU path gives every stored doubleword.
+  wire [LK_KIND_W-1:0] entry_kind = ent_kind[amo_entry_q*LK_KIND_W+:LK_KIND_W];
+  wire [LK_AMO_OP_W-1:0] entry_op = (entry_kind == LK_KIND_SC) ? LK_AMO_SWAP :
+      ent_amo_op[amo_entry_q*LK_AMO_OP_W+:LK_AMO_OP_W];
+  wire entry_word = (ent_size[amo_entry_q*LK_SIZE_W+:LK_SIZE_W] == LK_SIZE_WORD);
+  wire entry_zero = (entry_op == LK_AMO_MINU) || (entry_op == LK_AMO_MAXU);
+  wire [LK_BANKS-1:0] entry_banks = ent_banks[amo_entry_q*LK_BANKS+:LK_BANKS];
+  wire [LK_LINE_BYTES-1:0] entry_mask = ent_mask[amo_entry_q*LK_LINE_BYTES+:LK_LINE_BYTES];
+  reg entry_upper;
+
+  always @(*) begin
+    entry_upper = 1'b0;
+    for (i = 0; i < LK_BANKS; i = i + 1) begin
+      if (entry_banks[i]) entry_upper = entry_upper | entry_mask[i*8+4];
+    end
+  end
+
+  always @(posedge clk) begin
+    if (amo_load_q) begin
+      amo_op_q <= entry_op;
+      amo_word_q <= entry_word;
+      amo_zero_q <= entry_zero;
+      amo_banks_q <= entry_banks;
+      amo_upper_q <= entry_upper;
+      amo_operand_q <= extend(ent_data0[amo_entry_q*LK_XLEN+:LK_XLEN], entry_word, entry_zero,
+                              entry_upper);
+      amo_line_q <= ent_line[amo_entry_q*LW+:LW];
+    end
+  end
+
   // LOADED VALUE
-  // The loaded doubleword is taken from the lock answer by the entry's access mask.
-  wire [LK_BANKS-1:0] amo_banks = ent_banks[amo_entry_q*LK_BANKS+:LK_BANKS];
-  reg  [ LK_XLEN-1:0] amo_rsp_word;
+  reg [LK_XLEN-1:0] amo_rsp_word;
 
   always @(*) begin
     amo_rsp_word = {LK_XLEN{1'b0}};
     for (i = 0; i < LK_BANKS; i = i + 1) begin
-      if (amo_banks[i]) amo_rsp_word = amo_rsp_word | dc_sb_lock_rsp_data[i*LK_XLEN+:LK_XLEN];
+      if (amo_banks_q[i]) amo_rsp_word = amo_rsp_word | dc_sb_lock_rsp_data[i*LK_XLEN+:LK_XLEN];
     end
   end
 
   wire amo_grant = amo_busy_q && rsp_we[amo_entry_q] && (dc_sb_lock_rsp_status == SB_RSP_GRANT);
 
   // AMOEXEC
-  wire [DATA_W-1:0] amo_line = ent_data[amo_entry_q*DATA_W+:DATA_W];
-  wire [LK_LINE_BYTES-1:0] amo_mask = ent_mask[amo_entry_q*LK_LINE_BYTES+:LK_LINE_BYTES];
-  wire [LK_KIND_W-1:0] amo_kind = ent_kind[amo_entry_q*LK_KIND_W+:LK_KIND_W];
-  reg [LK_XLEN-1:0] amo_operand;
-  reg amo_upper;
-
-  assign amo_line_addr = ent_line[amo_entry_q*LW+:LW];
-  assign amo_exec = amo_busy_q && ent_valid[amo_entry_q] &&
-      (ent_state[amo_entry_q*SB_STATE_W+:SB_STATE_W] == SB_AMOEXEC);
-
-  always @(*) begin
-    amo_operand = {LK_XLEN{1'b0}};
-    amo_upper   = 1'b0;
-    for (i = 0; i < LK_BANKS; i = i + 1) begin
-      if (amo_banks[i]) begin
-        amo_operand = amo_operand | amo_line[i*LK_XLEN+:LK_XLEN];
-        amo_upper   = amo_upper | amo_mask[i*8+4];
-      end
-    end
-  end
-
+  // AMOEXEC takes two cycles. The result is registered in the first and written into the
+  // entry in the second, because the 64-bit ALU fills most of a cycle on its own.
   wire [LK_XLEN-1:0] amo_stored;
   wire [LK_XLEN-1:0] amo_old_value;
+  reg amo_calc_q;
+  reg amo_write_q;
+  reg [LK_XLEN-1:0] amo_stored_q;
+  wire amo_in_exec = amo_busy_q && ent_valid[amo_entry_q] &&
+      (ent_state[amo_entry_q*SB_STATE_W+:SB_STATE_W] == SB_AMOEXEC);
+
+  assign amo_line_addr = amo_line_q;
+  assign amo_exec = amo_in_exec && !amo_calc_q;
 
   lk_sb_amo #(
       .LQ_ENTRIES  (LQ_ENTRIES),
       .SQ_ENTRIES  (SQ_ENTRIES),
       .FLT_COUNTERS(FLT_COUNTERS)
   ) u_amo (
-      .op     (ent_amo_op[amo_entry_q*LK_AMO_OP_W+:LK_AMO_OP_W]),
-      .size   (ent_size[amo_entry_q*LK_SIZE_W+:LK_SIZE_W]),
-      .upper  (amo_upper),
-      .loaded (amo_loaded_q),
-      .operand(amo_operand),
-      .stored (amo_stored),
-      .value  (amo_old_value)
+      .op    (amo_op_q),
+      .word  (amo_word_q),
+      .upper (amo_upper_q),
+      .loaded(amo_loaded_q),
+      .a     (amo_loaded_ext_q),
+      .b     (amo_operand_q),
+      .stored(amo_stored),
+      .value (amo_old_value)
   );
 
   wire amo_sc_success = resv_valid[amo_thread_q] &&
-      (resv_line[amo_thread_q*LW+:LW] == amo_line_addr);
-  wire amo_is_amo = (amo_kind == LK_KIND_AMO);
-  reg [DATA_W-1:0] amo_line_stored;
+      (resv_line[amo_thread_q*LW+:LW] == amo_line_q);
 
-  assign amo_is_lr = (amo_kind == LK_KIND_LR);
-  assign amo_is_sc = (amo_kind == LK_KIND_SC);
-
-  always @(*) begin
-    amo_line_stored = amo_line;
-    for (i = 0; i < LK_BANKS; i = i + 1) begin
-      if (amo_banks[i] && amo_is_amo) amo_line_stored[i*LK_XLEN+:LK_XLEN] = amo_stored;
-    end
-  end
-
-  assign amo_write = amo_is_amo || (amo_is_sc && amo_sc_success);
-  assign amo_data  = amo_line_stored;
+  assign amo_is_lr = (amo_kind_q == LK_KIND_LR);
+  assign amo_is_sc = (amo_kind_q == LK_KIND_SC);
+  assign amo_write = amo_write_q;
+  assign amo_data  = amo_stored_q;
 
   generate
     for (e = 0; e < B; e = e + 1) begin : g_amo_we
-      assign amo_we[e] = amo_exec && (amo_entry_q == e);
+      assign amo_we[e] = amo_in_exec && amo_calc_q && (amo_entry_q == e);
     end
   endgenerate
 
@@ -227,7 +265,15 @@ module lk_sb_atomic #(
       amo_entry_q <= {BW{1'b0}};
       amo_thread_q <= {LK_TID_W{1'b0}};
       amo_aq_q <= 1'b0;
+      amo_load_q <= 1'b0;
+      amo_kind_q <= LK_KIND_STORE;
+      amo_calc_q <= 1'b0;
+      amo_write_q <= 1'b0;
     end else begin
+      amo_calc_q <= amo_exec;
+      if (amo_exec) amo_write_q <= (amo_kind_q == LK_KIND_AMO) || (amo_is_sc && amo_sc_success);
+      amo_load_q <= pick_atomic;
+      if (amo_load_q) amo_kind_q <= entry_kind;
       if (pick_atomic) begin
         amo_busy_q <= 1'b1;
         amo_entry_q <= pick_index;
@@ -244,8 +290,12 @@ module lk_sb_atomic #(
 
   always @(posedge clk) begin
     if (pick_atomic) amo_rob_q <= pick_atomic_rob;
-    if (amo_grant) amo_loaded_q <= amo_rsp_word;
+    if (amo_grant) begin
+      amo_loaded_q <= amo_rsp_word;
+      amo_loaded_ext_q <= extend(amo_rsp_word, amo_word_q, amo_zero_q, amo_upper_q);
+    end
     if (amo_exec) begin
+      amo_stored_q <= amo_stored;
       if (amo_is_sc) amo_value_q <= {{(LK_XLEN - 1) {1'b0}}, !amo_sc_success};
       else amo_value_q <= amo_old_value;
     end

@@ -29,6 +29,7 @@ module lk_sb_drain #(
     amo_entry,
     yield_valid,
     yield_line,
+    yield_set,
 
     pick,
     pick_index,
@@ -85,13 +86,13 @@ module lk_sb_drain #(
   localparam SB_STATE_W = 3;
   localparam [SB_STATE_W-1:0] SB_OWNREQ = 3'd2;
   localparam [SB_STATE_W-1:0] SB_WRREADY = 3'd5;
-  localparam [SB_STATE_W-1:0] SB_WRWAIT = 3'd6;
 
   localparam B = LK_SB_ENTRIES;
   localparam BW = LK_SB_IDX_W;
   localparam LW = LK_LINE_W;
   localparam DATA_W = 8 * LK_LINE_BYTES;
-  localparam [1:0] MAX_WRITES = 3;
+  localparam WRITES_W = 2;
+  localparam [WRITES_W-1:0] MAX_WRITES = 3;
 
   input wire clk;
   input wire rst_n;
@@ -119,10 +120,11 @@ module lk_sb_drain #(
   input wire [BW-1:0] amo_entry;
   input wire [LK_THREADS-1:0] yield_valid;
   input wire [LK_THREADS*LW-1:0] yield_line;
+  input wire [LK_THREADS-1:0] yield_set;  // the yield register loads at this edge
 
   // ENTRY STROBES
   output wire [B-1:0] pick;
-  output reg [BW-1:0] pick_index;
+  output wire [BW-1:0] pick_index;
   output wire [B-1:0] reopen_ok;
   output wire [B-1:0] rsp_we;
   output wire [B-1:0] own_sent;
@@ -177,9 +179,15 @@ module lk_sb_drain #(
 
   // DRAIN CONDITIONS
   // Each condition is an AND-OR of one matrix row, so no line compare sits in the select.
-  wire [B-1:0] candidate;
-  wire [B-1:0] preferred;
+  // They are evaluated for the next cycle, with the effect of this cycle's pick, and the
+  // oldest eligible entry of each thread is registered. Apart from that pick, a state change
+  // from one cycle to the next only makes an entry eligible later, never earlier, except for
+  // the merge of the next cycle's release, which is checked against the registered choice.
+  wire [B-1:0] ready_next;
+  wire [B-1:0] preferred_next;
   wire [B-1:0] older_thread[0:B-1];
+  wire pick_atomic = |(pick & ent_atomic);
+  wire yield_new = |yield_set;
 
   generate
     for (e = 0; e < B; e = e + 1) begin : g_cond
@@ -200,8 +208,13 @@ module lk_sb_drain #(
       wire atomic_ok = ent_atomic[e] && !(|older_thread[e]) && (!amo_busy || amo_entry == e) &&
           !(ent_lr[e] && yielded);
 
-      assign candidate[e] = ent_idle[e] && line_free && !r1_hit[e] && (store_ok || atomic_ok);
-      assign preferred[e] = candidate[e] && !(|(ent_banks[e*LK_BANKS+:LK_BANKS] & dc_sb_bank_busy));
+      // The pick locks its line and starts its atomic, and a new yield may cover any LR.
+      wire taken_next = pick[e] || (|(pick & same_line[e*B+:B])) ||
+          (ent_atomic[e] && pick_atomic) || (ent_lr[e] && yield_new);
+
+      assign ready_next[e] = ent_idle[e] && line_free && (store_ok || atomic_ok) && !taken_next;
+      assign preferred_next[e] = ready_next[e] &&
+          !(|(ent_banks[e*LK_BANKS+:LK_BANKS] & dc_sb_bank_busy));
 
       // A store that arrived while the line was being requested took a younger entry,
       // which stays the open one.
@@ -215,37 +228,56 @@ module lk_sb_drain #(
   endgenerate
 
   // DRAIN SELECT
+  // Within a thread the oldest eligible entry whose banks were free by the last bank hint is
+  // chosen, else the oldest eligible entry. A choice whose line the release updates in this
+  // cycle gives the turn to the other thread.
   reg pick_rr_q;
-  wire [B-1:0] pick_oldest[0:LK_THREADS-1];
-  wire [LK_THREADS-1:0] pick_any;
+  reg [B-1:0] choice_q[0:LK_THREADS-1];
+  reg [BW-1:0] choice_index_q[0:LK_THREADS-1];
+  reg [LK_THREADS-1:0] choice_valid_q;
+  wire [B-1:0] choice_next[0:LK_THREADS-1];
+  reg [BW-1:0] choice_index_next[0:LK_THREADS-1];
+  wire [LK_THREADS-1:0] choice_valid_next;
+  wire [LK_THREADS-1:0] pick_ok;
 
   generate
     for (e = 0; e < LK_THREADS; e = e + 1) begin : g_thread_pick
       wire [B-1:0] in_thread = (e == 0) ? ~ent_thread : ent_thread;
-      wire [B-1:0] thread_pref = preferred & in_thread;
-      wire [B-1:0] thread_cand = candidate & in_thread;
-      wire [B-1:0] pool = (|thread_pref) ? thread_pref : thread_cand;
+      wire [B-1:0] thread_pref = preferred_next & in_thread;
+      wire [B-1:0] thread_ready = ready_next & in_thread;
+      wire [B-1:0] pool = (|thread_pref) ? thread_pref : thread_ready;
       for (f = 0; f < B; f = f + 1) begin : g_oldest
-        assign pick_oldest[e][f] = pool[f] && !(|(pool & older[f*B+:B]));
+        assign choice_next[e][f] = pool[f] && !(|(pool & older[f*B+:B]));
       end
-      assign pick_any[e] = |thread_cand;
+      assign choice_valid_next[e] = |thread_ready;
+      assign pick_ok[e] = choice_valid_q[e] && !(|(choice_q[e] & r1_hit));
     end
   endgenerate
 
-  wire pick_thread = (pick_any[0] && pick_any[1]) ? !pick_rr_q : pick_any[1];
-  wire lock_load = (|pick_any) && (!sb_dc_lock_valid || dc_sb_lock_ready);
-  assign pick = lock_load ? pick_oldest[pick_thread] : {B{1'b0}};
+  always @(*) begin
+    for (t = 0; t < LK_THREADS; t = t + 1) begin
+      choice_index_next[t] = {BW{1'b0}};
+      for (i = 0; i < B; i = i + 1) begin
+        if (choice_next[t][i]) choice_index_next[t] = choice_index_next[t] | i[BW-1:0];
+      end
+    end
+  end
+
+  wire pick_thread = (pick_ok[0] && pick_ok[1]) ? !pick_rr_q : pick_ok[1];
+  wire lock_load = (|pick_ok) && (!sb_dc_lock_valid || dc_sb_lock_ready);
+  wire [B-1:0] pick_choice = choice_q[pick_thread];
+
+  assign pick = lock_load ? pick_choice : {B{1'b0}};
+  assign pick_index = choice_index_q[pick_thread];
 
   reg [LW-1:0] pick_line;
   reg [LK_BANKS-1:0] pick_rd_banks;
 
   always @(*) begin
-    pick_index = {BW{1'b0}};
     pick_line = {LW{1'b0}};
     pick_rd_banks = {LK_BANKS{1'b0}};
     for (i = 0; i < B; i = i + 1) begin
-      if (pick_oldest[pick_thread][i]) begin
-        pick_index = pick_index | i[BW-1:0];
+      if (pick_choice[i]) begin
         pick_line = pick_line | ent_line[i*LW+:LW];
         pick_rd_banks = pick_rd_banks | (ent_atomic[i] ? ent_banks[i*LK_BANKS+:LK_BANKS] :
             ent_partial[i*LK_BANKS+:LK_BANKS]);
@@ -257,11 +289,21 @@ module lk_sb_drain #(
     if (!rst_n) begin
       sb_dc_lock_valid <= 1'b0;
       pick_rr_q <= 1'b0;
+      choice_valid_q <= {LK_THREADS{1'b0}};
+      for (t = 0; t < LK_THREADS; t = t + 1) begin
+        choice_q[t] <= {B{1'b0}};
+        choice_index_q[t] <= {BW{1'b0}};
+      end
     end else begin
       if (dc_sb_lock_ready) sb_dc_lock_valid <= 1'b0;
       if (lock_load) begin
         sb_dc_lock_valid <= 1'b1;
         pick_rr_q <= pick_thread;
+      end
+      choice_valid_q <= choice_valid_next;
+      for (t = 0; t < LK_THREADS; t = t + 1) begin
+        choice_q[t] <= choice_next[t];
+        choice_index_q[t] <= choice_index_next[t];
       end
     end
   end
@@ -292,6 +334,7 @@ module lk_sb_drain #(
   wire [B-1:0] own_oldest[0:LK_THREADS-1];
   wire [LK_THREADS-1:0] own_any;
   wire [LK_THREADS-1:0] own_load;
+  wire [LK_THREADS-1:0] own_slot;
   wire [LK_THREADS-1:0] pend_take;
   wire [LK_THREADS-1:0] pend_ok;
   reg [LK_THREADS-1:0] pend_valid_q;
@@ -311,7 +354,8 @@ module lk_sb_drain #(
       end
       assign own_any[e] = |thread_cand;
       assign pend_take[e] = sb_own_valid && (sb_own_thread == e) && dc_sb_own_ready[e];
-      assign own_load[e] = own_any[e] && (!pend_valid_q[e] || pend_take[e]);
+      assign own_slot[e] = !pend_valid_q[e] || pend_take[e];
+      assign own_load[e] = own_any[e] && own_slot[e];
 
       // The ready of the thread just shown falls after the L1 takes it.
       assign pend_ok[e] = pend_valid_q[e] && dc_sb_own_ready[e] &&
@@ -319,8 +363,8 @@ module lk_sb_drain #(
     end
   endgenerate
 
-  assign own_sent = (own_load[0] ? own_oldest[0] : {B{1'b0}}) |
-      (own_load[1] ? own_oldest[1] : {B{1'b0}});
+  assign own_sent = (own_slot[0] ? own_oldest[0] : {B{1'b0}}) |
+      (own_slot[1] ? own_oldest[1] : {B{1'b0}});
 
   reg [LW-1:0] own_line_sel[0:LK_THREADS-1];
 
@@ -362,33 +406,25 @@ module lk_sb_drain #(
   end
 
   // WRITE REQUEST
+  // A write takes three cycles from its request register to its done, so three in flight
+  // keep one write per cycle. A counter of the entries in WRWAIT stands for a count over the
+  // entries, and the write done in this cycle no longer counts.
   wire [B-1:0] wr_cand;
   wire [B-1:0] wr_oldest;
-  wire [B-1:0] wr_wait;
+  reg [WRITES_W-1:0] writes_q;
 
   generate
     for (e = 0; e < B; e = e + 1) begin : g_wr
       assign wr_cand[e]   = ent_valid[e] && (ent_state[e*SB_STATE_W+:SB_STATE_W] == SB_WRREADY) &&
           !r1_hit[e];
-      assign wr_wait[e] = ent_valid[e] && (ent_state[e*SB_STATE_W+:SB_STATE_W] == SB_WRWAIT);
       assign wr_oldest[e] = wr_cand[e] && !(|(wr_cand & older[e*B+:B]));
     end
   endgenerate
 
-  // A write takes three cycles from its request register to its done, so three in flight
-  // keep one write per cycle. The write done in this cycle no longer counts.
-  reg [1:0] writes_out;
-
-  always @(*) begin
-    writes_out = 2'd0;
-    for (i = 0; i < B; i = i + 1) begin
-      if (wr_wait[i] && !done[i] && writes_out != MAX_WRITES) writes_out = writes_out + 1'b1;
-    end
-  end
-
-  wire wr_load = (|wr_cand) && (!sb_dc_wr_valid || dc_sb_wr_ready) &&
-      (writes_out < MAX_WRITES) && dis_sb_ready;
-  assign wr_sent = wr_load ? wr_oldest : {B{1'b0}};
+  wire wr_room = (!sb_dc_wr_valid || dc_sb_wr_ready) &&
+      ((writes_q != MAX_WRITES) || dc_sb_wr_done_valid) && dis_sb_ready;
+  wire wr_load = (|wr_cand) && wr_room;
+  assign wr_sent = wr_room ? wr_oldest : {B{1'b0}};
 
   reg [BW-1:0] wr_index;
   reg [LK_TID_W-1:0] wr_thread_sel;
@@ -421,9 +457,12 @@ module lk_sb_drain #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       sb_dc_wr_valid <= 1'b0;
+      writes_q <= {WRITES_W{1'b0}};
     end else begin
       if (dc_sb_wr_ready) sb_dc_wr_valid <= 1'b0;
       if (wr_load) sb_dc_wr_valid <= 1'b1;
+      writes_q <= writes_q + {{(WRITES_W - 1) {1'b0}}, wr_load} -
+          {{(WRITES_W - 1) {1'b0}}, dc_sb_wr_done_valid};
     end
   end
 

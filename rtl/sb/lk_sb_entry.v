@@ -36,6 +36,7 @@ module lk_sb_entry #(
     amo_we,
     amo_write,
     amo_data,
+    banks,
     wr_sent,
     done,
 
@@ -109,7 +110,8 @@ module lk_sb_entry #(
   input wire [LK_LINE_W-1:0] own_done_line;
   input wire amo_we;
   input wire amo_write;
-  input wire [8*LK_LINE_BYTES-1:0] amo_data;
+  input wire [LK_XLEN-1:0] amo_data;
+  input wire [LK_BANKS-1:0] banks;  // doublewords with any byte of the mask
   input wire wr_sent;
   input wire done;
 
@@ -201,7 +203,9 @@ module lk_sb_entry #(
       mask <= alloc_mask;
       data <= alloc_data;
     end else if (amo_we) begin
-      data <= amo_data;
+      for (b = 0; b < LK_BANKS; b = b + 1) begin
+        if (amo_write && banks[b]) data[LK_XLEN*b+:LK_XLEN] <= amo_data;
+      end
     end else begin
       if (merge_we) begin
         rob  <= merge_rob;

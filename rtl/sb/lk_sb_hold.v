@@ -26,7 +26,8 @@ module lk_sb_hold #(
     hold_valid,
     hold_line,
     yield_valid,
-    yield_line
+    yield_line,
+    yield_set
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -62,12 +63,12 @@ module lk_sb_hold #(
   output wire [LK_THREADS*LW-1:0] hold_line;
   output reg [LK_THREADS-1:0] yield_valid;  // per thread whose hold ended
   output reg [LK_THREADS*LW-1:0] yield_line;
+  output wire [LK_THREADS-1:0] yield_set;  // a yield starts at this edge
 
   integer i;
   genvar e;
 
   // RESERVATIONS AND HOLDS
-  wire [LK_THREADS-1:0] yield_set;
   wire amo_yielded = (yield_valid[0] && yield_line[0+:LW] == amo_line_addr) ||
       (yield_valid[1] && yield_line[LW+:LW] == amo_line_addr);
 
