@@ -196,8 +196,9 @@ module lk_sb_atomic #(
       amo_zero_q <= entry_zero;
       amo_banks_q <= entry_banks;
       amo_upper_q <= entry_upper;
-      amo_operand_q <= extend(ent_data0[amo_entry_q*LK_XLEN+:LK_XLEN], entry_word, entry_zero,
-                              entry_upper);
+      amo_operand_q <= extend(
+          ent_data0[amo_entry_q*LK_XLEN+:LK_XLEN], entry_word, entry_zero, entry_upper
+      );
       amo_line_q <= ent_line[amo_entry_q*LW+:LW];
     end
   end
@@ -243,8 +244,7 @@ module lk_sb_atomic #(
       .value (amo_old_value)
   );
 
-  wire amo_sc_success = resv_valid[amo_thread_q] &&
-      (resv_line[amo_thread_q*LW+:LW] == amo_line_q);
+  wire amo_sc_success = resv_valid[amo_thread_q] && (resv_line[amo_thread_q*LW+:LW] == amo_line_q);
 
   assign amo_is_lr = (amo_kind_q == LK_KIND_LR);
   assign amo_is_sc = (amo_kind_q == LK_KIND_SC);
