@@ -583,13 +583,17 @@ The need of the store being applied comes from its line compares and picks
 by a shift, and the need of the store being taken comes from the SQ's offer,
 which arrives last, and picks by an index.
 
-Synthesis of the unit alone for the ASAP7 RVT cells at the slow corner, with
-a 3.125 ns clock and 600 ps of input and output delay, gave about 77,000
-cells (12,100 registers, most of them line data) and met the clock with
-57 ps to spare by the synthesis estimate of wires and buffers. The longest
-path runs from an entry's valid bit through the release compare and merge
-into the data of another entry. These figures were taken before the
-per-thread readies and ownership requests were added.
+Synthesis of the unit alone (``make synth SYNTH_TOP=lk_sb``) for the ASAP7
+RVT cells at the slow corner, with the block's SDC, gives 75,116 cells
+(12,523 registers, most of them line data) and misses the clock by 21.5 ps
+(2,085.5 ps in total). The failing paths run from the release register
+through the line compare, the merge and the free-entry pick into the data of
+an entry, within one cycle. Before the drain choice and the atomic operands
+were registered the unit missed by 136.6 ps over 78,067 cells. Synthesis of
+the whole block (``make synth``) does not show these paths, and its worst
+path that touches the store buffer, from the release register through the
+line hits and the next-cycle drain conditions into the registered choice,
+meets with 129.0 ps to spare.
 
 The drain and the atomic unit were placed and routed as parts by
 ``make pnr-unit``, each with its ports timed by the block's port budget
