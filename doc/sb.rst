@@ -595,11 +595,12 @@ path that touches the store buffer, from the release register through the
 line hits and the next-cycle drain conditions into the registered choice,
 meets with 129.0 ps to spare.
 
-The drain and the atomic unit were placed and routed as parts by
-``make pnr-unit``, each with its ports timed by the block's port budget
-(inputs at 40 % of the period, outputs due at 60 %, 50 ps of setup
-uncertainty). Both route with no DRC violation, are proved equal to their
-RTL, and meet setup and hold at both corners (slacks in ps):
+The drain, the atomic unit, and the entry and hold parts, whose ports
+changed with them, were placed and routed as parts by ``make pnr-unit``,
+each with its ports timed by the block's port budget (inputs at 40 % of the
+period, outputs due at 60 %, 50 ps of setup uncertainty). All four route
+with no DRC violation, are proved equal to their RTL, and meet setup and
+hold at both corners (slacks in ps):
 
 .. list-table::
    :header-rows: 1
@@ -625,6 +626,23 @@ RTL, and meet setup and hold at both corners (slacks in ps):
      - 79.3
      - 400.9
      - 31.7
+   * - ``lk_sb_entry``
+     - 2,924
+     - 5,478
+     - 1,429.8
+     - 71.5
+     - 1,638.0
+     - 28.1
+   * - ``lk_sb_hold``
+     - 1,207
+     - 1,589
+     - 141.4
+     - 78.8
+     - 362.2
+     - 31.4
+
+The hold part's worst path is now the yield start, which leaves the part
+for the drain conditions.
 
 Before the drain choice was registered, and without the setup uncertainty,
 the drain part missed setup by 117.4 ps through the pick, and the atomic
