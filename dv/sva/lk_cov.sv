@@ -42,6 +42,7 @@ module lk_cov #(
     dis_probe_busy,
     dis_lev_ready,
     dis_sb_ready,
+    sb_write_waiting,
     rpl_entry_valid,
     rpl_entry_thread,
     rpl_waits_full,
@@ -128,6 +129,7 @@ module lk_cov #(
   input logic [LK_THREADS*LK_PROBE_QUEUE-1:0] dis_probe_busy;
   input logic dis_lev_ready;
   input logic dis_sb_ready;
+  input logic sb_write_waiting;
 
   input logic [LK_RPL_ENTRIES-1:0] rpl_entry_valid;
   input logic [LK_RPL_ENTRIES*LK_TID_W-1:0] rpl_entry_thread;
@@ -477,8 +479,9 @@ module lk_cov #(
   c_snoop_held_rmw :
   cover property (@(posedge clk) disable iff (!rst_n)
     snp_valid && !snp_ready && sb_dc_lock_valid && sb_dc_lock_line == snp_line);
+  // A buffer waiting for its PUTACK is marked by held alone.
   c_wbuf_both_busy :
-  cover property (@(posedge clk) disable iff (!rst_n) wbuf_busy == '1);
+  cover property (@(posedge clk) disable iff (!rst_n) (wbuf_busy | wbuf_held) == '1);
 
   // STORE BUFFER
   logic [$clog2(LK_SB_ENTRIES+1)-1:0] sb_count[T];
@@ -551,16 +554,19 @@ module lk_cov #(
       ##1 !rst_n);
 
   // PROBE QUEUE
+  // The store buffer is held when its drain has a write ready and no room. The L1
+  // term takes an event that fills the queue, after which the L1 must wait.
   c_probe_full_held :
   cover property (@(posedge clk) disable iff (!rst_n)
     (dis_probe_busy[0+:LK_PROBE_QUEUE] | dis_probe_busy[LK_PROBE_QUEUE+:LK_PROBE_QUEUE]) == '1 &&
-      ((dc_sb_lev_valid && !dis_lev_ready) || (sb_lev_valid && !dis_sb_ready)));
+      ((dc_sb_lev_valid && !dis_lev_ready) || (sb_write_waiting && !dis_sb_ready)));
 endmodule
 
 // Halves of a split load, seen where the writeback is put together.
+// lk_agu_wb has no reset of its own, so the covers rely on valid_s4, which the
+// load pipe resets.
 module lk_cov_half (
     input logic clk,
-    input logic rst_n,
     input logic valid_s4,
     input logic split_s4,
     input logic half_s4,
@@ -568,11 +574,9 @@ module lk_cov_half (
     input logic lower_except_q
 );
   c_upper_fault :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    valid_s4 && split_s4 && half_s4 && fault_s4 && !lower_except_q);
+  cover property (@(posedge clk) valid_s4 && split_s4 && half_s4 && fault_s4 && !lower_except_q);
   c_both_fault :
-  cover property (@(posedge clk) disable iff (!rst_n)
-    valid_s4 && split_s4 && half_s4 && fault_s4 && lower_except_q);
+  cover property (@(posedge clk) valid_s4 && split_s4 && half_s4 && fault_s4 && lower_except_q);
 endmodule
 
 // Reservation and LR hold of one thread.
@@ -672,6 +676,7 @@ bind lk_lsu lk_cov #(
     .dis_probe_busy   (dis_probe_busy),
     .dis_lev_ready    (dis_lev_ready),
     .dis_sb_ready     (dis_sb_ready),
+    .sb_write_waiting (u_sb.u_drain.wr_cand != 0),
     .rpl_entry_valid  (u_rpl.u_entries.entry_valid),
     .rpl_entry_thread (u_rpl.u_entries.entry_thread),
     .rpl_waits_full   (u_rpl.u_entries.waits_full_q),
@@ -713,7 +718,6 @@ bind lk_lsu lk_cov #(
 
 bind lk_agu_wb lk_cov_half u_lk_cov_half (
     .clk           (clk),
-    .rst_n         (rst_n),
     .valid_s4      (valid_s4),
     .split_s4      (split_s4),
     .half_s4       (half_s4),
