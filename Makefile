@@ -218,6 +218,9 @@ COVERAGE_BUILD_TIMEOUT := 3600
 # The top-level bench's C++ is large. At -O1 its build took 13 CPU minutes against 8 at
 # -O0, which saves more than the runs of the coverage list lose by running slower.
 COVERAGE_OPT := -O0
+# A bind port that names no signal of its target makes an undriven net, which once
+# left the split-load covers disabled for good. Such a net fails the build.
+COVERAGE_WARN := -Wwarn-IMPLICIT -Werror-IMPLICIT
 COVERAGE_ERROR_RE := ^%(Error|Fatal)|^(ERROR|FATAL)\b
 COV_DIR := $(BUILD)/coverage
 COVERAGE_IDS := $(shell sed -e 's/$(HASH).*//' $(COVERAGE_LIST) 2>/dev/null | awk 'NF {id = $$1 "." $$2; for (i = 3; i <= NF; i++) {p = $$i; sub(/^-G/, "", p); sub(/=/, "-", p); id = id "." p} print id}')
@@ -262,7 +265,7 @@ $(COV_DIR)/build/%/stamp: $(COVERAGE_CONFIG) $(COVERAGE_SOURCES)
 	rm -f $@; mkdir -p $$dir; \
 	if [ ! -f $$files ]; then echo "FAILED      coverage build $* ($$files is missing)"; exit 1; fi; \
 	if timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
-	     -Wno-fatal -Wno-lint -Wno-style --top-module tb $(COVERAGE_CONFIG) -f $$files \
+	     -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_WARN) --top-module tb $(COVERAGE_CONFIG) -f $$files \
 	     $(addprefix -G,$(call cov_build_params,$*)) -Mdir $$dir > $$dir/build.log 2>&1 \
 	   && timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) $(MAKE) --no-print-directory -C $$dir -f Vtb.mk \
 	     OPT_FAST=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT) >> $$dir/build.log 2>&1; then \
