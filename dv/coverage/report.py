@@ -121,6 +121,24 @@ def percent(hit, total):
     return 100.0 * hit / total
 
 
+# Only the known-issues row of cover points not hit lists a cover, so that a name
+# mentioned in another row does not pass.
+def not_hit_row(text):
+    row = []
+    inside = False
+    for line in text.splitlines():
+        start = re.match(r"(\s*)\* - ", line)
+        if start and not inside and line[start.end():].strip() == "Cover points not hit":
+            inside = True
+            indent = start.group(1)
+            continue
+        if inside and start and start.group(1) == indent:
+            break
+        if inside:
+            row.append(line)
+    return "\n".join(row)
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--data", required=True)
@@ -210,7 +228,7 @@ def main():
         fail(f"no cover point of {options.covers} in the data")
     if not os.path.isfile(options.known):
         fail(f"{options.known} is missing")
-    known = open(options.known).read()
+    known = not_hit_row(open(options.known).read())
     unlisted = []
     report.append("")
     report.append(f"cover points: {sum(1 for c in covers.values() if c)} of {len(covers)} hit")
