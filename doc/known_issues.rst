@@ -165,40 +165,32 @@ the run. A listed test that passes is reported so that its row can be removed.
        the port budget leaves 625 ps. Synthesis of the part misses by 82.5 ps.
        The other corners and hold meet. No second attempt has been made yet.
    * - Cover points not hit
-     - ``make coverage`` reports these cover points of ``dv/sva/lk_cov.sv`` as
-       not hit by the runs of the coverage list. Each condition has been read
-       against its signals but not traced in a waveform, so a cover whose
-       condition is written wrongly cannot yet be told from a case the runs miss.
-
-       - ``lk_cov.c_sb_fence_epoch``: the coverage list holds no random run
-         with fences, which were left out for time.
-       - ``lk_cov.c_rpl_alone_full``, ``lk_cov.c_rpl_shared_max``: no run
-         keeps 8 or 16 loads of one thread waiting in the replay queue.
-       - ``lk_cov.c_tlb_thread_max``, ``lk_cov_tlb_entry.c_hit_1g``,
-         ``lk_cov_tlb_entry.c_hit_512g``: the translated runs with 1 GiB and
-         512 GiB leaves and many pages were left out for time.
-       - ``lk_cov.c_viol_after_eviction``, ``lk_cov.c_probe_full_held``: no
-         run evicts a line that a younger load has read before its older
-         loads, or fills the probe queue while an event waits.
-       - ``lk_cov.c_wbuf_both_busy``: not hit although the random runs with
-         snoops evict dirty lines. The cover is written too narrowly.
-         ``busy_valid`` of ``lk_dc_wb`` leaves out a buffer waiting for its
-         PUTACK, which only ``held_valid`` marks, so both buffers in use
-         should read ``busy_valid | held_valid``.
-       - ``lk_cov_half.c_upper_fault``, ``lk_cov_half.c_both_fault``: not hit
-         although ``dir_xcpt_split`` and ``dir_page_cross_fault`` run, so the
-         use of ``split_s4`` and ``half_s4`` in these covers is suspect.
+     - ``make coverage`` reports ``lk_cov.c_sb_fence_epoch`` as not hit, and we
+       hold it to be unreachable. It asks for two store buffer entries of one
+       thread from different fence epochs. A FENCE performs only once its
+       thread holds no store buffer entry, and by the core's rule for ordered
+       ops (``core_commit_ordered`` in the interface specification) no younger
+       store commits before the FENCE completes, so the entries of one thread
+       always share an epoch. We traced this in the simulator's waveform of
+       ``top 2 +TEST=random +FENCES=10 +OPS=300`` as ``make test`` runs it:
+       57 fences committed and the epochs took all four values, but in no
+       cycle did one thread hold entries of two epochs. That is an argument
+       from the specification and one traced run, not a proof. The drain's
+       epoch check stays as a guard, as the store buffer note says.
    * - Coverage run set
-     - The coverage list holds the RAM wrapper benches, five short top-level
+     - The coverage list holds the RAM wrapper benches, six short top-level
        runs and every case file. Under Verilator with the C++ compiled at -O0
-       a random run with translation, atomics and fences took 49 s of CPU, and
-       one with translation, registers and atomics had not finished after
+       a random run with translation, atomics and fences took 49 s of CPU,
+       and one with translation, registers and atomics had not finished after
        12 minutes on the shared machine. So the longer random runs, the size
-       variants, the trace runs and the measurements were left out, and the
-       cover points they would reach are missed. The other unit benches are not
-       built under Verilator yet. Several declare class handles in loop
-       bodies, which Verilator does not reset on each pass (the fault the
-       top-level core model had), and each such place needs a look first.
+       variants, the trace runs and the measurements are left out, and the
+       lines and branches that only they reach are missed. Six short case
+       files reach the cover points that the random runs miss, among them the
+       superpage hits and a thread's 40 TLB entries. The other unit
+       benches are not built under Verilator yet. Several declare class
+       handles in loop bodies, which Verilator does not reset on each pass
+       (the fault the top-level core model had), and each such place needs a
+       look first.
    * - Assertions of the top-level checker under Verilator
      - Before the core model's load pick was cleared by hand, Verilator issued
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every

@@ -529,10 +529,17 @@ cover-point coverage, runs them, merges their data with
 ``verilator_coverage`` and prints the line and branch figures of rtl/ as a
 whole and of each unit folder. Every line of the coverage list is a line of
 ``dv/unit/tests.list``, chosen for reach within about ten minutes on eight
-cores. It holds the top-level runs at the default sizes that press
-translation, atomics and fences, flushes, resets, snoops, registers and the
-measurements, every case file, and the RAM wrapper benches at every shape,
+cores. It holds six short top-level runs at the default size (smoke, random,
+reset, random with resets, random with snoops and outside writes, and random
+with fences), every case file, and the RAM wrapper benches at every shape,
 because the default build elaborates none of the wrappers' procedural code.
+The longer random runs, the size variants, the trace runs and the
+measurements are left out for time (see the known issues). Six case files
+reach cover points that the short runs miss: ``dir_rpl_fill`` (the replay
+queue at 16 loads of one thread, and at 8 while the sibling is active),
+``dir_probe_full``, ``dir_wbuf_pair``, ``dir_viol_eviction``,
+``dir_split_both_fault`` and ``dir_tlb_many`` (40 TLB entries of one thread,
+and hits on 1 GiB and 512 GiB leaves).
 
 Only points whose source file is under rtl/ are counted, a branch once over
 every instance of its module. The testbench, the checkers and the macro
@@ -550,28 +557,31 @@ The figures of ``make coverage`` on the current RTL, with no exclusions, are:
 ============ ================ ==================
 Folder       Lines            Branches
 ============ ================ ==================
-rtl/ (all)   99.1 % of 4,294  97.5 % of 1,338
+rtl/ (all)   99.3 % of 4,294  97.8 % of 1,338
 agu          100.0 % of 396   100.0 % of 62
 alloc        100.0 % of 172   100.0 % of 44
 common       100.0 % of 20    100.0 % of 16
-dc           98.2 % of 1,173  96.7 % of 394
+dc           98.3 % of 1,173  96.7 % of 394
 dis          100.0 % of 350   98.9 % of 90
 fwd          100.0 % of 117   100.0 % of 20
-lq           98.8 % of 485    96.2 % of 132
+lq           100.0 % of 485   97.7 % of 132
 mdp          99.4 % of 176    98.4 % of 64
-rpl          99.4 % of 351    96.9 % of 96
+rpl          99.4 % of 351    97.9 % of 96
 rtl (top)    100.0 % of 77    96.4 % of 28
 sb           99.8 % of 405    97.1 % of 210
 sq           100.0 % of 304   100.0 % of 114
-tlb          96.9 % of 255    94.1 % of 68
+tlb          98.0 % of 255    97.1 % of 68
 ============ ================ ==================
 
-92 of the 103 cover points are hit, and the others are listed in the known
-issues. Verilator counts a line only inside procedural code, so eleven RTL files
-of continuous assignments and instances alone carry no point. From an
-empty build folder, the whole target took 9 min 27 s at ``make -j3`` on a
-shared machine with 60 runs in the list, and 17.8 CPU minutes, of which the
-runs took about 5. The list now holds 70 runs.
+102 of the 103 cover points are hit, and the one that is not is listed in the
+known issues. Verilator counts a line only inside procedural code, so eleven
+RTL files of continuous assignments and instances alone carry no point. From
+an empty coverage build folder, the whole target took 26 min 39 s at
+``make -j8`` with 77 runs in the list, and 22.4 CPU minutes. The machine was
+shared, with a load average between 45 and 85 (63 on average), so most of
+that wall time was spent waiting for a core. The top-level bench took about
+18 min to build, of which Verilator itself used 55 s of CPU, and the runs
+the remaining 8 min 40 s.
 
 ``make mutants`` (exists) runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.
@@ -583,7 +593,10 @@ The cover points are cover properties in ``dv/sva/lk_cov.sv``, bound to
 ``lk_lsu``, ``lk_agu_wb``, ``lk_sb_resv`` and ``lk_tlb_entry`` like the other
 checkers. They run in every simulation, and ``make coverage`` reads their
 counts from the merged data and reports each as hit or not hit. A cover point
-that is not hit must be named in the known issues, or the target fails.
+that is not hit must be named in the known issues row of cover points not
+hit, or the target fails. A coverage build fails on an implicit net, because a
+bind port that names no signal of its target leaves the checker reading an
+undriven net, which once kept the split-load covers disabled.
 
 .. list-table::
    :header-rows: 1
@@ -627,7 +640,8 @@ that is not hit must be named in the known issues, or the target fails.
      - ``c_mshr_all_busy``, ``c_mshr_quota``, ``c_mshr_merge``
    * - UPGRADE answered with DATA, a snoop served from a writeback buffer, a
        snoop held by a read-modify-write and by an LR hold until expiry, a
-       PUTM overtaken by a snoop, both writeback buffers busy
+       PUTM overtaken by a snoop, both writeback buffers in use (copying,
+       sending the PUTM or waiting for the PUTACK)
      - ``c_upgrade_data``, ``c_snoop_from_wbuf``, ``c_snoop_held_rmw``,
        ``lk_cov_resv.c_lr_hold_expired``, ``c_snoop_over_putm``,
        ``c_wbuf_both_busy``
@@ -654,4 +668,5 @@ that is not hit must be named in the known issues, or the target fails.
    * - reset asserted with every queue non-empty
      - ``c_reset_busy`` (LQ, SQ, store buffer and replay queue)
    * - probe queue full with the event source held
-     - ``c_probe_full_held``
+     - ``c_probe_full_held`` (the store buffer's drain with a write ready, or
+       the L1 in the cycle that its event fills the queue)
