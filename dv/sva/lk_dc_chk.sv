@@ -18,7 +18,7 @@ module lk_dc_chk (
     input logic [2*34-1:0] own_pend_line,
     input logic [2048-1:0] mesi,
     input logic [256*3-1:0] plru,
-    input logic [7:0] svc_read_set,
+    input logic [7:0] svc_look_set,
     input logic [7:0] svc_read_states,
     input logic [2:0] svc_read_plru,
     input logic [3:0] svc_hit_vec,
@@ -406,6 +406,9 @@ module lk_dc_chk (
   // SERVICE STATE READ
   // The service port reads its set's state a cycle ahead, merged with the
   // writes of that edge, so the copy must match the flops in every cycle.
+  logic [7:0] svc_read_set;
+  always_ff @(posedge clk) svc_read_set <= svc_look_set;
+
   a_svc_read_current :
   assert property (@(posedge clk) disable iff (!rst_n)
       svc_read_states == mesi[svc_read_set*8+:8] && svc_read_plru == plru[svc_read_set*3+:3]);
@@ -441,7 +444,7 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .own_pend_line(u_mshr.pend_line_q),
     .mesi(u_state.mesi_q),
     .plru(u_state.plru_q),
-    .svc_read_set(u_state.svc_set_q),
+    .svc_look_set(svc_look_set),
     .svc_read_states(u_state.svc_states),
     .svc_read_plru(u_state.svc_plru),
     .svc_hit_vec(u_svc.hit_vec & {4{u_svc.kind_q != 3'd0}}),

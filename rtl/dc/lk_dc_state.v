@@ -97,17 +97,14 @@ module lk_dc_state (
   // SERVICE SET DECODE
   // The service set is decoded one cycle early from the stage 0 lookup, so the late stage 1
   // decision meets only a row, colour and way enable at each line.
-  reg [LK_DC_SET_W-1:0] svc_set_q;
   reg [ROWS-1:0] svc_row_hot_q;
   reg [COLOURS-1:0] svc_colour_hot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      svc_set_q <= {LK_DC_SET_W{1'b0}};
       svc_row_hot_q <= {{ROWS - 1{1'b0}}, 1'b1};
       svc_colour_hot_q <= {{COLOURS - 1{1'b0}}, 1'b1};
     end else begin
-      svc_set_q <= svc_look_set;
       svc_row_hot_q <= {{ROWS - 1{1'b0}}, 1'b1} << svc_look_set[ROW_W-1:0];
       svc_colour_hot_q <= {{COLOURS - 1{1'b0}}, 1'b1} << svc_look_set[LK_DC_SET_W-1:ROW_W];
     end
@@ -127,23 +124,27 @@ module lk_dc_state (
   end
 
   // STATE WRITES
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mesi_q <= {LK_DC_SETS * SET_STATE_W{1'b0}};
-    end else begin
-      for (set = 0; set < LK_DC_SETS; set = set + 1) begin
-        for (way = 0; way < LK_DC_WAYS; way = way + 1) begin
-          if (svc_way_we[way] && svc_row_hot_q[set[ROW_W-1:0]] &&
-              svc_colour_hot_q[set[LK_DC_SET_W-1:ROW_W]]) begin
-            mesi_q[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] <= svc_wr_state;
-          end else if (fill_way_we[way] && fill_wr_set == set[LK_DC_SET_W-1:0]) begin
-            mesi_q[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] <= fill_wr_state;
-          end else if (upg_way_we[way] && upg_wr_set == set[LK_DC_SET_W-1:0]) begin
-            mesi_q[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] <= LK_MESI_M;
-          end
+  reg [LK_DC_SETS*SET_STATE_W-1:0] mesi_d;
+
+  always @(*) begin
+    mesi_d = mesi_q;
+    for (set = 0; set < LK_DC_SETS; set = set + 1) begin
+      for (way = 0; way < LK_DC_WAYS; way = way + 1) begin
+        if (svc_way_we[way] && svc_row_hot_q[set[ROW_W-1:0]] &&
+            svc_colour_hot_q[set[LK_DC_SET_W-1:ROW_W]]) begin
+          mesi_d[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] = svc_wr_state;
+        end else if (fill_way_we[way] && fill_wr_set == set[LK_DC_SET_W-1:0]) begin
+          mesi_d[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] = fill_wr_state;
+        end else if (upg_way_we[way] && upg_wr_set == set[LK_DC_SET_W-1:0]) begin
+          mesi_d[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] = LK_MESI_M;
         end
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) mesi_q <= {LK_DC_SETS * SET_STATE_W{1'b0}};
+    else mesi_q <= mesi_d;
   end
 
   // PLRU UPDATES
@@ -172,44 +173,15 @@ module lk_dc_state (
   end
 
   // SERVICE READ
-  // The lookup set is read in stage 0 with the writes of the same edge merged in, in the
-  // priority of the write block, so stage 1 starts from flops and sees what a read of the
-  // arrays in stage 1 would give.
-  reg [SET_STATE_W-1:0] look_states;
-  reg [P-1:0] look_touch;
-  reg [PLRU_W-1:0] look_plru;
-
-  always @(*) begin
-    look_states = mesi_q[svc_look_set*SET_STATE_W+:SET_STATE_W];
-    for (way = 0; way < LK_DC_WAYS; way = way + 1) begin
-      if (svc_way_we[way] && svc_set_q == svc_look_set) begin
-        look_states[way*LK_MESI_W+:LK_MESI_W] = svc_wr_state;
-      end else if (fill_way_we[way] && fill_wr_set == svc_look_set) begin
-        look_states[way*LK_MESI_W+:LK_MESI_W] = fill_wr_state;
-      end else if (upg_way_we[way] && upg_wr_set == svc_look_set) begin
-        look_states[way*LK_MESI_W+:LK_MESI_W] = LK_MESI_M;
-      end
-    end
-    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
-      look_touch[pipe] = touch_valid[pipe] &&
-          touch_set[pipe*LK_DC_SET_W+:LK_DC_SET_W] == svc_look_set;
-    end
-    look_plru = plru_update(
-      plru_q[svc_look_set*PLRU_W+:PLRU_W],
-      look_touch,
-      touch_way,
-      fill_we && fill_wr_set == svc_look_set,
-      fill_wr_way
-    );
-  end
-
+  // The lookup set is read in stage 0 from the next state of the flops, so stage 1 starts from
+  // flops and sees what a read of the arrays in stage 1 would give.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       svc_states <= {SET_STATE_W{1'b0}};
       svc_plru   <= {PLRU_W{1'b0}};
     end else begin
-      svc_states <= look_states;
-      svc_plru   <= look_plru;
+      svc_states <= mesi_d[svc_look_set*SET_STATE_W+:SET_STATE_W];
+      svc_plru   <= plru_d[svc_look_set*PLRU_W+:PLRU_W];
     end
   end
 
