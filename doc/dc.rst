@@ -290,19 +290,22 @@ the two threads in turn when both wait:
   free within the thread's quota. One allocation register is offered per
   cycle, the threads in turn while both are full. The turn does not wait
   for the quota, which is late, so a thread at its quota delays the other
-  by at most a cycle. The S way is pinned from the lookup on. While
-  the allocation register is full, or while a stage 3 load misses on the
-  same line, the lookup is repeated four cycles later.
+  by at most a cycle. The S way is pinned from the lookup's stage 2 on.
+  While the allocation register is full, or while a stage 3 load misses on
+  the same line in the lookup's stage 1 or stage 2, the lookup is repeated
+  four cycles later.
 
 A second request for a line must not allocate, because the L1 keeps at
 most one open request per line (interface specification, section *L2
-channels*). From the lookup that decided on a new request, its line is
-held by the thread's allocation register, and the MSHR takes it over at
-the clock edge at which the register empties. Every later lookup of either
-thread therefore finds the line in one of the two and joins. A load miss
-allocates at the edge after its stage 3, and a lookup that decides in that
-stage 3 cycle is repeated. Loads in turn replay with ``LK_RPL_BANK`` while
-an allocation register holds their line.
+channels*). From the end of the stage 2 of the lookup that decided on a
+new request, its line is held by the thread's allocation register, and the
+MSHR takes it over at the clock edge at which the register empties. A
+later lookup of the line cannot be in stage 1 before then, because it has
+the same row, so every later lookup of either thread finds the line in one
+of the two and joins. A load miss allocates at the edge after its stage 3,
+and a lookup whose stage 1 or stage 2 falls in that stage 3 cycle is
+repeated. Loads in turn replay with ``LK_RPL_BANK`` while an allocation
+register holds their line.
 
 A request that joins is ended by the ``dc_sb_own_done`` of the MSHR it
 joined. That names only the line, so it ends the waiting entries of both
@@ -397,7 +400,7 @@ S, I or absent                              NOTOWN
 
 A GRANT reads the doublewords of ``sb_dc_lock_rd_banks`` as background bank
 reads and answers with them. The slot is held until the answer, which comes
-three or more cycles after the lock is taken. Answers can come in another order than the requests. The
+four or more cycles after the lock is taken. Answers can come in another order than the requests. The
 other words of ``dc_sb_lock_rsp_data`` are undefined.
 
 Writes enter a two-entry queue (``dc_sb_wr_ready`` while it will have
@@ -447,7 +450,7 @@ A dirty line (M) is marked leaving, copied into the slot's buffer with eight
 background reads, then set to S (SNPSHARED) or I (SNPINV), and ACKDATA is
 sent from the buffer. The slots share the copy reads, so a dirty snoop that
 finds the other slot copying waits and looks up again four cycles later.
-Other states change in the lookup cycle, and ACK is sent. A line that is absent but in a writeback buffer after its copy gets
+Other states change at the end of the lookup's stage 2, and ACK is sent. A line that is absent but in a writeback buffer after its copy gets
 ACKDATA from that buffer, for every snoop until the PUTACK, also after an
 earlier snoop took the data. The L2 then drops the data of an L1 that is no
 longer owner, as it does for a PUTM. A snoop that finds an S line with a pending
@@ -465,7 +468,8 @@ change, with ``inv`` high for SNPINV. A snoop never waits for the request
 channel or for an L2 response.
 
 Line events keep the order of the state changes behind them. The event of
-a snoop comes in the cycle after its lookup (or after its copy), and so can
+a snoop comes in the cycle after its state change, two cycles after its
+lookup decision (or after its copy), and so can
 come before its response. When a dirty eviction and a snoop of one line
 overlap, the eviction event comes at the end of the copy and the snoop,
 which waited for the copy, gives its event after it.
@@ -478,24 +482,56 @@ for the first time, and the probe queue must keep room for it.
 Service port
 ------------
 
-The service port reads the service tag copy in one cycle and decides in the
-next, one request per cycle, in this order: the snoop engine (a snoop, or
-the finish of its copy, the older slot first), the installer (a victim
-choice, or the finish of an eviction copy, slot 0 first), a lock, an
-ownership request of either thread. Each source
-keeps its request until the decision is taken. Every change of MESI state, pins
-and tags made by the port happens at the end of its decision cycle, so the
-next decision sees it. A tag row written in one cycle and read for the next
-request at the same edge is taken from a bypass register.
+The service port is a three-stage pipeline. Stage 0 picks a request and
+reads the service tag copy, stage 1 decides, and stage 2 carries the
+decision out. Requests are picked one per cycle, in this order: the snoop
+engine (a snoop, or the finish of its copy, the older slot first), the
+installer (a victim choice, or the finish of an eviction copy, slot 0
+first), a lock, an ownership request of either thread. Each source keeps
+its request until it is taken.
 
-The MESI states and PLRU tree of the set are read in the tag read cycle and
-registered, so the decision starts from flops. The read includes every
-change made at the end of that cycle (the decision before, an install, an
-UPGRADEACK and the PLRU touches of the loads), with the priority of the
-state writes, so the decision sees the same state as a read in its own
-cycle would. The tag read cycle also registers the set as a one-hot row and
-colour select, and the state write of the decision needs only that select
-and a per-way enable at each line.
+The decision is registered at the end of stage 1. Every answer to a
+source, every request to another part of the unit and every change of
+MESI state, pins and tags comes from these stage 2 registers, and the
+changes take effect at the end of stage 2. So no path runs from the tag
+read through the decision to another part in one cycle.
+
+A request whose tag row (PA[11:6]) is the row of the request in stage 1 is
+not taken in that cycle, and neither is any request behind it. The next
+cycle it goes ahead. This way a decision never reads a set, a pin or a tag
+row before the stage 2 write of the request ahead. A row holds all four
+colours of a set, and a tag write rewrites the whole row, so the check is
+on the row, not the set. A request for another row follows back to back,
+and its decision also sees the two changes of the request ahead that are
+not tied to a set: a writeback allocation, after which a dirty victim
+waits, and a snoop copy, after which a dirty snoop waits.
+
+A tag row written in stage 2 and read for a new request at the same edge
+is taken from a bypass register.
+
+The MESI states and PLRU tree of the set are read in stage 0 from the next
+state of the flops, which includes every change made at that edge (the
+stage 2 write of the request ahead, an install, an UPGRADEACK and the PLRU
+touches of the loads), and registered. The decision therefore starts from
+flops and sees the same state as a read in its own cycle would. Stage 0
+also registers the set as a one-hot row and colour select, which is kept
+until the stage 2 write, so the write needs only that select and a per-way
+enable at each line.
+
+A decision that needs a line event with ``inv`` high (a snoop
+invalidation, the eviction of a valid line, the finish of a dirty
+eviction) is taken as if the probe queue had room. If ``dis_lev_ready`` is
+low in stage 2, the snoop waits or the install retries, with no state or
+tag change and no event. An event with ``inv`` high is therefore still
+decided only in a cycle in which ``dis_lev_ready`` is high, and appears in
+the next cycle.
+
+An ownership lookup is checked again in stage 2, and is repeated four
+cycles later if:
+
+- it set the flag of an MSHR that ended at the edge before,
+- it allocates while a stage 3 load misses on the same line, or
+- it is done while an MSHR gives ``dc_sb_own_done`` in the same cycle.
 
 Registered outputs
 ------------------

@@ -137,7 +137,8 @@ module lk_dc_drain (
   reg [SLOTS*LK_DC_SET_W-1:0] set_q;
   reg [SLOTS*LK_DC_WAY_W-1:0] way_q;
   reg [SLOTS*LINE_DATA_W-1:0] data_q;
-  reg [SLOT_W-1:0] lookup_slot_q;
+  reg [SLOT_W-1:0] lookup_slot_q;  // slot whose lookup is in stage 1
+  reg [SLOT_W-1:0] res_slot_q;  // slot whose lookup is in stage 2, answered
   reg [LK_BANKS-1:0] read_q;
   reg [SLOT_W-1:0] read_slot_q;
 
@@ -205,6 +206,7 @@ module lk_dc_drain (
       dc_sb_lock_rsp_valid <= answer_found;
       read_q <= read_found ? (rd_grant & rd_pend) : {LK_BANKS{1'b0}};
       read_slot_q <= read_slot;
+      res_slot_q <= lookup_slot_q;
 
       if (lock_take) begin
         state_q[free_slot*ST_W+:ST_W] <= ST_SVC;
@@ -219,13 +221,13 @@ module lk_dc_drain (
       end
 
       if (res_valid) begin
-        status_q[lookup_slot_q*RSP_W+:RSP_W] <= res_status;
-        set_q[lookup_slot_q*LK_DC_SET_W+:LK_DC_SET_W] <= res_set;
-        way_q[lookup_slot_q*LK_DC_WAY_W+:LK_DC_WAY_W] <= res_way;
-        if (res_status == RSP_GRANT && pend_q[lookup_slot_q*LK_BANKS+:LK_BANKS] != 0) begin
-          state_q[lookup_slot_q*ST_W+:ST_W] <= ST_READ;
+        status_q[res_slot_q*RSP_W+:RSP_W] <= res_status;
+        set_q[res_slot_q*LK_DC_SET_W+:LK_DC_SET_W] <= res_set;
+        way_q[res_slot_q*LK_DC_WAY_W+:LK_DC_WAY_W] <= res_way;
+        if (res_status == RSP_GRANT && pend_q[res_slot_q*LK_BANKS+:LK_BANKS] != 0) begin
+          state_q[res_slot_q*ST_W+:ST_W] <= ST_READ;
         end else begin
-          state_q[lookup_slot_q*ST_W+:ST_W] <= ST_ANSWER;
+          state_q[res_slot_q*ST_W+:ST_W] <= ST_ANSWER;
         end
       end
 
@@ -376,7 +378,7 @@ module lk_dc_drain (
     end else begin
       for (entry = 0; entry < B; entry = entry + 1) begin
         if (sel_done && sel_entry == entry[BW-1:0]) lock_valid[entry] <= 1'b0;
-        if (res_valid && res_status == RSP_GRANT && entry_q[lookup_slot_q*BW+:BW] == entry[BW-1:0]) begin
+        if (res_valid && res_status == RSP_GRANT && entry_q[res_slot_q*BW+:BW] == entry[BW-1:0]) begin
           lock_valid[entry] <= 1'b1;
           lock_set[entry*LK_DC_SET_W+:LK_DC_SET_W] <= res_set;
           lock_way[entry*LK_DC_WAY_W+:LK_DC_WAY_W] <= res_way;

@@ -98,7 +98,8 @@ module lk_dc_fill (
   reg [SLOTS*LW-1:0] line_q;
   reg [SLOTS*LK_DC_WAY_W-1:0] way_q;
   reg [SLOTS*RETRY_W-1:0] retry_q;
-  reg svc_slot_q;  // slot whose lookup is in flight
+  reg svc_slot_q;  // slot whose lookup is in stage 1
+  reg res_slot_q;  // slot whose lookup is in stage 2, answered
 
   // WRITER
   reg writer_valid_q;
@@ -174,8 +175,10 @@ module lk_dc_fill (
       way_q <= {SLOTS * LK_DC_WAY_W{1'b0}};
       retry_q <= {SLOTS * RETRY_W{1'b0}};
       svc_slot_q <= 1'b0;
+      res_slot_q <= 1'b0;
     end else begin
       if (svc_take) svc_slot_q <= svc_slot;
+      res_slot_q <= svc_slot_q;
       for (slot = 0; slot < SLOTS; slot = slot + 1) begin
         case (state_q[slot*ST_W+:ST_W])
           ST_IDLE: begin
@@ -192,7 +195,7 @@ module lk_dc_fill (
             end
           end
           ST_INFLIGHT: begin
-            if (res_valid && svc_slot_q == slot[0]) begin
+            if (res_valid && res_slot_q == slot[0]) begin
               if (res_retry) begin
                 state_q[slot*ST_W+:ST_W] <= finish_q[slot] ? ST_FINISH : ST_RETRY;
                 retry_q[slot*RETRY_W+:RETRY_W] <= {RETRY_W{1'b1}};

@@ -125,7 +125,8 @@ module lk_dc_snoop (
   reg [SLOTS*LINE_DATA_W-1:0] data_q;
 
   reg head_q;  // oldest snoop, answered first
-  reg svc_slot_q;  // slot whose lookup is in flight
+  reg svc_slot_q;  // slot whose lookup is in stage 1
+  reg res_slot_q;  // slot whose lookup is in stage 2, answered
   reg copy_slot_q;  // slot that owns the copy reads
 
   // COPY READS
@@ -212,6 +213,7 @@ module lk_dc_snoop (
       way_q <= {SLOTS * LK_DC_WAY_W{1'b0}};
       head_q <= 1'b0;
       svc_slot_q <= 1'b0;
+      res_slot_q <= 1'b0;
       copy_slot_q <= 1'b0;
       pend_q <= {LK_BANKS{1'b0}};
       read_q <= {LK_BANKS{1'b0}};
@@ -220,6 +222,7 @@ module lk_dc_snoop (
       snp_ready <= |free_next;
       read_q <= state_q[copy_slot_q*ST_W+:ST_W] == ST_COPY ? (pend_q & bg_grant) : {LK_BANKS{1'b0}};
       if (svc_take) svc_slot_q <= svc_slot;
+      res_slot_q <= svc_slot_q;
 
       if (ending) head_q <= tail;
       else if (&idle && snoop_take) head_q <= take_slot;
@@ -240,7 +243,7 @@ module lk_dc_snoop (
             end
           end
           ST_INFLIGHT: begin
-            if (res_valid && svc_slot_q == slot[0]) begin
+            if (res_valid && res_slot_q == slot[0]) begin
               if (res_wait) begin
                 state_q[slot*ST_W+:ST_W] <= finish_q[slot] ? ST_FINISH : ST_WAIT;
                 retry_q[slot*RETRY_W+:RETRY_W] <= {RETRY_W{1'b1}};
@@ -347,7 +350,7 @@ module lk_dc_snoop (
   // COPY DATA
   always @(posedge clk) begin
     if (res_valid && res_wb) begin
-      data_q[svc_slot_q*LINE_DATA_W+:LINE_DATA_W] <= wb_data[res_wb_index*LINE_DATA_W+:LINE_DATA_W];
+      data_q[res_slot_q*LINE_DATA_W+:LINE_DATA_W] <= wb_data[res_wb_index*LINE_DATA_W+:LINE_DATA_W];
     end
     for (bank = 0; bank < LK_BANKS; bank = bank + 1) begin
       if (read_q[bank]) begin

@@ -95,18 +95,24 @@ module lk_dc_state (
   endfunction
 
   // SERVICE SET DECODE
-  // The service set is decoded one cycle early from the stage 0 lookup, so the late stage 1
-  // decision meets only a row, colour and way enable at each line.
+  // The service set is decoded from the stage 0 lookup and kept to its stage 2 write, so the
+  // late write enable meets only a row, colour and way enable at each line.
   reg [ROWS-1:0] svc_row_hot_q;
   reg [COLOURS-1:0] svc_colour_hot_q;
+  reg [ROWS-1:0] svc_wr_row_hot_q;
+  reg [COLOURS-1:0] svc_wr_colour_hot_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       svc_row_hot_q <= {{ROWS - 1{1'b0}}, 1'b1};
       svc_colour_hot_q <= {{COLOURS - 1{1'b0}}, 1'b1};
+      svc_wr_row_hot_q <= {{ROWS - 1{1'b0}}, 1'b1};
+      svc_wr_colour_hot_q <= {{COLOURS - 1{1'b0}}, 1'b1};
     end else begin
       svc_row_hot_q <= {{ROWS - 1{1'b0}}, 1'b1} << svc_look_set[ROW_W-1:0];
       svc_colour_hot_q <= {{COLOURS - 1{1'b0}}, 1'b1} << svc_look_set[LK_DC_SET_W-1:ROW_W];
+      svc_wr_row_hot_q <= svc_row_hot_q;
+      svc_wr_colour_hot_q <= svc_colour_hot_q;
     end
   end
 
@@ -130,8 +136,8 @@ module lk_dc_state (
     mesi_d = mesi_q;
     for (set = 0; set < LK_DC_SETS; set = set + 1) begin
       for (way = 0; way < LK_DC_WAYS; way = way + 1) begin
-        if (svc_way_we[way] && svc_row_hot_q[set[ROW_W-1:0]] &&
-            svc_colour_hot_q[set[LK_DC_SET_W-1:ROW_W]]) begin
+        if (svc_way_we[way] && svc_wr_row_hot_q[set[ROW_W-1:0]] &&
+            svc_wr_colour_hot_q[set[LK_DC_SET_W-1:ROW_W]]) begin
           mesi_d[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] = svc_wr_state;
         end else if (fill_way_we[way] && fill_wr_set == set[LK_DC_SET_W-1:0]) begin
           mesi_d[(set*LK_DC_WAYS+way)*LK_MESI_W+:LK_MESI_W] = fill_wr_state;

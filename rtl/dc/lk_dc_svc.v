@@ -260,39 +260,47 @@ module lk_dc_svc (
   end
 
   // STAGE 0 PICK
+  // A request for the row in stage 1 waits a cycle. That decision writes its tags, states and
+  // pins only at the end of stage 2, after the next lookup has read them.
+  reg [KIND_W-1:0] kind_q;
+  reg [LW-1:0] line_q;
   reg [KIND_W-1:0] pick_kind;
   reg [LW-1:0] pick_line;
 
+  // Each source's row is compared on its own, so that the takes and the read enable are a
+  // short priority chain of the valids.
+  wire stage1_valid = kind_q != KIND_NONE;
+  wire snp_row_free = !stage1_valid || snp_svc_line[ROW_W-1:0] != line_q[ROW_W-1:0];
+  wire fil_row_free = !stage1_valid || fil_svc_line[ROW_W-1:0] != line_q[ROW_W-1:0];
+  wire lck_row_free = !stage1_valid || lck_svc_line[ROW_W-1:0] != line_q[ROW_W-1:0];
+  wire own_row_free = !stage1_valid || own_line_q[own_pick*LW+:ROW_W] != line_q[ROW_W-1:0];
+
   always @(*) begin
+    snp_svc_take = snp_svc_valid && snp_row_free;
+    fil_svc_take = !snp_svc_valid && fil_svc_valid && fil_row_free;
+    lck_svc_take = !snp_svc_valid && !fil_svc_valid && lck_svc_valid && lck_row_free;
     pick_kind = KIND_NONE;
     pick_line = own_line_q[own_pick*LW+:LW];
-    snp_svc_take = 1'b0;
-    fil_svc_take = 1'b0;
-    lck_svc_take = 1'b0;
     if (snp_svc_valid) begin
-      pick_kind = KIND_SNOOP;
+      pick_kind = snp_row_free ? KIND_SNOOP : KIND_NONE;
       pick_line = snp_svc_line;
-      snp_svc_take = 1'b1;
     end else if (fil_svc_valid) begin
-      pick_kind = KIND_FILL;
+      pick_kind = fil_row_free ? KIND_FILL : KIND_NONE;
       pick_line = fil_svc_line;
-      fil_svc_take = 1'b1;
     end else if (lck_svc_valid) begin
-      pick_kind = KIND_LOCK;
+      pick_kind = lck_row_free ? KIND_LOCK : KIND_NONE;
       pick_line = lck_svc_line;
-      lck_svc_take = 1'b1;
-    end else if (|own_look) begin
+    end else if (|own_look && own_row_free) begin
       pick_kind = KIND_OWN;
     end
   end
 
-  assign tag_rd_en = pick_kind != KIND_NONE;
+  assign tag_rd_en = snp_svc_take || fil_svc_take || lck_svc_take ||
+      (!snp_svc_valid && !fil_svc_valid && !lck_svc_valid && |own_look && own_row_free);
   assign tag_rd_row = pick_line[ROW_W-1:0];
   assign state_look_set = pick_line[LK_DC_SET_W-1:0];
 
   // STAGE 1 REGISTERS
-  reg [KIND_W-1:0] kind_q;
-  reg [LW-1:0] line_q;
   reg finish_q;
   reg [LK_SNP_W-1:0] opcode_q;
   reg [LK_DC_WAY_W-1:0] fixed_way_q;  // way of a copy finish
@@ -326,8 +334,7 @@ module lk_dc_svc (
   wire [TAG_FIELD_W-1:0] line_tag = line_q[LW-1:ROW_W];
   wire [TAG_ROW_W-1:0] tag_row = (bypass_valid_q && bypass_row_q == row) ? bypass_data_q : tag_rd_data;
 
-  assign state_set  = line_q[LK_DC_SET_W-1:0];
-  assign tag_wr_row = row;
+  wire [LK_DC_SET_W-1:0] line_set = line_q[LK_DC_SET_W-1:0];
 
   // WAY VIEW
   reg [WAYS*TAG_FIELD_W-1:0] tags;
@@ -360,31 +367,31 @@ module lk_dc_svc (
       end
       locked[way] = 1'b0;
       for (entry = 0; entry < B; entry = entry + 1) begin
-        if (lock_valid[entry] && lock_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == state_set &&
+        if (lock_valid[entry] && lock_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == line_set &&
             lock_way[entry*LK_DC_WAY_W+:LK_DC_WAY_W] == way[LK_DC_WAY_W-1:0]) begin
           locked[way] = 1'b1;
         end
       end
       leaving[way] = 1'b0;
       for (entry = 0; entry < W; entry = entry + 1) begin
-        if (wb_copy_valid[entry] && wb_copy_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == state_set &&
+        if (wb_copy_valid[entry] && wb_copy_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == line_set &&
             wb_copy_way[entry*LK_DC_WAY_W+:LK_DC_WAY_W] == way[LK_DC_WAY_W-1:0]) begin
           leaving[way] = 1'b1;
         end
       end
-      if (snp_copy_valid && snp_copy_set == state_set && snp_copy_way == way[LK_DC_WAY_W-1:0])
+      if (snp_copy_valid && snp_copy_set == line_set && snp_copy_way == way[LK_DC_WAY_W-1:0])
         leaving[way] = 1'b1;
       upgrading[way] = 1'b0;
       for (entry = 0; entry < MSHR_PINS; entry = entry + 1) begin
         if (mshr_pin_valid[entry] && way_valid[way] &&
-            mshr_pin_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == state_set &&
+            mshr_pin_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == line_set &&
             mshr_pin_way[entry*LK_DC_WAY_W+:LK_DC_WAY_W] == way[LK_DC_WAY_W-1:0]) begin
           upgrading[way] = 1'b1;
         end
       end
       installing[way] = 1'b0;
       for (entry = 0; entry < FILL_PINS; entry = entry + 1) begin
-        if (fil_pin_valid[entry] && fil_pin_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == state_set &&
+        if (fil_pin_valid[entry] && fil_pin_set[entry*LK_DC_SET_W+:LK_DC_SET_W] == line_set &&
             fil_pin_way[entry*LK_DC_WAY_W+:LK_DC_WAY_W] == way[LK_DC_WAY_W-1:0]) begin
           installing[way] = 1'b1;
         end
@@ -479,88 +486,100 @@ module lk_dc_svc (
   end
 
   // STAGE 1 DECISION
-  reg own_done_now;
-  reg own_retry_now;
-  reg lev_now;
-  reg [LW-1:0] lev_line_now;
-  reg lev_inv_now;
+  // Events that need room in the probe queue are decided as if there were room, and stage 2
+  // turns them into a wait while dis_lev_ready is low.
+  reg snp_valid_s1;
+  reg snp_wait_s1;
+  reg snp_copy_s1;
+  reg snp_wb_s1;
+  reg snp_done_s1;
+  reg fil_valid_s1;
+  reg fil_retry_s1;
+  reg fil_clean_s1;
+  reg fil_dirty_s1;
+  reg lck_valid_s1;
+  reg [RSP_W-1:0] lck_status_s1;
+  reg own_retry_s1;
+  reg own_done_s1;
+  reg own_flag_s1;
+  reg own_alloc_s1;
+  reg wb_alloc_s1;
+  reg wb_finish_s1;
+  reg state_we_s1;
+  reg [LK_DC_WAY_W-1:0] state_way_s1;
+  reg [LK_MESI_W-1:0] state_value_s1;
+  reg tag_we_s1;
+  reg [TAG_ROW_W-1:0] tag_data_s1;
+  reg lev_s1;
+  reg [LW-1:0] lev_line_s1;
+  reg lev_inv_s1;
   reg [TAG_FIELD_W-1:0] new_tag;
   reg [LK_DC_WAY_W-1:0] tag_way;
   reg snoop_blocked;
+  reg copy_busy;
   integer field;
 
+  // stage 2 registers read by the decision
+  reg snp_copy_s2;
+  reg wb_alloc_s2;
+
   always @(*) begin
-    snp_res_valid = 1'b0;
-    snp_res_wait = 1'b0;
-    snp_res_copy = 1'b0;
-    snp_res_wb = 1'b0;
-    snp_res_wb_index = wb_held_index;
-    snp_res_done = 1'b0;
-    snp_res_way = hit_way;
-    fil_res_valid = 1'b0;
-    fil_res_retry = 1'b0;
-    fil_res_clean = 1'b0;
-    fil_res_dirty = 1'b0;
-    fil_res_way = victim;
-    lck_res_valid = 1'b0;
-    lck_res_status = RSP_NOTOWN;
-    lck_res_way = hit_way;
-    own_alloc_valid = 1'b0;
-    own_alloc_thread = own_sel_q;
-    own_alloc_line = line_q;
-    own_alloc_upgrade = hit && hit_state == LK_MESI_S;
-    own_alloc_set = state_set;
-    own_alloc_way = hit_way;
-    own_flag_valid = 1'b0;
-    own_flag_id = mshr_hit_id;
-    own_done_now = 1'b0;
-    own_retry_now = 1'b0;
-    wb_alloc_valid = 1'b0;
-    wb_alloc_line = victim_line;
-    wb_finish_valid = 1'b0;
-    state_we = 1'b0;
-    state_wr_way = hit_way;
-    state_wr_value = LK_MESI_I;
-    tag_wr_en = 1'b0;
+    snp_valid_s1 = 1'b0;
+    snp_wait_s1 = 1'b0;
+    snp_copy_s1 = 1'b0;
+    snp_wb_s1 = 1'b0;
+    snp_done_s1 = 1'b0;
+    fil_valid_s1 = 1'b0;
+    fil_retry_s1 = 1'b0;
+    fil_clean_s1 = 1'b0;
+    fil_dirty_s1 = 1'b0;
+    lck_valid_s1 = 1'b0;
+    lck_status_s1 = RSP_NOTOWN;
+    own_retry_s1 = 1'b0;
+    own_done_s1 = 1'b0;
+    own_flag_s1 = 1'b0;
+    own_alloc_s1 = 1'b0;
+    wb_alloc_s1 = 1'b0;
+    wb_finish_s1 = 1'b0;
+    state_we_s1 = 1'b0;
+    state_way_s1 = hit_way;
+    state_value_s1 = LK_MESI_I;
+    tag_we_s1 = 1'b0;
     tag_way = victim;
     new_tag = line_tag;
-    lev_now = 1'b0;
-    lev_line_now = line_q;
-    lev_inv_now = 1'b0;
+    lev_s1 = 1'b0;
+    lev_line_s1 = line_q;
+    lev_inv_s1 = 1'b0;
     snoop_blocked = 1'b0;
+    // A copy or writeback allocation decided in the cycle before is not yet seen outside.
+    copy_busy = snp_copy_valid || snp_copy_s2;
 
     case (kind_q)
       KIND_SNOOP: begin
-        snp_res_valid = 1'b1;
+        snp_valid_s1 = 1'b1;
         if (finish_q) begin
-          if (opcode_q == LK_SNP_INV && !dis_lev_ready) begin
-            snp_res_wait = 1'b1;
-          end else begin
-            snp_res_done = 1'b1;
-            state_we = 1'b1;
-            state_wr_way = fixed_way_q;
-            state_wr_value = opcode_q == LK_SNP_INV ? LK_MESI_I : LK_MESI_S;
-            lev_now = 1'b1;
-            lev_inv_now = opcode_q == LK_SNP_INV;
-          end
+          snp_done_s1 = 1'b1;
+          state_we_s1 = 1'b1;
+          state_way_s1 = fixed_way_q;
+          state_value_s1 = opcode_q == LK_SNP_INV ? LK_MESI_I : LK_MESI_S;
+          lev_s1 = 1'b1;
+          lev_inv_s1 = opcode_q == LK_SNP_INV;
         end else begin
           snoop_blocked = hit && (leaving[hit_way] || locked[hit_way] || held[hit_way]);
           if (snoop_blocked) begin
-            snp_res_wait = 1'b1;
+            snp_wait_s1 = 1'b1;
           end else if (hit && hit_state == LK_MESI_M) begin
             // The other snoop's copy holds the copy reads, so this one looks up again later.
-            snp_res_copy = !snp_copy_valid;
-            snp_res_wait = snp_copy_valid;
-          end else if (opcode_q == LK_SNP_INV && !dis_lev_ready) begin
-            snp_res_wait = 1'b1;
+            snp_copy_s1 = !copy_busy;
+            snp_wait_s1 = copy_busy;
           end else begin
-            lev_now = 1'b1;
-            lev_inv_now = opcode_q == LK_SNP_INV;
+            lev_s1 = 1'b1;
+            lev_inv_s1 = opcode_q == LK_SNP_INV;
             if (hit) begin
-              state_we = opcode_q == LK_SNP_INV || hit_state == LK_MESI_E;
-              state_wr_value = opcode_q == LK_SNP_INV ? LK_MESI_I : LK_MESI_S;
+              state_we_s1 = opcode_q == LK_SNP_INV || hit_state == LK_MESI_E;
+              state_value_s1 = opcode_q == LK_SNP_INV ? LK_MESI_I : LK_MESI_S;
             end else if (wb_held_hit) begin
-              snp_res_wb = 1'b1;
+              snp_wb_s1 = 1'b1;
             end else begin
             end
           end
@@ -568,70 +587,63 @@ module lk_dc_svc (
       end
 
       KIND_FILL: begin
-        fil_res_valid = 1'b1;
+        fil_valid_s1 = 1'b1;
         if (finish_q) begin
-          if (!dis_lev_ready) begin
-            fil_res_retry = 1'b1;
-          end else begin
-            wb_finish_valid = 1'b1;
-            state_we = 1'b1;
-            state_wr_way = fixed_way_q;
-            tag_wr_en = 1'b1;
-            tag_way = fixed_way_q;
-            lev_now = 1'b1;
-            lev_line_now = fixed_line;
-            lev_inv_now = 1'b1;
-          end
+          wb_finish_s1 = 1'b1;
+          state_we_s1 = 1'b1;
+          state_way_s1 = fixed_way_q;
+          tag_we_s1 = 1'b1;
+          tag_way = fixed_way_q;
+          lev_s1 = 1'b1;
+          lev_line_s1 = fixed_line;
+          lev_inv_s1 = 1'b1;
         end else if (!victim_found) begin
-          fil_res_retry = 1'b1;
+          fil_retry_s1 = 1'b1;
         end else if (victim_state == LK_MESI_M) begin
-          if (!wb_free_any || wb_same_line || |wb_copy_valid) begin
-            fil_res_retry = 1'b1;
+          if (!wb_free_any || wb_same_line || |wb_copy_valid || wb_alloc_s2) begin
+            fil_retry_s1 = 1'b1;
           end else begin
-            fil_res_dirty  = 1'b1;
-            wb_alloc_valid = 1'b1;
+            fil_dirty_s1 = 1'b1;
+            wb_alloc_s1  = 1'b1;
           end
-        end else if (victim_state != LK_MESI_I && !dis_lev_ready) begin
-          fil_res_retry = 1'b1;
         end else begin
-          fil_res_clean = 1'b1;
-          state_we = 1'b1;
-          state_wr_way = victim;
-          tag_wr_en = 1'b1;
-          lev_now = victim_state != LK_MESI_I;
-          lev_line_now = victim_line;
-          lev_inv_now = 1'b1;
+          fil_clean_s1 = 1'b1;
+          state_we_s1 = 1'b1;
+          state_way_s1 = victim;
+          tag_we_s1 = 1'b1;
+          lev_s1 = victim_state != LK_MESI_I;
+          lev_line_s1 = victim_line;
+          lev_inv_s1 = 1'b1;
         end
       end
 
       KIND_LOCK: begin
-        lck_res_valid = 1'b1;
+        lck_valid_s1 = 1'b1;
         if (hit && (leaving[hit_way] || snoop_waits_here)) begin
-          lck_res_status = RSP_LEAVING;
+          lck_status_s1 = RSP_LEAVING;
         end else if (hit && (hit_state == LK_MESI_E || hit_state == LK_MESI_M)) begin
-          lck_res_status = RSP_GRANT;
-          state_we = hit_state == LK_MESI_E;
-          state_wr_value = LK_MESI_M;
+          lck_status_s1 = RSP_GRANT;
+          state_we_s1 = hit_state == LK_MESI_E;
+          state_value_s1 = LK_MESI_M;
         end else begin
-          lck_res_status = RSP_NOTOWN;
+          lck_status_s1 = RSP_NOTOWN;
         end
       end
 
       KIND_OWN: begin
         if (hit && leaving[hit_way]) begin
-          own_retry_now = 1'b1;
+          own_retry_s1 = 1'b1;
         end else if (hit && (hit_state == LK_MESI_E || hit_state == LK_MESI_M)) begin
-          if (mshr_own_done_valid) own_retry_now = 1'b1;
-          else own_done_now = 1'b1;
+          own_done_s1 = 1'b1;
         end else if (mshr_hit) begin
-          own_flag_valid = 1'b1;
+          own_flag_s1 = 1'b1;
         end else if (pend_hit) begin
           // Join the line waiting in either thread's allocation register. Its MSHR ends with
           // dc_sb_own_done for the line, which serves both requests.
         end else if (own_alloc_busy[own_sel_q] || pipe_miss_same) begin
-          own_retry_now = 1'b1;
+          own_retry_s1 = 1'b1;
         end else begin
-          own_alloc_valid = 1'b1;
+          own_alloc_s1 = 1'b1;
         end
       end
 
@@ -640,15 +652,192 @@ module lk_dc_svc (
     endcase
 
     // tag row with the new field
-    tag_wr_data = tag_row;
+    tag_data_s1 = tag_row;
     for (field = 0; field < 4 * WAYS; field = field + 1) begin
-      if (field[3:0] == {colour, tag_way}) tag_wr_data[field*TAG_FIELD_W+:TAG_FIELD_W] = new_tag;
+      if (field[3:0] == {colour, tag_way}) tag_data_s1[field*TAG_FIELD_W+:TAG_FIELD_W] = new_tag;
     end
   end
 
+  // STAGE 2 REGISTERS
+  reg snp_valid_s2;
+  reg snp_wait_s2;
+  reg snp_wb_s2;
+  reg snp_done_s2;
+  reg snp_wb_index_s2;
+  reg fil_valid_s2;
+  reg fil_retry_s2;
+  reg fil_clean_s2;
+  reg fil_dirty_s2;
+  reg lck_valid_s2;
+  reg [RSP_W-1:0] lck_status_s2;
+  reg own_valid_s2;
+  reg [LK_TID_W-1:0] own_thread_s2;
+  reg own_retry_s2;
+  reg own_done_s2;
+  reg own_flag_s2;
+  reg own_alloc_s2;
+  reg own_upgrade_s2;
+  reg [IW-1:0] own_flag_id_s2;
+  reg wb_finish_s2;
+  reg [LW-1:0] victim_line_s2;
+  reg state_we_s2;
+  reg [LK_DC_WAY_W-1:0] state_way_s2;
+  reg [LK_MESI_W-1:0] state_value_s2;
+  reg tag_we_s2;
+  reg [TAG_ROW_W-1:0] tag_data_s2;
+  reg lev_s2;
+  reg [LW-1:0] lev_line_s2;
+  reg lev_inv_s2;
+  reg [LW-1:0] line_s2;
+  reg [LK_DC_WAY_W-1:0] hit_way_s2;
+  reg [LK_DC_WAY_W-1:0] victim_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      snp_valid_s2 <= 1'b0;
+      snp_wait_s2 <= 1'b0;
+      snp_copy_s2 <= 1'b0;
+      snp_wb_s2 <= 1'b0;
+      snp_done_s2 <= 1'b0;
+      snp_wb_index_s2 <= 1'b0;
+      fil_valid_s2 <= 1'b0;
+      fil_retry_s2 <= 1'b0;
+      fil_clean_s2 <= 1'b0;
+      fil_dirty_s2 <= 1'b0;
+      lck_valid_s2 <= 1'b0;
+      lck_status_s2 <= RSP_NOTOWN;
+      own_valid_s2 <= 1'b0;
+      own_thread_s2 <= {LK_TID_W{1'b0}};
+      own_retry_s2 <= 1'b0;
+      own_done_s2 <= 1'b0;
+      own_flag_s2 <= 1'b0;
+      own_alloc_s2 <= 1'b0;
+      own_upgrade_s2 <= 1'b0;
+      own_flag_id_s2 <= {IW{1'b0}};
+      wb_alloc_s2 <= 1'b0;
+      wb_finish_s2 <= 1'b0;
+      victim_line_s2 <= {LW{1'b0}};
+      state_we_s2 <= 1'b0;
+      state_way_s2 <= {LK_DC_WAY_W{1'b0}};
+      state_value_s2 <= LK_MESI_I;
+      tag_we_s2 <= 1'b0;
+      lev_s2 <= 1'b0;
+      lev_line_s2 <= {LW{1'b0}};
+      lev_inv_s2 <= 1'b0;
+      line_s2 <= {LW{1'b0}};
+      hit_way_s2 <= {LK_DC_WAY_W{1'b0}};
+      victim_s2 <= {LK_DC_WAY_W{1'b0}};
+    end else begin
+      snp_valid_s2 <= snp_valid_s1;
+      snp_wait_s2 <= snp_wait_s1;
+      snp_copy_s2 <= snp_copy_s1;
+      snp_wb_s2 <= snp_wb_s1;
+      snp_done_s2 <= snp_done_s1;
+      snp_wb_index_s2 <= wb_held_index;
+      fil_valid_s2 <= fil_valid_s1;
+      fil_retry_s2 <= fil_retry_s1;
+      fil_clean_s2 <= fil_clean_s1;
+      fil_dirty_s2 <= fil_dirty_s1;
+      lck_valid_s2 <= lck_valid_s1;
+      lck_status_s2 <= lck_status_s1;
+      own_valid_s2 <= kind_q == KIND_OWN;
+      own_thread_s2 <= own_sel_q;
+      own_retry_s2 <= own_retry_s1;
+      own_done_s2 <= own_done_s1;
+      own_flag_s2 <= own_flag_s1;
+      own_alloc_s2 <= own_alloc_s1;
+      own_upgrade_s2 <= hit && hit_state == LK_MESI_S;
+      own_flag_id_s2 <= mshr_hit_id;
+      wb_alloc_s2 <= wb_alloc_s1;
+      wb_finish_s2 <= wb_finish_s1;
+      victim_line_s2 <= victim_line;
+      state_we_s2 <= state_we_s1;
+      state_way_s2 <= state_way_s1;
+      state_value_s2 <= state_value_s1;
+      tag_we_s2 <= tag_we_s1;
+      lev_s2 <= lev_s1;
+      lev_line_s2 <= lev_line_s1;
+      lev_inv_s2 <= lev_inv_s1;
+      line_s2 <= line_q;
+      hit_way_s2 <= hit_way;
+      victim_s2 <= victim;
+    end
+  end
+
+  always @(posedge clk) begin
+    tag_data_s2 <= tag_data_s1;
+  end
+
+  // STAGE 2 OUTCOME
+  // An ownership outcome is checked again against this cycle: an MSHR flagged in stage 1 may
+  // have ended, and a load miss of the line may allocate beside the new request.
+  reg lev_wait;
+  reg pipe_miss_s2;
+  reg flag_live;
+  reg own_retry_now;
+  reg own_done_now;
+  reg lev_now;
+
+  always @(*) begin
+    lev_wait = lev_s2 && lev_inv_s2 && !dis_lev_ready;
+    pipe_miss_s2 = 1'b0;
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      if (s3_miss[pipe] && s3_line[pipe*LW+:LW] == line_s2) pipe_miss_s2 = 1'b1;
+    end
+    flag_live = 1'b0;
+    for (entry = 0; entry < M; entry = entry + 1) begin
+      if (mshr_valid[entry] && own_flag_id_s2 == entry[IW-1:0]) flag_live = 1'b1;
+    end
+
+    snp_res_valid = snp_valid_s2;
+    snp_res_wait = snp_wait_s2 || (snp_valid_s2 && lev_wait);
+    snp_res_copy = snp_copy_s2;
+    snp_res_wb = snp_wb_s2 && !lev_wait;
+    snp_res_wb_index = snp_wb_index_s2;
+    snp_res_done = snp_done_s2 && !lev_wait;
+    snp_res_way = hit_way_s2;
+
+    fil_res_valid = fil_valid_s2;
+    fil_res_retry = fil_retry_s2 || (fil_valid_s2 && lev_wait);
+    fil_res_clean = fil_clean_s2 && !lev_wait;
+    fil_res_dirty = fil_dirty_s2;
+    fil_res_way = victim_s2;
+
+    lck_res_valid = lck_valid_s2;
+    lck_res_status = lck_status_s2;
+    lck_res_way = hit_way_s2;
+
+    own_alloc_valid = own_alloc_s2 && !pipe_miss_s2;
+    own_alloc_thread = own_thread_s2;
+    own_alloc_line = line_s2;
+    own_alloc_upgrade = own_upgrade_s2;
+    own_alloc_set = line_s2[LK_DC_SET_W-1:0];
+    own_alloc_way = hit_way_s2;
+    own_flag_valid = own_flag_s2 && flag_live;
+    own_flag_id = own_flag_id_s2;
+    own_done_now = own_done_s2 && !mshr_own_done_valid;
+    own_retry_now = own_retry_s2 || (own_alloc_s2 && pipe_miss_s2) ||
+        (own_flag_s2 && !flag_live) || (own_done_s2 && mshr_own_done_valid);
+
+    wb_alloc_valid = wb_alloc_s2;
+    wb_alloc_line = victim_line_s2;
+    wb_finish_valid = wb_finish_s2 && !lev_wait;
+
+    state_we = state_we_s2 && !lev_wait;
+    state_wr_way = state_way_s2;
+    state_wr_value = state_value_s2;
+    tag_wr_en = tag_we_s2 && !lev_wait;
+    tag_wr_data = tag_data_s2;
+    lev_now = lev_s2 && !lev_wait;
+  end
+
+  assign state_set  = line_s2[LK_DC_SET_W-1:0];
+  assign tag_wr_row = line_s2[ROW_W-1:0];
+
   // OWNERSHIP REGISTER UPDATES
   // A thread's ready counts its register, full or being filled, against the room left in its
-  // ownership quota, which already counts its allocation register and MSHRs.
+  // ownership quota, which already counts its allocation register and MSHRs. A register stays
+  // in flight until its stage 2 outcome, so it also stands for an allocation not yet counted.
   reg [T-1:0] own_take;
   reg [T-1:0] own_leaving;
   reg [T-1:0] own_free_next;
@@ -658,7 +847,7 @@ module lk_dc_svc (
     for (thread = 0; thread < T; thread = thread + 1) begin
       own_take[thread] = sb_own_valid && sb_own_thread == thread[LK_TID_W-1:0] &&
           dc_sb_own_ready[thread];
-      own_leaving[thread] = kind_q == KIND_OWN && own_sel_q == thread[LK_TID_W-1:0] &&
+      own_leaving[thread] = own_valid_s2 && own_thread_s2 == thread[LK_TID_W-1:0] &&
           !own_retry_now;
       own_free_next[thread] = (own_state_q[thread*OWN_W+:OWN_W] == OWN_EMPTY &&
           !own_take[thread]) || own_leaving[thread];
@@ -680,7 +869,7 @@ module lk_dc_svc (
     end else begin
       dc_sb_own_ready <= own_free_next & own_room_next;
       dc_sb_own_done_valid <= own_done_now || mshr_own_done_valid;
-      dc_sb_own_done_line <= mshr_own_done_valid ? mshr_own_done_line : line_q;
+      dc_sb_own_done_line <= mshr_own_done_valid ? mshr_own_done_line : line_s2;
       if (pick_kind == KIND_OWN) own_rr_q <= own_pick;
       for (thread = 0; thread < T; thread = thread + 1) begin
         case (own_state_q[thread*OWN_W+:OWN_W])
@@ -696,11 +885,13 @@ module lk_dc_svc (
             end
           end
           OWN_INFLIGHT: begin
-            if (own_retry_now) begin
-              own_state_q[thread*OWN_W+:OWN_W] <= OWN_RETRY;
-              own_retry_q[thread*RETRY_W+:RETRY_W] <= {RETRY_W{1'b1}};
-            end else begin
-              own_state_q[thread*OWN_W+:OWN_W] <= OWN_EMPTY;
+            if (own_valid_s2 && own_thread_s2 == thread[LK_TID_W-1:0]) begin
+              if (own_retry_now) begin
+                own_state_q[thread*OWN_W+:OWN_W] <= OWN_RETRY;
+                own_retry_q[thread*RETRY_W+:RETRY_W] <= {RETRY_W{1'b1}};
+              end else begin
+                own_state_q[thread*OWN_W+:OWN_W] <= OWN_EMPTY;
+              end
             end
           end
           default: begin
@@ -724,15 +915,17 @@ module lk_dc_svc (
       dc_sb_lev_inv <= 1'b0;
     end else begin
       bypass_valid_q <= tag_wr_en;
-      bypass_row_q <= row;
+      bypass_row_q <= tag_wr_row;
       dc_sb_lev_valid <= lev_now;
-      dc_sb_lev_line <= lev_line_now;
-      dc_sb_lev_inv <= lev_inv_now;
+      dc_sb_lev_line <= lev_line_s2;
+      dc_sb_lev_inv <= lev_inv_s2;
     end
   end
 
+  // The row is kept whenever stage 2 holds one, so the late probe queue ready reaches only the
+  // valid flag.
   always @(posedge clk) begin
-    if (tag_wr_en) bypass_data_q <= tag_wr_data;
+    if (tag_we_s2) bypass_data_q <= tag_data_s2;
   end
 
 endmodule
