@@ -433,8 +433,10 @@ the next one. ``snp_ready`` is high while a slot is free. Each slot looks
 its snoop up on the service port, ahead of every other request and the
 older snoop first, and changes the line and gives its line event on its
 own. The answers leave in the order the snoops were taken, so a younger
-snoop that is done waits for the older answer. A younger snoop of the same
-line as the older one is not looked up until the older one is answered.
+snoop that is done waits for the older answer. The two slots always hold
+different lines, because the L2 sends no snoop of a line while an earlier
+snoop of that line is unanswered (interface specification, section *L2
+channels*). The engine has no rule of its own for a second snoop of a line.
 
 The answer is the table of the interface specification. The snoop waits and
 looks up again four cycles later while its line:
@@ -708,7 +710,8 @@ copy of its line is under way, stable requests and snoop responses until
 taken, PUTM and ACKDATA beats in pairs, one lock answer per lock and one
 write done per write, one snoop response per snoop and at most two snoops
 open, the two fill slots on different sets, the two snoop slots on different
-lines once both are looked up, quiet outputs in reset and readies high
+lines, no snoop taken for a line that has an open snoop (the L2's rule
+of the snoop port, ``a_snoop_line_once``), quiet outputs in reset and readies high
 after it. At the end of a run it prints two ``DC_OCC`` lines with the
 snoops taken, the cycles in which a snoop waited for ``snp_ready``, the
 cycles with one and with two snoops open, the fills, the cycles that filled

@@ -1137,6 +1137,11 @@ Channel rules:
   taken. A snoop waits only for work inside the LSU (a copy under way, a
   read-modify-write, an LR hold, a full probe queue), never for a
   response from the L2 or for ``l2_req_ready``.
+- The L2 never sends a snoop of a line while an earlier snoop of that line
+  is unanswered. A snoop is unanswered from the cycle it is taken through
+  the cycle in which its ACK, or the second beat of its ACKDATA, is taken,
+  so the next snoop of the line can be taken in the following cycle at the
+  earliest. The L1 does not order two snoops of one line itself.
 - The L1 takes every response in the cycle it arrives.
 - GRANTACK travels on the snoop response channel, among the snoop answers
   in the order the L1 sends them, and names its transaction by

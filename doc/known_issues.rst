@@ -86,10 +86,6 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The case sends a snoop while an UPGRADE of the line is outstanding, but
        the L2 model answered the UPGRADEs of the run with DATA, and the case
        does not check that the snoop met the UPGRADE in flight.
-   * - Two snoops of one line in the snoop engine
-     - The L2 serializes the snoops of each line, so two snoops of one line
-       never reach the engine together and the rule that the younger one waits
-       is exercised by no test or model.
    * - ``f_lq_conserved`` is bounded
      - The LQ conservation proof runs as a bounded proof of depth 3, which
        covers only the first two cycles after reset. Its harness carries the

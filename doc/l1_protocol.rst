@@ -86,7 +86,8 @@ Checks
    * - LR hold bound
      - Invariant: a snoop waits for at most one hold of its line.
    * - Snoop engine
-     - Assertion: the engine never holds two snoops of one line.
+     - Assertion: the L2 never sends a snoop of a line that has one in the
+       engine, so the engine never holds two snoops of one line.
    * - Unexpected messages
      - Every receiver fails on a message that its state does not expect
        (Data without a miss, UpgradeAck without an S copy, PutAck without a
@@ -222,9 +223,11 @@ to make. The RTL and the L2 model of the testbench must keep them.
   drops its data. An Upgrade from an L1 that the L2 no longer lists as a
   sharer is served as a GetM.
 - Two snoops of one line never meet in the snoop engine, because the L2
-  sends the second only after the answer to the first. The RTL rule that a
-  younger snoop of the same line waits for the older answer is therefore
-  never used against such an L2, and the model asserts that it is not.
+  sends the second only after the answer to the first. This is a rule of
+  the L2 side of the snoop channel, and the RTL engine has no rule of its
+  own for a second snoop of a line. The model asserts the rule when a snoop
+  enters the engine, and the bound checker of the L1 asserts it at the
+  snoop port in every simulation.
 - The RTL answers LEAVING to a lock of a line whose snoop waits in the
   engine. The model lets the drain lock such a line and the snoop then waits
   for the write, so it checks both orders.

@@ -70,7 +70,7 @@ module lk_dc_chk (
     input logic [2*34-1:0] fill_slot_line,
     input logic [1:0] snoop_slot_busy,
     input logic [2*34-1:0] snoop_slot_line,
-    input logic snoop_tail_looking
+    input logic [33:0] snp_line
 );
   `include "lk_defs.vh"
 
@@ -203,15 +203,13 @@ module lk_dc_chk (
   assert property (@(posedge clk) disable iff (!rst_n) response_start |-> !copy_of_snoop_line);
 
   // INSTALLER AND SNOOP SLOTS
-  // The two fill slots work on different sets, and the two snoop slots on different lines
-  // unless the younger one has not been looked up yet.
+  // The two fill slots work on different sets, and the two snoop slots on different lines.
   a_fill_slots_sets :
   assert property (@(posedge clk) disable iff (!rst_n)
       fill_slot_busy == 2'b11 |-> fill_slot_line[0+:8] != fill_slot_line[34+:8]);
   a_snoop_slots_lines :
   assert property (@(posedge clk) disable iff (!rst_n)
-      snoop_slot_busy == 2'b11 && snoop_slot_line[0+:34] == snoop_slot_line[34+:34] |->
-      snoop_tail_looking);
+      snoop_slot_busy == 2'b11 |-> snoop_slot_line[0+:34] != snoop_slot_line[34+:34]);
 
   // HANDSHAKES
   a_req_hold :
@@ -293,6 +291,49 @@ module lk_dc_chk (
     if (!rst_n) snoops_open_q <= '0;
     else snoops_open_q <= snoops_open_q + snoop_taken - snoop_answered;
   end
+
+  // SNOOP PORT: ONE OPEN SNOOP PER LINE
+  // A snoop is open from the cycle it is taken to the cycle its ACK or second ACKDATA beat is
+  // taken, and the L2 sends no snoop of a line that has one open. Answers come in order, so the
+  // open lines are kept oldest first.
+  logic [1:0] open_valid_q;
+  logic [2*34-1:0] open_line_q;
+  logic [1:0] open_valid_d;
+  logic [2*34-1:0] open_line_d;
+  logic snoop_line_open;
+
+  always_comb begin
+    snoop_line_open = 1'b0;
+    for (int slot = 0; slot < 2; slot++) begin
+      if (open_valid_q[slot] && open_line_q[slot*34+:34] == snp_line) snoop_line_open = 1'b1;
+    end
+    open_valid_d = open_valid_q;
+    open_line_d  = open_line_q;
+    if (snoop_answered) begin
+      open_valid_d = {1'b0, open_valid_d[1]};
+      open_line_d  = {34'd0, open_line_d[34+:34]};
+    end
+    if (snoop_taken && !open_valid_d[0]) begin
+      open_valid_d[0] = 1'b1;
+      open_line_d[0+:34] = snp_line;
+    end else if (snoop_taken) begin
+      open_valid_d[1] = 1'b1;
+      open_line_d[34+:34] = snp_line;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_valid_q <= '0;
+      open_line_q  <= '0;
+    end else begin
+      open_valid_q <= open_valid_d;
+      open_line_q  <= open_line_d;
+    end
+  end
+
+  a_snoop_line_once :
+  assert property (@(posedge clk) disable iff (!rst_n) snoop_taken |-> !snoop_line_open);
 
   a_snoop_response_owed :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -496,5 +537,5 @@ bind lk_dc lk_dc_chk u_lk_dc_chk (
     .fill_slot_line(u_fill.line_q),
     .snoop_slot_busy(~u_snoop.idle),
     .snoop_slot_line(u_snoop.line_q),
-    .snoop_tail_looking(u_snoop.looking[!u_snoop.head_q])
+    .snp_line(snp_line)
 );

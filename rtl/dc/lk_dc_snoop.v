@@ -144,7 +144,6 @@ module lk_dc_snoop (
   reg [SLOTS-1:0] finishing;
   reg [SLOTS-1:0] copying;
   reg [SLOTS-1:0] pending;
-  reg [SLOTS-1:0] blocked;
 
   wire tail = !head_q;
 
@@ -158,10 +157,7 @@ module lk_dc_snoop (
       pending[slot] = looking[slot] || state_q[slot*ST_W+:ST_W] == ST_WAIT ||
           (state_q[slot*ST_W+:ST_W] == ST_INFLIGHT && !finish_q[slot]);
       wait_valid[slot] = looking[slot] || state_q[slot*ST_W+:ST_W] == ST_WAIT;
-      blocked[slot] = 1'b0;
     end
-    // A younger snoop of the line of an open older one waits for its answer.
-    blocked[tail] = !idle[head_q] && line_q[head_q*LW+:LW] == line_q[tail*LW+:LW];
   end
 
   assign wait_line  = line_q;
@@ -171,7 +167,7 @@ module lk_dc_snoop (
 
   // SERVICE PORT REQUEST
   // The oldest snoop goes first.
-  wire [SLOTS-1:0] svc_want = (looking | finishing) & ~blocked;
+  wire [SLOTS-1:0] svc_want = looking | finishing;
   wire svc_slot = svc_want[head_q] ? head_q : tail;
 
   assign svc_valid = |svc_want;

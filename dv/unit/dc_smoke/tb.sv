@@ -913,9 +913,13 @@ module tb;
       end
       begin
         repeat (9) @(posedge clk);
+        @(negedge clk);
         snp_valid  = 1'b1;
         snp_opcode = LK_SNP_INV;
         snp_line   = pool[0];
+        do @(posedge clk); while (!snp_ready);
+        @(negedge clk);
+        snp_valid = 1'b0;
       end
     join
     @(negedge clk);
