@@ -409,6 +409,8 @@ module lk_dc #(
   wire [LK_DC_WAY_W-1:0] inst_done_way;
   wire [LK_WBUFS-1:0] wb_busy_valid;
   wire [LK_WBUFS*LW-1:0] wb_busy_line;
+  wire wb_alloc_valid;
+  wire [LW-1:0] wb_alloc_line;
   wire req_valid;
   wire [IW-1:0] req_id;
   wire [LK_L2_REQ_W-1:0] req_opcode;
@@ -463,6 +465,8 @@ module lk_dc #(
       .inst_done_way(inst_done_way),
       .wb_busy_valid(wb_busy_valid),
       .wb_busy_line(wb_busy_line),
+      .wb_alloc_valid(wb_alloc_valid),
+      .wb_alloc_line(wb_alloc_line),
       .req_valid(req_valid),
       .req_id(req_id),
       .req_opcode(req_opcode),
@@ -542,8 +546,6 @@ module lk_dc #(
   );
 
   // WRITEBACK BUFFERS
-  wire wb_alloc_valid;
-  wire [LW-1:0] wb_alloc_line;
   wire wb_free_any;
   wire wb_finish_valid;
   wire [LK_WBUFS-1:0] wb_copy_valid;

@@ -42,6 +42,8 @@ module lk_dc_mshr (
     inst_done_way,
     wb_busy_valid,
     wb_busy_line,
+    wb_alloc_valid,
+    wb_alloc_line,
     req_valid,
     req_id,
     req_opcode,
@@ -132,6 +134,8 @@ module lk_dc_mshr (
   input wire [LK_DC_WAY_W-1:0] inst_done_way;
   input wire [LK_WBUFS-1:0] wb_busy_valid;
   input wire [LK_WBUFS*LW-1:0] wb_busy_line;
+  input wire wb_alloc_valid;
+  input wire [LW-1:0] wb_alloc_line;
   output reg req_valid;
   output reg [IW-1:0] req_id;
   output reg [LK_L2_REQ_W-1:0] req_opcode;
@@ -312,6 +316,8 @@ module lk_dc_mshr (
   end
 
   // STAGE 3 MISS OUTCOME
+  // A line sits in at most one MSHR, so the match of each entry is ORed rather than chained, and
+  // the quota checks are made for both outcomes of pipe 0 before that outcome is known.
   reg [M-1:0] mergeable;
   reg [P-1:0] line_match;
   reg [P-1:0] merge_found;
@@ -319,6 +325,9 @@ module lk_dc_mshr (
   reg pipe0_new;  // pipe 0 takes a new MSHR this cycle
   reg [P-1:0] alloc_now;
   reg [IW:0] need;
+  reg [P-1:0] over_quota;
+  reg [P-1:0] over_quota_beside;  // with a new MSHR of the same thread in pipe 0
+  reg over;
 
   always @(*) begin
     for (entry = 0; entry < M; entry = entry + 1) begin
@@ -331,7 +340,7 @@ module lk_dc_mshr (
     out_rpl_mshr = {P{1'b0}};
     pipe0_new = 1'b0;
     alloc_now = {P{1'b0}};
-    need = {(IW + 1) {1'b0}};
+    over = 1'b0;
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       line_match[pipe] = 1'b0;
       merge_found[pipe] = 1'b0;
@@ -341,7 +350,7 @@ module lk_dc_mshr (
           line_match[pipe] = 1'b1;
           if (mergeable[entry]) begin
             merge_found[pipe] = 1'b1;
-            merge_id[pipe*IW+:IW] = entry[IW-1:0];
+            merge_id[pipe*IW+:IW] = merge_id[pipe*IW+:IW] | entry[IW-1:0];
           end
         end
       end
@@ -349,13 +358,16 @@ module lk_dc_mshr (
         if (pend_valid_q[thread] && pend_line_q[thread*LW+:LW] == s3_line[pipe*LW+:LW])
           line_match[pipe] = 1'b1;
       end
+
+      need = count[s3_thread[pipe*LK_TID_W+:LK_TID_W]] + 1'b1;
+      // An offer at its quota counts too, as the load of that thread is refused anyway.
+      if (pend_offer && pend_thread == s3_thread[pipe*LK_TID_W+:LK_TID_W]) need = need + 1'b1;
+      over_quota[pipe] = need > quota[s3_thread[pipe*LK_TID_W+:LK_TID_W]];
+      over_quota_beside[pipe] = need + 1'b1 > quota[s3_thread[pipe*LK_TID_W+:LK_TID_W]];
     end
 
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       if (s3_valid[pipe] && !s3_hit[pipe]) begin
-        need = count[s3_thread[pipe*LK_TID_W+:LK_TID_W]] + 1'b1;
-        // An offer at its quota counts too, as the load of that thread is refused anyway.
-        if (pend_offer && pend_thread == s3_thread[pipe*LK_TID_W+:LK_TID_W]) need = need + 1'b1;
         if (merge_found[pipe]) begin
           out_miss[pipe] = 1'b1;
           out_mshr[pipe*IW+:IW] = merge_id[pipe*IW+:IW];
@@ -364,11 +376,11 @@ module lk_dc_mshr (
         end else if (pipe == 1 && pipe0_new && s3_line[0+:LW] == s3_line[LW+:LW]) begin
           out_rpl_bank[pipe] = 1'b1;
         end else begin
+          over = over_quota[pipe];
           if (pipe == 1 && pipe0_new && s3_thread[0+:LK_TID_W] == s3_thread[LK_TID_W+:LK_TID_W]) begin
-            need = need + 1'b1;
+            over = over_quota_beside[pipe];
           end
-          if (need > quota[s3_thread[pipe*LK_TID_W+:LK_TID_W]] ||
-              (pipe == 0 && !low_found) || (pipe == 1 && !high_found) ||
+          if (over || (pipe == 0 && !low_found) || (pipe == 1 && !high_found) ||
               (pipe == 1 && pipe0_new && low_pick == high_pick)) begin
             out_rpl_mshr[pipe] = 1'b1;
           end else begin
@@ -382,18 +394,42 @@ module lk_dc_mshr (
     end
   end
 
-  // REQUEST AND GRANTACK SELECT
-  reg [M-1:0] blocked;
+  // WRITEBACK BLOCKS
+  // A request waits while a writeback buffer holds its line, so that the L2 sees the PUTM first.
+  // The compare is made a cycle early, on the next line of each MSHR against the buffers and the
+  // allocation that fills one at the same edge, so the request select starts from flops. A
+  // buffer that empties at that edge blocks for one cycle more.
+  reg [M*LW-1:0] line_next;
+  reg [M-1:0] blocked_next;
+  reg [M-1:0] blocked_q;
 
   always @(*) begin
+    line_next = line_q;
+    if (pend_alloc) line_next[pend_pick*LW+:LW] = pend_line_q[pend_thread*LW+:LW];
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      if (alloc_now[pipe]) line_next[out_mshr[pipe*IW+:IW]*LW+:LW] = s3_line[pipe*LW+:LW];
+    end
     for (entry = 0; entry < M; entry = entry + 1) begin
-      blocked[entry] = 1'b0;
+      blocked_next[entry] = wb_alloc_valid && wb_alloc_line == line_next[entry*LW+:LW];
       for (wbuf = 0; wbuf < LK_WBUFS; wbuf = wbuf + 1) begin
-        if (wb_busy_valid[wbuf] && wb_busy_line[wbuf*LW+:LW] == line_q[entry*LW+:LW]) begin
-          blocked[entry] = 1'b1;
+        if (wb_busy_valid[wbuf] && wb_busy_line[wbuf*LW+:LW] == line_next[entry*LW+:LW]) begin
+          blocked_next[entry] = 1'b1;
         end
       end
     end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) blocked_q <= {M{1'b0}};
+    else blocked_q <= blocked_next;
+  end
+
+  always @(posedge clk) begin
+    line_q <= line_next;
+  end
+
+  // REQUEST AND GRANTACK SELECT
+  always @(*) begin
     req_valid = 1'b0;
     req_id = {IW{1'b0}};
     req_opcode = LK_L2_GETS;
@@ -401,7 +437,7 @@ module lk_dc_mshr (
     ga_valid = 1'b0;
     ga_id = {IW{1'b0}};
     for (entry = M - 1; entry >= 0; entry = entry - 1) begin
-      if (valid_q[entry] && state_q[entry*ST_W+:ST_W] == ST_REQ && !blocked[entry]) begin
+      if (valid_q[entry] && state_q[entry*ST_W+:ST_W] == ST_REQ && !blocked_q[entry]) begin
         req_valid = 1'b1;
         req_id = entry[IW-1:0];
         req_opcode = kind_q[entry*LK_L2_REQ_W+:LK_L2_REQ_W];
@@ -470,7 +506,6 @@ module lk_dc_mshr (
         valid_q[pend_pick] <= 1'b1;
         state_q[pend_pick*ST_W+:ST_W] <= ST_REQ;
         thread_q[pend_pick] <= pend_thread;
-        line_q[pend_pick*LW+:LW] <= pend_line_q[pend_thread*LW+:LW];
         kind_q[pend_pick*LK_L2_REQ_W+:LK_L2_REQ_W] <=
             pend_upgrade_q[pend_thread] ? LK_L2_UPGRADE : LK_L2_GETM;
         own_q[pend_pick] <= 1'b1;
@@ -498,7 +533,6 @@ module lk_dc_mshr (
           valid_q[out_mshr[pipe*IW+:IW]] <= 1'b1;
           state_q[out_mshr[pipe*IW+:IW]*ST_W+:ST_W] <= ST_REQ;
           thread_q[out_mshr[pipe*IW+:IW]] <= s3_thread[pipe*LK_TID_W+:LK_TID_W];
-          line_q[out_mshr[pipe*IW+:IW]*LW+:LW] <= s3_line[pipe*LW+:LW];
           kind_q[out_mshr[pipe*IW+:IW]*LK_L2_REQ_W+:LK_L2_REQ_W] <= LK_L2_GETS;
           own_q[out_mshr[pipe*IW+:IW]] <= 1'b0;
           own_alloc_q[out_mshr[pipe*IW+:IW]] <= 1'b0;
