@@ -396,36 +396,36 @@ module lk_dc_mshr (
 
   // WRITEBACK BLOCKS
   // A request waits while a writeback buffer holds its line, so that the L2 sees the PUTM first.
-  // The compare is made a cycle early, on the next line of each MSHR against the buffers and the
-  // allocation that fills one at the same edge, so the request select starts from flops. A
+  // The compare is made a cycle early and registered, so the request select starts from flops.
+  // Each line that an MSHR can hold after the edge is compared with the buffers and with the
+  // allocation that fills one at the same edge, and the allocations pick among the results. A
   // buffer that empties at that edge blocks for one cycle more.
-  reg [M*LW-1:0] line_next;
+  localparam LINES = M + P + T;
+  reg [LINES*LW-1:0] cand_line;  // the entries' lines, the stage 3 lines, the registers' lines
+  reg [LINES-1:0] cand_blocked;
   reg [M-1:0] blocked_next;
   reg [M-1:0] blocked_q;
 
   always @(*) begin
-    line_next = line_q;
-    if (pend_alloc) line_next[pend_pick*LW+:LW] = pend_line_q[pend_thread*LW+:LW];
-    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
-      if (alloc_now[pipe]) line_next[out_mshr[pipe*IW+:IW]*LW+:LW] = s3_line[pipe*LW+:LW];
-    end
-    for (entry = 0; entry < M; entry = entry + 1) begin
-      blocked_next[entry] = wb_alloc_valid && wb_alloc_line == line_next[entry*LW+:LW];
+    cand_line = {pend_line_q, s3_line, line_q};
+    for (entry = 0; entry < LINES; entry = entry + 1) begin
+      cand_blocked[entry] = wb_alloc_valid && wb_alloc_line == cand_line[entry*LW+:LW];
       for (wbuf = 0; wbuf < LK_WBUFS; wbuf = wbuf + 1) begin
-        if (wb_busy_valid[wbuf] && wb_busy_line[wbuf*LW+:LW] == line_next[entry*LW+:LW]) begin
-          blocked_next[entry] = 1'b1;
+        if (wb_busy_valid[wbuf] && wb_busy_line[wbuf*LW+:LW] == cand_line[entry*LW+:LW]) begin
+          cand_blocked[entry] = 1'b1;
         end
       end
+    end
+    blocked_next = cand_blocked[M-1:0];
+    if (pend_alloc) blocked_next[pend_pick] = cand_blocked[M+P+pend_thread];
+    for (pipe = 0; pipe < P; pipe = pipe + 1) begin
+      if (alloc_now[pipe]) blocked_next[out_mshr[pipe*IW+:IW]] = cand_blocked[M+pipe];
     end
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) blocked_q <= {M{1'b0}};
     else blocked_q <= blocked_next;
-  end
-
-  always @(posedge clk) begin
-    line_q <= line_next;
   end
 
   // REQUEST AND GRANTACK SELECT
@@ -506,6 +506,7 @@ module lk_dc_mshr (
         valid_q[pend_pick] <= 1'b1;
         state_q[pend_pick*ST_W+:ST_W] <= ST_REQ;
         thread_q[pend_pick] <= pend_thread;
+        line_q[pend_pick*LW+:LW] <= pend_line_q[pend_thread*LW+:LW];
         kind_q[pend_pick*LK_L2_REQ_W+:LK_L2_REQ_W] <=
             pend_upgrade_q[pend_thread] ? LK_L2_UPGRADE : LK_L2_GETM;
         own_q[pend_pick] <= 1'b1;
@@ -533,6 +534,7 @@ module lk_dc_mshr (
           valid_q[out_mshr[pipe*IW+:IW]] <= 1'b1;
           state_q[out_mshr[pipe*IW+:IW]*ST_W+:ST_W] <= ST_REQ;
           thread_q[out_mshr[pipe*IW+:IW]] <= s3_thread[pipe*LK_TID_W+:LK_TID_W];
+          line_q[out_mshr[pipe*IW+:IW]*LW+:LW] <= s3_line[pipe*LW+:LW];
           kind_q[out_mshr[pipe*IW+:IW]*LK_L2_REQ_W+:LK_L2_REQ_W] <= LK_L2_GETS;
           own_q[out_mshr[pipe*IW+:IW]] <= 1'b0;
           own_alloc_q[out_mshr[pipe*IW+:IW]] <= 1'b0;
