@@ -718,6 +718,11 @@ cycles with one and with two snoops open, the fills, the cycles that filled
 MSHRs spent waiting for the installer (summed over MSHRs) and in it, and
 the service port retries of snoops and fills.
 
+``a_snoop_line_once`` was seen to fail in a manual run, not in the test
+list, of the smoke test as it was before its reset phase dropped its snoop
+once taken. That phase held ``snp_valid`` for two cycles, so the same
+snoop was taken twice, and the assertion failed at the second take.
+
 The unit is clean under Verilator ``-Wall`` and slang, and under the
 elaboration check, when the macro models of ``dv/macros`` are given with
 its file list (as trusted cells for the elaboration check).
@@ -752,3 +757,28 @@ the set at every line into the MESI flops (-196.6 ps, 41 levels). With the
 state read and the set decode moved into the tag read cycle (section
 *Service port*), the worst L1 endpoint of the block had 152 ps to spare,
 again a MESI flop fed from the line register.
+
+The layout times each part of the unit with the block's port budget, so a
+path from a part's input to its output gets a fifth of the period less the
+clock uncertainty (575 ps). The service part's decision was such a path,
+from ``tag_rd_data`` to ``fil_res_retry`` (277.6 ps short before the clock
+uncertainty), and so was the MSHR part's request select, from
+``wb_busy_line`` to ``req_line``. With the third service stage and the
+early writeback compare of the MSHRs, ``make pnr-unit`` gave these figures
+(slacks in ps, slow corner WC and fast corner BC). Both routed with no
+unrouted net and no DRC violation, and each routed netlist was proved equal
+to its RTL.
+
+=============== ============ ============= ======== ======= ======== =======
+Part            Cells synth. Cells routed  WC setup WC hold BC setup BC hold
+=============== ============ ============= ======== ======= ======== =======
+``lk_dc_svc``   7,068        9,949         203.1    49.3    401.2    17.6
+``lk_dc_mshr``  29,808       33,936        46.7     51.9    312.8    27.9
+=============== ============ ============= ======== ======= ======== =======
+
+In ``make synth`` of the whole block on the same RTL, with the clock
+uncertainty of the SDC, no endpoint of the L1 was among the 500 latest (the
+500th had 133.5 ps to spare), and the block met the clock with 33.3 ps to
+spare on the synthesis paths and 4 ps by the estimate of the layout. An
+earlier run, whose early writeback compare came after the MSHR picks of the
+loads, missed by 89.9 ps at that compare.

@@ -129,17 +129,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        ``make gls-reset`` leave them out. The reference model then sees no
        store buffer write into the L1 (0 in the smoke run), so a load that
        reads stored data back from the L1 would be flagged.
-   * - Layout of ``lk_dc_svc``
-     - ``make pnr-unit PNR_UNIT=lk_dc_svc`` routes the L1 service part with no
-       DRC violation and proves it equal to its RTL, but misses setup at the
-       slow corner by 277.6 ps on the current RTL (271.3 ps before the last
-       timing round), from the input ``tag_rd_data`` to the output
-       ``fil_res_retry``. That path is about 25 cells of logic from the tag
-       compare to the fill retry, and the port budget leaves it 625 ps,
-       although in the block the tag data comes from the RAM macros and the
-       retry goes to a register of the fill part. Synthesis of the part misses
-       it as well, and ``make synth`` of the whole block meets it. The other
-       corners and hold meet.
    * - Layout of ``lk_sb_atomic``
      - ``make pnr-unit PNR_UNIT=lk_sb_atomic`` (8,377 cells, a core at 10 %
        utilization for its 11,000 port bits) routes with no DRC violation and
