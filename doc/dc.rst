@@ -762,9 +762,11 @@ The layout times each part of the unit with the block's port budget, so a
 path from a part's input to its output gets a fifth of the period less the
 clock uncertainty (575 ps). The service part's decision was such a path,
 from ``tag_rd_data`` to ``fil_res_retry`` (277.6 ps short before the clock
-uncertainty), and so was the MSHR part's request select, from
-``wb_busy_line`` to ``req_line``. With the third service stage and the
-early writeback compare of the MSHRs, ``make pnr-unit`` gave these figures
+uncertainty). The MSHR part had 10.8 ps to spare before the uncertainty,
+and its latest paths in synthesis ran from ``s3_line`` to the miss outcome
+and from ``wb_busy_line`` to ``req_line``. With the third service stage,
+the early writeback compare of the MSHRs and a flatter stage 3 match,
+``make pnr-unit`` gave these figures
 (slacks in ps, slow corner WC and fast corner BC). Both routed with no
 unrouted net and no DRC violation, and each routed netlist was proved equal
 to its RTL.
