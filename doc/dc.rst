@@ -290,19 +290,22 @@ the two threads in turn when both wait:
   free within the thread's quota. One allocation register is offered per
   cycle, the threads in turn while both are full. The turn does not wait
   for the quota, which is late, so a thread at its quota delays the other
-  by at most a cycle. The S way is pinned from the lookup on. While
-  the allocation register is full, or while a stage 3 load misses on the
-  same line, the lookup is repeated four cycles later.
+  by at most a cycle. The S way is pinned from the lookup's stage 2 on.
+  While the allocation register is full, or while a stage 3 load misses on
+  the same line in the lookup's stage 1 or stage 2, the lookup is repeated
+  four cycles later.
 
 A second request for a line must not allocate, because the L1 keeps at
 most one open request per line (interface specification, section *L2
-channels*). From the lookup that decided on a new request, its line is
-held by the thread's allocation register, and the MSHR takes it over at
-the clock edge at which the register empties. Every later lookup of either
-thread therefore finds the line in one of the two and joins. A load miss
-allocates at the edge after its stage 3, and a lookup that decides in that
-stage 3 cycle is repeated. Loads in turn replay with ``LK_RPL_BANK`` while
-an allocation register holds their line.
+channels*). From the end of the stage 2 of the lookup that decided on a
+new request, its line is held by the thread's allocation register, and the
+MSHR takes it over at the clock edge at which the register empties. A
+later lookup of the line cannot be in stage 1 before then, because it has
+the same row, so every later lookup of either thread finds the line in one
+of the two and joins. A load miss allocates at the edge after its stage 3,
+and a lookup whose stage 1 or stage 2 falls in that stage 3 cycle is
+repeated. Loads in turn replay with ``LK_RPL_BANK`` while an allocation
+register holds their line.
 
 A request that joins is ended by the ``dc_sb_own_done`` of the MSHR it
 joined. That names only the line, so it ends the waiting entries of both
@@ -397,7 +400,7 @@ S, I or absent                              NOTOWN
 
 A GRANT reads the doublewords of ``sb_dc_lock_rd_banks`` as background bank
 reads and answers with them. The slot is held until the answer, which comes
-three or more cycles after the lock is taken. Answers can come in another order than the requests. The
+four or more cycles after the lock is taken. Answers can come in another order than the requests. The
 other words of ``dc_sb_lock_rsp_data`` are undefined.
 
 Writes enter a two-entry queue (``dc_sb_wr_ready`` while it will have
@@ -430,8 +433,10 @@ the next one. ``snp_ready`` is high while a slot is free. Each slot looks
 its snoop up on the service port, ahead of every other request and the
 older snoop first, and changes the line and gives its line event on its
 own. The answers leave in the order the snoops were taken, so a younger
-snoop that is done waits for the older answer. A younger snoop of the same
-line as the older one is not looked up until the older one is answered.
+snoop that is done waits for the older answer. The two slots always hold
+different lines, because the L2 sends no snoop of a line while an earlier
+snoop of that line is unanswered (interface specification, section *L2
+channels*). The engine has no rule of its own for a second snoop of a line.
 
 The answer is the table of the interface specification. The snoop waits and
 looks up again four cycles later while its line:
@@ -447,7 +452,7 @@ A dirty line (M) is marked leaving, copied into the slot's buffer with eight
 background reads, then set to S (SNPSHARED) or I (SNPINV), and ACKDATA is
 sent from the buffer. The slots share the copy reads, so a dirty snoop that
 finds the other slot copying waits and looks up again four cycles later.
-Other states change in the lookup cycle, and ACK is sent. A line that is absent but in a writeback buffer after its copy gets
+Other states change at the end of the lookup's stage 2, and ACK is sent. A line that is absent but in a writeback buffer after its copy gets
 ACKDATA from that buffer, for every snoop until the PUTACK, also after an
 earlier snoop took the data. The L2 then drops the data of an L1 that is no
 longer owner, as it does for a PUTM. A snoop that finds an S line with a pending
@@ -465,7 +470,8 @@ change, with ``inv`` high for SNPINV. A snoop never waits for the request
 channel or for an L2 response.
 
 Line events keep the order of the state changes behind them. The event of
-a snoop comes in the cycle after its lookup (or after its copy), and so can
+a snoop comes in the cycle after its state change, two cycles after its
+lookup decision (or after its copy), and so can
 come before its response. When a dirty eviction and a snoop of one line
 overlap, the eviction event comes at the end of the copy and the snoop,
 which waited for the copy, gives its event after it.
@@ -478,24 +484,56 @@ for the first time, and the probe queue must keep room for it.
 Service port
 ------------
 
-The service port reads the service tag copy in one cycle and decides in the
-next, one request per cycle, in this order: the snoop engine (a snoop, or
-the finish of its copy, the older slot first), the installer (a victim
-choice, or the finish of an eviction copy, slot 0 first), a lock, an
-ownership request of either thread. Each source
-keeps its request until the decision is taken. Every change of MESI state, pins
-and tags made by the port happens at the end of its decision cycle, so the
-next decision sees it. A tag row written in one cycle and read for the next
-request at the same edge is taken from a bypass register.
+The service port is a three-stage pipeline. Stage 0 picks a request and
+reads the service tag copy, stage 1 decides, and stage 2 carries the
+decision out. Requests are picked one per cycle, in this order: the snoop
+engine (a snoop, or the finish of its copy, the older slot first), the
+installer (a victim choice, or the finish of an eviction copy, slot 0
+first), a lock, an ownership request of either thread. Each source keeps
+its request until it is taken.
 
-The MESI states and PLRU tree of the set are read in the tag read cycle and
-registered, so the decision starts from flops. The read includes every
-change made at the end of that cycle (the decision before, an install, an
-UPGRADEACK and the PLRU touches of the loads), with the priority of the
-state writes, so the decision sees the same state as a read in its own
-cycle would. The tag read cycle also registers the set as a one-hot row and
-colour select, and the state write of the decision needs only that select
-and a per-way enable at each line.
+The decision is registered at the end of stage 1. Every answer to a
+source, every request to another part of the unit and every change of
+MESI state, pins and tags comes from these stage 2 registers, and the
+changes take effect at the end of stage 2. So no path runs from the tag
+read through the decision to another part in one cycle.
+
+A request whose tag row (PA[11:6]) is the row of the request in stage 1 is
+not taken in that cycle, and neither is any request behind it. The next
+cycle it goes ahead. This way a decision never reads a set, a pin or a tag
+row before the stage 2 write of the request ahead. A row holds all four
+colours of a set, and a tag write rewrites the whole row, so the check is
+on the row, not the set. A request for another row follows back to back,
+and its decision also sees the two changes of the request ahead that are
+not tied to a set: a writeback allocation, after which a dirty victim
+waits, and a snoop copy, after which a dirty snoop waits.
+
+A tag row written in stage 2 and read for a new request at the same edge
+is taken from a bypass register.
+
+The MESI states and PLRU tree of the set are read in stage 0 from the next
+state of the flops, which includes every change made at that edge (the
+stage 2 write of the request ahead, an install, an UPGRADEACK and the PLRU
+touches of the loads), and registered. The decision therefore starts from
+flops and sees the same state as a read in its own cycle would. Stage 0
+also registers the set as a one-hot row and colour select, which is kept
+until the stage 2 write, so the write needs only that select and a per-way
+enable at each line.
+
+A decision that needs a line event with ``inv`` high (a snoop
+invalidation, the eviction of a valid line, the finish of a dirty
+eviction) is taken as if the probe queue had room. If ``dis_lev_ready`` is
+low in stage 2, the snoop waits or the install retries, with no state or
+tag change and no event. An event with ``inv`` high is therefore still
+decided only in a cycle in which ``dis_lev_ready`` is high, and appears in
+the next cycle.
+
+An ownership lookup is checked again in stage 2, and is repeated four
+cycles later if:
+
+- it set the flag of an MSHR that ended at the edge before,
+- it allocates while a stage 3 load misses on the same line, or
+- it is done while an MSHR gives ``dc_sb_own_done`` in the same cycle.
 
 Registered outputs
 ------------------
@@ -672,12 +710,18 @@ copy of its line is under way, stable requests and snoop responses until
 taken, PUTM and ACKDATA beats in pairs, one lock answer per lock and one
 write done per write, one snoop response per snoop and at most two snoops
 open, the two fill slots on different sets, the two snoop slots on different
-lines once both are looked up, quiet outputs in reset and readies high
+lines, no snoop taken for a line that has an open snoop (the L2's rule
+of the snoop port, ``a_snoop_line_once``), quiet outputs in reset and readies high
 after it. At the end of a run it prints two ``DC_OCC`` lines with the
 snoops taken, the cycles in which a snoop waited for ``snp_ready``, the
 cycles with one and with two snoops open, the fills, the cycles that filled
 MSHRs spent waiting for the installer (summed over MSHRs) and in it, and
 the service port retries of snoops and fills.
+
+``a_snoop_line_once`` was seen to fail in a manual run, not in the test
+list, of the smoke test as it was before its reset phase dropped its snoop
+once taken. That phase held ``snp_valid`` for two cycles, so the same
+snoop was taken twice, and the assertion failed at the second take.
 
 The unit is clean under Verilator ``-Wall`` and slang, and under the
 elaboration check, when the macro models of ``dv/macros`` are given with
@@ -713,3 +757,30 @@ the set at every line into the MESI flops (-196.6 ps, 41 levels). With the
 state read and the set decode moved into the tag read cycle (section
 *Service port*), the worst L1 endpoint of the block had 152 ps to spare,
 again a MESI flop fed from the line register.
+
+The layout times each part of the unit with the block's port budget, so a
+path from a part's input to its output gets a fifth of the period less the
+clock uncertainty (575 ps). The service part's decision was such a path,
+from ``tag_rd_data`` to ``fil_res_retry`` (277.6 ps short before the clock
+uncertainty). The MSHR part had 10.8 ps to spare before the uncertainty,
+and its latest paths in synthesis ran from ``s3_line`` to the miss outcome
+and from ``wb_busy_line`` to ``req_line``. With the third service stage,
+the early writeback compare of the MSHRs and a flatter stage 3 match,
+``make pnr-unit`` gave these figures
+(slacks in ps, slow corner WC and fast corner BC). Both routed with no
+unrouted net and no DRC violation, and each routed netlist was proved equal
+to its RTL.
+
+=============== ============ ============= ======== ======= ======== =======
+Part            Cells synth. Cells routed  WC setup WC hold BC setup BC hold
+=============== ============ ============= ======== ======= ======== =======
+``lk_dc_svc``   7,068        9,949         203.1    49.3    401.2    17.6
+``lk_dc_mshr``  29,808       33,936        46.7     51.9    312.8    27.9
+=============== ============ ============= ======== ======= ======== =======
+
+In ``make synth`` of the whole block on the same RTL, with the clock
+uncertainty of the SDC, no endpoint of the L1 was among the 500 latest (the
+500th had 133.5 ps to spare), and the block met the clock with 33.3 ps to
+spare on the synthesis paths and 4 ps by the estimate of the layout. An
+earlier run, whose early writeback compare came after the MSHR picks of the
+loads, missed by 89.9 ps at that compare.

@@ -82,10 +82,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        they share. Every store of thread 1 is therefore taken from thread 0.
        Meeting the figure would need more store bandwidth or a priority between
        the threads, which the specification does not give.
-   * - Two snoops of one line in the snoop engine
-     - The L2 serializes the snoops of each line, so two snoops of one line
-       never reach the engine together and the rule that the younger one waits
-       is exercised by no test or model.
    * - ``f_lq_conserved`` is bounded
      - The LQ conservation proof runs as a bounded proof of depth 3, which
        covers only the first two cycles after reset. Its harness carries the
@@ -128,17 +124,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        for the L1 write monitor. The other units are flattened, so their bound
        checkers are left out of the gate-level runs, and the checkers of
        ``lk_sb`` and ``lk_dc`` are not bound there either.
-   * - Layout of ``lk_dc_svc``
-     - ``make pnr-unit PNR_UNIT=lk_dc_svc`` routes the L1 service part with no
-       DRC violation and proves it equal to its RTL, but misses setup at the
-       slow corner by 277.6 ps on the current RTL (271.3 ps before the last
-       timing round), from the input ``tag_rd_data`` to the output
-       ``fil_res_retry``. That path is about 25 cells of logic from the tag
-       compare to the fill retry, and the port budget leaves it 625 ps,
-       although in the block the tag data comes from the RAM macros and the
-       retry goes to a register of the fill part. Synthesis of the part misses
-       it as well, and ``make synth`` of the whole block meets it. The other
-       corners and hold meet.
    * - Layout of ``lk_lq_retire``
      - ``make pnr-unit PNR_UNIT=lk_lq_retire.lq32`` routes with no DRC
        violation and proves it equal to its RTL, but misses setup at the slow
