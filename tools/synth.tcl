@@ -13,6 +13,7 @@ set params {}
 set dont_use {}
 set threads 1
 set path_count 10
+set failing_limit 100000
 set stages ""
 
 if {[llength $argv] % 2 != 0} {
@@ -148,6 +149,7 @@ report_check_types > $out/design_rules.txt
 report_checks -path_count $path_count > $out/paths.txt
 report_checks -path_count 500 -format end > $out/endpoints.txt
 report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count $path_count > $out/through_paths.txt
+report_checks -path_count $failing_limit -slack_max 0 -format end > $out/failing.txt
 
 # SUMMARY
 # Read back the reports and fail where a figure or a path cannot be found.
@@ -228,6 +230,65 @@ if {[file size $out/through_paths.txt] == 0} {
   fail "$out/through_paths.txt is empty"
 }
 set through [read_paths $out/through_paths.txt]
+
+# FAILING GROUPS
+# The failing end points are grouped by the units of their start and end points, up to two levels
+# deep with generate indices dropped, and the worst path of each group is reported in full. This
+# shows the groups that lie behind the one worst start point.
+proc unit_of {pin} {
+  set parts [split [lindex [split $pin /] 0] .]
+  set depth [expr {min(2, [llength $parts] - 1)}]
+  if {$depth < 1} {
+    return "(top)"
+  }
+  regsub -all {\[[0-9]+\]} [join [lrange $parts 0 [expr {$depth - 1}]] .] {[]} unit
+  return $unit
+}
+
+set groups [dict create]
+set channel [open $out/failing.txt r]
+foreach line [split [read $channel] "\n"] {
+  if {[string trim $line] eq ""} {
+    continue
+  }
+  if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> endpoint slack startpoint]} {
+    close $channel
+    fail "$out/failing.txt has a line that cannot be read: $line"
+  }
+  set key "[unit_of $startpoint] [unit_of $endpoint]"
+  if {[dict exists $groups $key]} {
+    dict set groups $key count [expr {[dict get $groups $key count] + 1}]
+  } else {
+    dict set groups $key [dict create count 1 start $startpoint end $endpoint]
+  }
+}
+close $channel
+
+set channel [open $out/group_paths.txt w]
+close $channel
+set group_lines {}
+dict for {key group} $groups {
+  report_checks -from [list [dict get $group start]] -to [list [dict get $group end]] \
+      >> $out/group_paths.txt
+}
+set group_paths [read_paths $out/group_paths.txt]
+if {[llength $group_paths] != [dict size $groups]} {
+  fail "$out/group_paths.txt holds [llength $group_paths] paths for [dict size $groups] groups"
+}
+set failing 0
+dict for {key group} $groups {
+  incr failing [dict get $group count]
+}
+set rank 0
+set channel [open $out/groups.txt w]
+puts $channel [format "%-22s %d" failing_endpoints $failing]
+foreach key [dict keys $groups] path $group_paths {
+  incr rank
+  puts $channel [format "group %3d count %5d slack %9.1f levels %3d from %s to %s" $rank \
+      [dict get $groups $key count] [dict get $path slack] [dict get $path levels] \
+      [dict get $path start] [dict get $path end]]
+}
+close $channel
 
 set channel [open $out/summary.txt w]
 puts $channel [format "%-22s %s" top $top]
