@@ -1,7 +1,7 @@
 # ARGUMENTS
 set usage "gatesyn tools/synth.tcl -top T -files LIST -sdc FILE -out DIR\
  \[-lib FILE ..\] \[-lef FILE ..\] \[-include DIR ..\] \[-param NAME=VALUE ..\]\
- \[-dont_use PATTERN ..\] \[-threads N\] \[-paths N\] \[-stages DIR\]"
+ \[-dont_use PATTERN ..\] \[-threads N\] \[-paths N\] \[-group_margin PS\] \[-stages DIR\]"
 set top ""
 set file_list ""
 set sdc ""
@@ -13,7 +13,8 @@ set params {}
 set dont_use {}
 set threads 1
 set path_count 10
-set failing_limit 100000
+set group_limit 100000
+set group_margin 150
 set stages ""
 
 if {[llength $argv] % 2 != 0} {
@@ -33,6 +34,7 @@ foreach {key value} $argv {
     -dont_use { lappend dont_use $value }
     -threads { set threads $value }
     -paths { set path_count $value }
+    -group_margin { set group_margin $value }
     -stages { set stages $value }
     default {
       puts stderr "synth: unknown word $key\n$usage"
@@ -149,7 +151,7 @@ report_check_types > $out/design_rules.txt
 report_checks -path_count $path_count > $out/paths.txt
 report_checks -path_count 500 -format end > $out/endpoints.txt
 report_checks -from [all_inputs -no_clocks] -to [all_outputs] -path_count $path_count > $out/through_paths.txt
-report_checks -path_count $failing_limit -slack_max 0 -format end > $out/failing.txt
+report_checks -path_count $group_limit -slack_max $group_margin -format end > $out/near.txt
 
 # SUMMARY
 # Read back the reports and fail where a figure or a path cannot be found.
@@ -231,10 +233,10 @@ if {[file size $out/through_paths.txt] == 0} {
 }
 set through [read_paths $out/through_paths.txt]
 
-# FAILING GROUPS
-# The failing end points are grouped by the units of their start and end points, up to two levels
-# deep with generate indices dropped, and the worst path of each group is reported in full. This
-# shows the groups that lie behind the one worst start point.
+# GROUPS
+# The end points that fail or meet by less than the margin are grouped by the units of their
+# start and end points, up to two levels deep with generate indices dropped, and the worst path of
+# each group is reported in full. This shows the groups that lie behind the one worst start point.
 proc unit_of {pin} {
   set parts [split [lindex [split $pin /] 0] .]
   set depth [expr {min(2, [llength $parts] - 1)}]
@@ -246,27 +248,28 @@ proc unit_of {pin} {
 }
 
 set groups [dict create]
-set channel [open $out/failing.txt r]
+set channel [open $out/near.txt r]
 foreach line [split [read $channel] "\n"] {
   if {[string trim $line] eq ""} {
     continue
   }
   if {![regexp {^Endpoint (\S+), slack (\S+), from (\S+)$} $line -> endpoint slack startpoint]} {
     close $channel
-    fail "$out/failing.txt has a line that cannot be read: $line"
+    fail "$out/near.txt has a line that cannot be read: $line"
   }
   set key "[unit_of $startpoint] [unit_of $endpoint]"
-  if {[dict exists $groups $key]} {
-    dict set groups $key count [expr {[dict get $groups $key count] + 1}]
-  } else {
-    dict set groups $key [dict create count 1 start $startpoint end $endpoint]
+  if {![dict exists $groups $key]} {
+    dict set groups $key [dict create near 0 failing 0 start $startpoint end $endpoint]
+  }
+  dict set groups $key near [expr {[dict get $groups $key near] + 1}]
+  if {$slack < 0} {
+    dict set groups $key failing [expr {[dict get $groups $key failing] + 1}]
   }
 }
 close $channel
 
 set channel [open $out/group_paths.txt w]
 close $channel
-set group_lines {}
 dict for {key group} $groups {
   report_checks -from [list [dict get $group start]] -to [list [dict get $group end]] \
       >> $out/group_paths.txt
@@ -276,17 +279,21 @@ if {[llength $group_paths] != [dict size $groups]} {
   fail "$out/group_paths.txt holds [llength $group_paths] paths for [dict size $groups] groups"
 }
 set failing 0
+set near 0
 dict for {key group} $groups {
-  incr failing [dict get $group count]
+  incr failing [dict get $group failing]
+  incr near [dict get $group near]
 }
 set rank 0
 set channel [open $out/groups.txt w]
 puts $channel [format "%-22s %d" failing_endpoints $failing]
+puts $channel [format "%-22s %d" margin_ps $group_margin]
+puts $channel [format "%-22s %d" near_endpoints $near]
 foreach key [dict keys $groups] path $group_paths {
   incr rank
-  puts $channel [format "group %3d count %5d slack %9.1f levels %3d from %s to %s" $rank \
-      [dict get $groups $key count] [dict get $path slack] [dict get $path levels] \
-      [dict get $path start] [dict get $path end]]
+  puts $channel [format "group %3d failing %5d near %5d slack %9.1f levels %3d from %s to %s" \
+      $rank [dict get $groups $key failing] [dict get $groups $key near] [dict get $path slack] \
+      [dict get $path levels] [dict get $path start] [dict get $path end]]
 }
 close $channel
 
