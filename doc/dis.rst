@@ -307,10 +307,10 @@ the low bits.
      - 8, 8
      - out
      - capture the thread's snapshot into each marked slot
-   * - ``lcam_valid``, ``lcam_slot``, ``lcam_hot``, ``lcam_line``
-     - 1, 3, 8, 34
+   * - ``lcam_valid``, ``lcam_hot``, ``lcam_line``
+     - 1, 8, 34
      - out
-     - line search, from registers (slot as a number and one-hot)
+     - line search, from registers (slot one-hot)
    * - ``lcam_hit``, ``lcam_ld_rob``, ``lcam_ld_pc``
      - 1, 8, 48
      - in
@@ -332,6 +332,10 @@ the low bits.
      - 1, 1, 8, 48
      - out
      - violation: the load to flush from
+   * - ``dis_viol_kill``
+     - 2
+     - out
+     - the violation's thread, one-hot, zero without a violation
    * - ``dis_viol_store``, ``dis_viol_sq``, ``dis_viol_store_rob``
      - 1, J, 8
      - out
@@ -376,10 +380,12 @@ Timing
 registers, and so are ``lcam_*``.
 ``dis_viol_*`` are combinational from the LQ's result registers, because the
 flush controller turns the violation into the kill of every queue in the
-same cycle. The kill checks against both threads run side by side. The
-result's thread then picks its kill check, and the reported load is taken
-from the four candidates (store result, line result, either held load) by
-one-hot selects, so the thread choice comes last. The three ROB compares
+same cycle. The S5 store result keeps its thread decoded in a register
+(``store_hot``), so each thread's store violation is an AND of that bit, the
+hit and its own kill check. The line violation to report (line result or
+held load, by thread and round robin) is chosen without the store, and the
+store's violation only steers the last select of ``dis_viol_rob``,
+``dis_viol_pc`` and ``dis_viol_kill``. The three ROB compares
 (line result against held load, store load against each) only decide what
 is held, so they stay off the violation outputs. The readies are
 combinational from the entries, the event registers of the L1 and the
@@ -391,8 +397,11 @@ insert vectors per plane, and adds and subtracts over all counters. The
 twenty removal slots are not added one by one. Each slot compares its index
 with the other slots and counts the valid slots that share it, and a counter
 takes the decrement count from any slot that names it, through an OR of
-twenty terms per plane. The compares and the counts run beside the index
-decode. The mode does not wait for the subtraction. A counter saturates when
+twenty terms per plane. The compares and the counts are made a cycle ahead,
+from the removal lanes as the LQ sends them, and registered beside the
+removal registers (``lk_dis_rm_count``, one per thread), so the counter
+update and the mode start from flops. The mode does not wait for the
+subtraction. A counter saturates when
 its count plus increments is 8 to 11 and the decrements are few enough,
 which is decided from the sum and the decrement count side by side, and an
 OR over all counters sets the mode.
@@ -421,10 +430,10 @@ In the block
 ``lk_lsu`` connects the unit by the names above. The kill is the flush
 controller's ``kill_valid`` and ``kill_rob``, which merges the core flush with
 ``dis_viol_*`` in the same cycle. ``dis_viol_store_rob`` is left unconnected,
-because the dependence predictor names the store by its SQ index, and so is
-``lcam_slot``, which the LQ takes one-hot as ``lcam_hot``. The LQ and the SQ
-take the violation as ``viol_kill`` of its thread with ``dis_viol_rob``, apart
-from the core flush, and so do not wait for the merge.
+because the dependence predictor names the store by its SQ index. The LQ, the
+SQ and the dependence predictor take the violation as ``dis_viol_kill`` with
+``dis_viol_rob``, apart from the core flush, and so do not wait for the
+merge.
 
 The two readies are combinational, and both partners take that. The L1 uses
 ``dis_lev_ready`` only to decide an invalidation or eviction in its service

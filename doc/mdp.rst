@@ -95,7 +95,10 @@ its entry. The updates of cycle c+1 take effect at its end:
   names the store. A store complete with an exception clears it too.
 - A kill of thread ``t`` clears every valid entry of ``t`` whose ROB id is
   at or after the kill id, ``(rob - kill_rob[t]) mod 256 < 128``. Entries
-  of the other thread are never touched.
+  of the other thread are never touched. The core flush (``kill_*``) and the
+  violation (``viol_*``) are taken apart, each with its own id, and an entry
+  that either covers is cleared. The same rule drops a lane at alloc and a
+  store before its LFST write.
 - A write wins over a clear of the same entry in the same cycle. The
   cleared store is then an older one that the new store replaces anyway.
 
@@ -237,8 +240,13 @@ with thread 0 in the low bits. ``J`` is the SQ index width.
    * - ``kill_valid``, ``kill_rob``
      - 2, 2 x 8
      - in
-     - kill of each thread from this ROB id on
-     - ``kill_*`` of ``lk_rpl``
+     - core flush of each thread from this ROB id on
+     - the core's ``flush_*``
+   * - ``viol_kill``, ``viol_rob``
+     - 2, 8
+     - in
+     - violation of each thread from this ROB id on
+     - ``dis_viol_kill`` and ``dis_viol_rob`` of ``lk_dis``
    * - ``dis_viol_valid``, ``dis_viol_thread``, ``dis_viol_pc``
      - 1, 1, 48
      - in

@@ -261,10 +261,10 @@ thread, the kill takes the older of the two ROB ids. A core flush of one
 thread and a violation of the other kill both threads in that cycle, each
 with its own ROB id.
 
-``kill_valid[t]`` and ``kill_rob[t]`` go to the pipes, the disambiguation
-unit and the dependence predictor. An op of thread ``t`` with ROB id ``r`` is
-killed when ``(r - kill_rob[t]) mod 256 < 128``. The LQ and the SQ take the
-core flush and the violation apart and compare each op with both, which
+``kill_valid[t]`` and ``kill_rob[t]`` go to the pipes and the
+disambiguation unit. An op of thread ``t`` with ROB id ``r`` is
+killed when ``(r - kill_rob[t]) mod 256 < 128``. The LQ, the SQ and the
+dependence predictor take the core flush and the violation apart and compare each op with both, which
 kills the same ops without waiting for the compare of the two ids. In the same cycle the unit clears every
 matching replay entry and re-issue register, and drops a matching insert.
 Nothing of the other thread changes.

@@ -61,6 +61,7 @@ rtl/mdp/lk_mdp_lfst.v
 rtl/mdp/lk_mdp_train.v
 rtl/mdp/lk_mdp.v
 rtl/common/lk_h3_hash.v
+rtl/dis/lk_dis_rm_count.v
 rtl/dis/lk_dis_filter.v
 rtl/dis/lk_dis_store.v
 rtl/dis/lk_dis_queue.v

@@ -614,13 +614,13 @@ module lk_lsu #(
   wire [LK_PROBE_QUEUE-1:0] lsnap_valid;
   wire [LK_PROBE_QUEUE*LK_TID_W-1:0] lsnap_thread;
   wire lcam_valid;
-  wire [SLOT_W-1:0] lcam_slot;
   wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   wire [LK_LINE_W-1:0] lcam_line;
   wire [LK_PROBE_QUEUE-1:0] dis_probe_done;
   wire [T*LK_PROBE_QUEUE-1:0] dis_probe_busy;
   wire dis_viol_valid;
   wire [LK_TID_W-1:0] dis_viol_thread;
+  wire [T-1:0] dis_viol_kill;
   wire [LK_ROB_W-1:0] dis_viol_rob;
   wire [LK_PC_W-1:0] dis_viol_pc;
   wire dis_viol_store;
@@ -635,8 +635,7 @@ module lk_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_outputs = ^{
     tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
-    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob,
-    lcam_slot
+    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -652,13 +651,13 @@ module lk_lsu #(
   endgenerate
 
   // KILL SOURCES OF THE QUEUES
-  // The LQ and the SQ take the core flush and the violation apart and compare each op with
-  // both, because the merged kill of the flush controller waits on a compare of the two ids and
-  // leaves too little of the cycle for the fan-out into both queues.
+  // The LQ, the SQ and the predictor take the core flush and the violation apart and compare
+  // each op with both, because the merged kill of the flush controller waits on a compare of the
+  // two ids and leaves too little of the cycle for the fan-out into the queues.
   generate
     for (thread = 0; thread < T; thread = thread + 1) begin : g_kill
       assign core_kill[thread] = flush_valid && flush_thread == thread;
-      assign viol_kill[thread] = dis_viol_valid && dis_viol_thread == thread;
+      assign viol_kill[thread] = dis_viol_kill[thread];
     end
   endgenerate
 
@@ -709,8 +708,10 @@ module lk_lsu #(
       .pred_sq            (pred_sq),
       .stc_valid          (stc_valid),
       .stc_sq             (stc_sq),
-      .kill_valid         (rpl_kill_valid),
-      .kill_rob           (rpl_kill_rob),
+      .kill_valid         (core_kill),
+      .kill_rob           ({T{flush_rob}}),
+      .viol_kill          (viol_kill),
+      .viol_rob           (dis_viol_rob),
       .dis_viol_valid     (dis_viol_valid),
       .dis_viol_thread    (dis_viol_thread),
       .dis_viol_pc        (dis_viol_pc),
@@ -1209,7 +1210,6 @@ module lk_lsu #(
       .lsnap_valid        (lsnap_valid),
       .lsnap_thread       (lsnap_thread),
       .lcam_valid         (lcam_valid),
-      .lcam_slot          (lcam_slot),
       .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .lcam_hit           (lq_lcam_hit),
@@ -1221,6 +1221,7 @@ module lk_lsu #(
       .kill_rob           (rpl_kill_rob),
       .dis_viol_valid     (dis_viol_valid),
       .dis_viol_thread    (dis_viol_thread),
+      .dis_viol_kill      (dis_viol_kill),
       .dis_viol_rob       (dis_viol_rob),
       .dis_viol_pc        (dis_viol_pc),
       .dis_viol_store     (dis_viol_store),

@@ -129,7 +129,7 @@ module lk_dis_queue_chk #(
     waiting_q,
     probe_hot,
     lcam_valid,
-    lcam_slot,
+    lcam_hot,
     result_valid,
     result_slot,
     line_done,
@@ -155,7 +155,7 @@ module lk_dis_queue_chk #(
   input logic [Q-1:0] waiting_q;
   input logic [Q-1:0] probe_hot;
   input logic lcam_valid;
-  input logic [2:0] lcam_slot;
+  input logic [Q-1:0] lcam_hot;
   input logic result_valid;
   input logic [2:0] result_slot;
   input logic [Q-1:0] line_done;
@@ -189,7 +189,8 @@ module lk_dis_queue_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) $onehot0(probe_hot) && (probe_hot & ~(valid_q & waiting_q)) == '0);
 
   a_search_entry :
-  assert property (@(posedge clk) disable iff (!rst_n) lcam_valid |-> valid_q[lcam_slot] && !waiting_q[lcam_slot]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lcam_valid |-> $onehot(lcam_hot) && (lcam_hot & ~(valid_q & ~waiting_q)) == '0);
 
   a_result_entry :
   assert property (@(posedge clk) disable iff (!rst_n) result_valid |-> valid_q[result_slot]);
@@ -242,9 +243,10 @@ module lk_dis_viol_chk #(
     kill_valid,
     kill_rob,
     store_ok,
-    store_thread,
+    store_hot,
     dis_viol_valid,
     dis_viol_thread,
+    dis_viol_kill,
     dis_viol_rob,
     dis_viol_store
 );
@@ -254,9 +256,10 @@ module lk_dis_viol_chk #(
   input logic [1:0] kill_valid;
   input logic [15:0] kill_rob;
   input logic store_ok;
-  input logic store_thread;
+  input logic [1:0] store_hot;
   input logic dis_viol_valid;
   input logic dis_viol_thread;
+  input logic [1:0] dis_viol_kill;
   input logic [7:0] dis_viol_rob;
   input logic dis_viol_store;
 
@@ -282,7 +285,12 @@ module lk_dis_viol_chk #(
   // A STORE VIOLATION GOES OUT IN S5
   a_store_first :
   assert property (@(posedge clk) disable iff (!rst_n)
-    store_ok |-> dis_viol_valid && dis_viol_thread == store_thread);
+    store_ok |-> dis_viol_valid && store_hot[dis_viol_thread]);
+
+  // THE KILL VECTOR NAMES THE REPORTED THREAD
+  a_kill_hot :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dis_viol_kill == (dis_viol_valid ? 2'b01 << dis_viol_thread : 2'b00));
 
   // NO VIOLATION NAMES A LOAD THE LAST CYCLE'S KILL REMOVED
   a_not_killed :

@@ -61,7 +61,6 @@ module lk_dis #(
     lsnap_valid,
     lsnap_thread,
     lcam_valid,
-    lcam_slot,
     lcam_hot,
     lcam_line,
     lcam_hit,
@@ -75,6 +74,7 @@ module lk_dis #(
 
     dis_viol_valid,
     dis_viol_thread,
+    dis_viol_kill,
     dis_viol_rob,
     dis_viol_pc,
     dis_viol_store,
@@ -108,6 +108,8 @@ module lk_dis #(
   localparam RM_LANES = LK_CMT_LOADS_MAX + 2;
   localparam RM_HALVES = 2 * RM_LANES;
   localparam EVENT_W = T * LK_CNT_COUNT * LK_CNT_INC_W;
+  localparam FLT_DEC_W = 5;  // up to 20 decrements, as the filter counts them
+  localparam SLOT_COUNT_W = RM_HALVES * LK_FLT_HASHES * FLT_DEC_W;
 
   input wire clk;
   input wire rst_n;
@@ -166,7 +168,6 @@ module lk_dis #(
   output wire [Q-1:0] lsnap_valid;
   output wire [Q*LK_TID_W-1:0] lsnap_thread;
   output wire lcam_valid;
-  output wire [SLOT_W-1:0] lcam_slot;
   output wire [Q-1:0] lcam_hot;
   output wire [LW-1:0] lcam_line;
   input wire lcam_hit;
@@ -180,6 +181,7 @@ module lk_dis #(
 
   output wire dis_viol_valid;
   output wire [LK_TID_W-1:0] dis_viol_thread;
+  output wire [T-1:0] dis_viol_kill;  // violation per thread
   output wire [RW-1:0] dis_viol_rob;
   output wire [LK_PC_W-1:0] dis_viol_pc;
   output wire dis_viol_store;
@@ -269,36 +271,52 @@ module lk_dis #(
     for (gen = 0; gen < T; gen = gen + 1) begin : g_filter
       reg [P-1:0] ins_mine;
       reg [RM_HALVES-1:0] rm_mine;
+      reg [RM_HALVES-1:0] rm_mine_ahead;
+      wire [SLOT_COUNT_W-1:0] rm_slot_count;
 
       always @(*) begin
         for (pipe = 0; pipe < P; pipe = pipe + 1)
         ins_mine[pipe] = s3_flt_valid[pipe] && agu_flt_thread_s3[pipe*LK_TID_W+:LK_TID_W] == gen[LK_TID_W-1:0];
-        for (lane = 0; lane < RM_HALVES; lane = lane + 1)
-        rm_mine[lane] = rm_valid_q[lane] && rm_thread_q[lane/2] == gen[LK_TID_W-1:0];
+        for (lane = 0; lane < RM_HALVES; lane = lane + 1) begin
+          rm_mine[lane] = rm_valid_q[lane] && rm_thread_q[lane/2] == gen[LK_TID_W-1:0];
+          rm_mine_ahead[lane] = rm_flt_valid[lane] && rm_thread[lane/2] == gen[LK_TID_W-1:0];
+        end
       end
+
+      lk_dis_rm_count #(
+          .LQ_ENTRIES  (LQ_ENTRIES),
+          .SQ_ENTRIES  (SQ_ENTRIES),
+          .FLT_COUNTERS(FLT_COUNTERS)
+      ) u_rm_count (
+          .clk            (clk),
+          .rst_n          (rst_n),
+          .rm_valid       (rm_mine_ahead),
+          .rm_idx         (rm_flt_idx),
+          .rm_slot_count_q(rm_slot_count)
+      );
 
       lk_dis_filter #(
           .LQ_ENTRIES  (LQ_ENTRIES),
           .SQ_ENTRIES  (SQ_ENTRIES),
           .FLT_COUNTERS(FLT_COUNTERS)
       ) u_filter (
-          .clk      (clk),
-          .rst_n    (rst_n),
-          .ins_valid(ins_mine),
-          .ins_idx  (s3_flt_idx),
-          .rm_valid (rm_mine),
-          .rm_idx   (rm_idx_q),
-          .probe_idx({line_idx, store_idx}),
-          .probe_any(probe_any[gen*2+:2]),
-          .flt_mode (dis_flt_mode[gen])
+          .clk          (clk),
+          .rst_n        (rst_n),
+          .ins_valid    (ins_mine),
+          .ins_idx      (s3_flt_idx),
+          .rm_valid     (rm_mine),
+          .rm_idx       (rm_idx_q),
+          .rm_slot_count(rm_slot_count),
+          .probe_idx    ({line_idx, store_idx}),
+          .probe_any    (probe_any[gen*2+:2]),
+          .flt_mode     (dis_flt_mode[gen])
       );
     end
   endgenerate
 
   // STORE PROBES
   wire store_hit = search_all[agu_sta_thread_s3] || probe_any[agu_sta_thread_s3*2];
-  wire store_valid;
-  wire [LK_TID_W-1:0] store_thread;
+  wire [T-1:0] store_hot;
   wire [RW-1:0] store_rob;
   wire [JW-1:0] store_sq;
 
@@ -325,8 +343,7 @@ module lk_dis #(
       .scam_rob         (scam_rob),
       .scam_word        (scam_word),
       .scam_mask        (scam_mask),
-      .store_valid      (store_valid),
-      .store_thread     (store_thread),
+      .store_hot        (store_hot),
       .store_rob        (store_rob),
       .store_sq         (store_sq)
   );
@@ -369,7 +386,6 @@ module lk_dis #(
       .probe_idx          (line_idx),
       .probe_hit          (line_hit),
       .lcam_valid         (lcam_valid),
-      .lcam_slot          (lcam_slot),
       .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .search_thread      (search_thread),
@@ -396,8 +412,7 @@ module lk_dis #(
       .rst_n             (rst_n),
       .kill_valid        (kill_valid),
       .kill_rob          (kill_rob),
-      .store_valid       (store_valid),
-      .store_thread      (store_thread),
+      .store_hot         (store_hot),
       .store_rob         (store_rob),
       .store_sq          (store_sq),
       .scam_hit          (scam_hit),
@@ -412,6 +427,7 @@ module lk_dis #(
       .line_done         (line_done),
       .dis_viol_valid    (dis_viol_valid),
       .dis_viol_thread   (dis_viol_thread),
+      .dis_viol_kill     (dis_viol_kill),
       .dis_viol_rob      (dis_viol_rob),
       .dis_viol_pc       (dis_viol_pc),
       .dis_viol_store    (dis_viol_store),
@@ -442,15 +458,13 @@ module lk_dis #(
       if (line_probe_valid && line_probe_thread == thread[LK_TID_W-1:0]) probes = probes + 1'b1;
       if (scam_valid && scam_thread == thread[LK_TID_W-1:0]) searches = searches + 1'b1;
       if (lcam_valid && search_thread == thread[LK_TID_W-1:0]) searches = searches + 1'b1;
-      if (store_valid && !scam_hit && store_thread == thread[LK_TID_W-1:0])
-        needless = needless + 1'b1;
+      if (store_hot[thread] && !scam_hit) needless = needless + 1'b1;
       if (result_valid && !lcam_hit && result_thread == thread[LK_TID_W-1:0])
         needless = needless + 1'b1;
       dis_event_inc[(thread*LK_CNT_COUNT+LK_CNT_FLT_PROBES)*LK_CNT_INC_W+:LK_CNT_INC_W] = probes;
       dis_event_inc[(thread*LK_CNT_COUNT+LK_CNT_LQ_SEARCHES)*LK_CNT_INC_W+:LK_CNT_INC_W] = searches;
       dis_event_inc[(thread*LK_CNT_COUNT+LK_CNT_NEEDLESS)*LK_CNT_INC_W+:LK_CNT_INC_W] = needless;
-      dis_event_inc[(thread*LK_CNT_COUNT+LK_CNT_VIOLATIONS)*LK_CNT_INC_W] =
-          dis_viol_valid && dis_viol_thread == thread[LK_TID_W-1:0];
+      dis_event_inc[(thread*LK_CNT_COUNT+LK_CNT_VIOLATIONS)*LK_CNT_INC_W] = dis_viol_kill[thread];
     end
   end
 

@@ -11,6 +11,7 @@ module lk_dis_filter #(
     ins_idx,
     rm_valid,
     rm_idx,
+    rm_slot_count,
 
     probe_idx,
     probe_any,
@@ -34,7 +35,6 @@ module lk_dis_filter #(
   localparam INC_W = 3;  // up to 4 increments
   localparam DEC_W = 5;  // up to 20 decrements
   localparam SLOTS = RM_HALVES * LK_FLT_HASHES;
-  localparam TREE = 32;  // adder tree leaves, at least SLOTS
   localparam NET_W = 6;
   localparam RES_W = $clog2(2 * LQ_ENTRIES + 1);
 
@@ -45,6 +45,7 @@ module lk_dis_filter #(
   input wire [P*HALF_IDX_W-1:0] ins_idx;
   input wire [RM_HALVES-1:0] rm_valid;
   input wire [RM_HALVES*HALF_IDX_W-1:0] rm_idx;
+  input wire [SLOTS*DEC_W-1:0] rm_slot_count;  // per slot, the valid slots naming its counter
 
   input wire [PROBES*HALF_IDX_W-1:0] probe_idx;
   output reg [PROBES-1:0] probe_any;
@@ -103,44 +104,20 @@ module lk_dis_filter #(
 
   // PER-COUNTER DECREMENTS
   // Every removal slot that names a counter carries the same count, that of the valid slots
-  // with its index, so the counter takes the count from any of them. The slot compares and
-  // counts start from flops beside the index decode, which keeps the counter planes off a
-  // chain through all twenty slots.
+  // with its index, so the counter takes the count from any of them. The slot counts come from
+  // flops that were loaded a cycle ahead from the same lanes, which keeps the compares and adder
+  // trees off the path into the counters and the mode.
   reg [C-1:0] dec_sum[0:DEC_W-1];
   reg [C-1:0] slot_hot;
-  reg [FIW-1:0] slot_idx[0:SLOTS-1];
-  reg [SLOTS-1:0] slot_valid;
-  reg [SLOTS-1:0] slot_same;
-  reg [DEC_W-1:0] slot_count[0:SLOTS-1];
-  reg [DEC_W-1:0] tree[0:2*TREE-2];
   integer slot;
-  integer other;
-  integer node;
 
   always @(*) begin
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      slot_idx[slot]   = rm_idx[slot*FIW+:FIW];
-      slot_valid[slot] = rm_valid[slot/LK_FLT_HASHES];
-    end
-
-    for (slot = 0; slot < SLOTS; slot = slot + 1) begin
-      for (other = 0; other < SLOTS; other = other + 1)
-      slot_same[other] = slot_valid[slot] && slot_valid[other] && slot_idx[other] == slot_idx[slot];
-
-      // Balanced adder tree, leaves first and the root last
-      for (node = 0; node < TREE; node = node + 1)
-      tree[TREE-1+node] = (node < SLOTS) ? {{(DEC_W - 1) {1'b0}}, slot_same[node]} : {DEC_W{1'b0}};
-      for (node = TREE - 2; node >= 0; node = node - 1)
-      tree[node] = tree[2*node+1] + tree[2*node+2];
-      slot_count[slot] = tree[0];
-    end
-
     for (plane = 0; plane < DEC_W; plane = plane + 1) dec_sum[plane] = {C{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       slot_hot = {C{1'b0}};
-      slot_hot[slot_idx[slot]] = 1'b1;
+      slot_hot[rm_idx[slot*FIW+:FIW]] = 1'b1;
       for (plane = 0; plane < DEC_W; plane = plane + 1)
-      dec_sum[plane] = dec_sum[plane] | (slot_hot & {C{slot_count[slot][plane]}});
+      dec_sum[plane] = dec_sum[plane] | (slot_hot & {C{rm_slot_count[slot*DEC_W+plane]}});
     end
   end
 

@@ -31,7 +31,6 @@ module lk_dis_queue #(
     probe_hit,
 
     lcam_valid,
-    lcam_slot,
     lcam_hot,
     lcam_line,
     search_thread,
@@ -96,7 +95,6 @@ module lk_dis_queue #(
   input wire probe_hit;
 
   output wire lcam_valid;
-  output wire [SLOT_W-1:0] lcam_slot;
   output wire [Q-1:0] lcam_hot;
   output wire [LW-1:0] lcam_line;
   output wire [LK_TID_W-1:0] search_thread;
@@ -263,7 +261,6 @@ module lk_dis_queue #(
   always @(posedge clk) search_line_q <= probe_line;
 
   assign lcam_valid = search_valid_q && search_hit_q;
-  assign lcam_slot = search_slot_q;
   assign lcam_hot = search_hot_q;
   assign lcam_line = search_line_q;
   assign search_thread = search_thread_q;

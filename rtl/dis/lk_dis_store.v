@@ -26,8 +26,7 @@ module lk_dis_store #(
     scam_word,
     scam_mask,
 
-    store_valid,
-    store_thread,
+    store_hot,
     store_rob,
     store_sq
 );
@@ -69,8 +68,7 @@ module lk_dis_store #(
   output reg [2*WORD_W-1:0] scam_word;
   output reg [2*LK_WORD_BYTES-1:0] scam_mask;
 
-  output reg store_valid;
-  output reg [LK_TID_W-1:0] store_thread;
+  output reg [T-1:0] store_hot;  // store result per thread
   output reg [RW-1:0] store_rob;
   output reg [JW-1:0] store_sq;
 
@@ -114,15 +112,19 @@ module lk_dis_store #(
   end
 
   // S5 RESULT
+  // The thread is kept decoded, which takes its select off the violation choice.
+  integer thread;
+
   always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) store_valid <= 1'b0;
-    else store_valid <= scam_valid;
+    if (!rst_n) store_hot <= {T{1'b0}};
+    else
+      for (thread = 0; thread < T; thread = thread + 1)
+      store_hot[thread] <= scam_valid && scam_thread == thread[LK_TID_W-1:0];
   end
 
   always @(posedge clk) begin
-    store_thread <= scam_thread;
     store_rob <= scam_rob;
-    store_sq <= sq_index_s4;
+    store_sq  <= sq_index_s4;
   end
 
 endmodule

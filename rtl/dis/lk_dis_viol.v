@@ -10,8 +10,7 @@ module lk_dis_viol #(
     kill_valid,
     kill_rob,
 
-    store_valid,
-    store_thread,
+    store_hot,
     store_rob,
     store_sq,
     scam_hit,
@@ -28,6 +27,7 @@ module lk_dis_viol #(
 
     dis_viol_valid,
     dis_viol_thread,
+    dis_viol_kill,
     dis_viol_rob,
     dis_viol_pc,
     dis_viol_store,
@@ -54,8 +54,7 @@ module lk_dis_viol #(
   input wire [T-1:0] kill_valid;
   input wire [T*RW-1:0] kill_rob;
 
-  input wire store_valid;
-  input wire [LK_TID_W-1:0] store_thread;
+  input wire [T-1:0] store_hot;  // store result per thread
   input wire [RW-1:0] store_rob;
   input wire [JW-1:0] store_sq;
   input wire scam_hit;
@@ -72,6 +71,7 @@ module lk_dis_viol #(
 
   output wire dis_viol_valid;
   output wire [LK_TID_W-1:0] dis_viol_thread;
+  output reg [T-1:0] dis_viol_kill;
   output reg [RW-1:0] dis_viol_rob;
   output reg [LK_PC_W-1:0] dis_viol_pc;
   output reg dis_viol_store;
@@ -107,7 +107,8 @@ module lk_dis_viol #(
     end
   end
 
-  wire store_ok = store_valid && scam_hit && !store_covered[store_thread];
+  wire [T-1:0] store_mine = {T{scam_hit}} & store_hot & ~store_covered;
+  wire store_ok = |store_mine;
   wire line_ok = result_valid && lcam_hit && !line_covered[result_thread];
 
   // HELD LINE VIOLATIONS
@@ -126,10 +127,8 @@ module lk_dis_viol #(
   reg [RW-1:0] line_rob[0:T-1];
   reg [LK_PC_W-1:0] line_pc[0:T-1];
   reg [Q-1:0] line_slots[0:T-1];
-  reg [T-1:0] cand_valid;
   reg [Q-1:0] result_hot;
   reg [T-1:0] result_mine;
-  reg [T-1:0] store_mine;
   reg [T-1:0] result_over_hold;
 
   always @(*) begin
@@ -137,7 +136,6 @@ module lk_dis_viol #(
     result_hot[result_slot] = 1'b1;
     for (thread = 0; thread < T; thread = thread + 1) begin
       result_mine[thread] = line_ok && result_thread == thread[LK_TID_W-1:0];
-      store_mine[thread] = store_ok && store_thread == thread[LK_TID_W-1:0];
       result_over_hold[thread] = lk_rob_at_or_after(hold_rob_q[thread], lcam_ld_rob);
 
       line_new[thread] = result_mine[thread] && (!hold_valid_q[thread] || result_over_hold[thread]);
@@ -146,8 +144,6 @@ module lk_dis_viol #(
       line_pc[thread] = line_new[thread] ? lcam_ld_pc : hold_pc_q[thread];
       line_slots[thread] = (hold_valid_q[thread] ? hold_slots_q[thread] : {Q{1'b0}}) |
           (result_mine[thread] ? result_hot : {Q{1'b0}});
-
-      cand_valid[thread] = line_valid[thread] || store_mine[thread];
     end
   end
 
@@ -156,40 +152,32 @@ module lk_dis_viol #(
   // goes out in its S5, because the store completes in that cycle and the
   // core could commit the stale load next. Line violations can wait, because
   // their pending search holds the loads that make them stale.
-  reg [LK_TID_W-1:0] chosen;
+  // The choice is formed per thread and the line report ahead of the store
+  // result, so that the store's late hit only steers the last select.
+  reg [T-1:0] line_hot;
+  reg [RW-1:0] line_pick_rob;
+  reg [LK_PC_W-1:0] line_pick_pc;
 
   always @(*) begin
-    if (store_ok) chosen = store_thread;
-    else if (&cand_valid) chosen = rr_q;
-    else chosen = cand_valid[1];
-  end
-
-  assign dis_viol_valid = |cand_valid;
-  assign dis_viol_thread = chosen;
-  assign dis_viol_sq = dis_viol_store ? store_sq : {JW{1'b0}};
-  assign dis_viol_store_rob = dis_viol_store ? store_rob : {RW{1'b0}};
-
-  // The report is one of four loads, each with its own select, so that the
-  // thread choice comes last.
-  reg [T-1:0] chosen_hot;
-  reg from_line;
-  reg [T-1:0] from_hold;
-
-  always @(*) begin
+    line_hot[0]   = line_valid[0] && (!line_valid[1] || !rr_q);
+    line_hot[1]   = line_valid[1] && (!line_valid[0] || rr_q);
+    line_pick_rob = {RW{1'b0}};
+    line_pick_pc  = {LK_PC_W{1'b0}};
     for (thread = 0; thread < T; thread = thread + 1) begin
-      chosen_hot[thread] = (chosen == thread[LK_TID_W-1:0]);
+      line_pick_rob = line_pick_rob | ({RW{line_hot[thread]}} & line_rob[thread]);
+      line_pick_pc  = line_pick_pc | ({LK_PC_W{line_hot[thread]}} & line_pc[thread]);
     end
-    from_line = !store_ok && (|(chosen_hot & line_new));
-    from_hold = {T{!store_ok}} & chosen_hot & ~line_new;
 
-    dis_viol_rob = ({RW{store_ok}} & scam_ld_rob) | ({RW{from_line}} & lcam_ld_rob);
-    dis_viol_pc = ({LK_PC_W{store_ok}} & scam_ld_pc) | ({LK_PC_W{from_line}} & lcam_ld_pc);
-    for (thread = 0; thread < T; thread = thread + 1) begin
-      dis_viol_rob = dis_viol_rob | ({RW{from_hold[thread]}} & hold_rob_q[thread]);
-      dis_viol_pc  = dis_viol_pc | ({LK_PC_W{from_hold[thread]}} & hold_pc_q[thread]);
-    end
+    dis_viol_kill = store_mine | ({T{!store_ok}} & line_hot);
+    dis_viol_rob = store_ok ? scam_ld_rob : line_pick_rob;
+    dis_viol_pc = store_ok ? scam_ld_pc : line_pick_pc;
     dis_viol_store = store_ok;
   end
+
+  assign dis_viol_valid = |dis_viol_kill;
+  assign dis_viol_thread = dis_viol_kill[1];
+  assign dis_viol_sq = dis_viol_store ? store_sq : {JW{1'b0}};
+  assign dis_viol_store_rob = dis_viol_store ? store_rob : {RW{1'b0}};
 
   // HOLD UPDATE AND FINISHED SEARCHES
   // A search ends when its result is reported, when a reported violation of
@@ -206,7 +194,7 @@ module lk_dis_viol #(
     line_done = (result_valid && !line_ok) ? result_hot : {Q{1'b0}};
     for (thread = 0; thread < T; thread = thread + 1) begin
       store_covers_hold[thread] = lk_rob_at_or_after(hold_rob_q[thread], scam_ld_rob);
-      line_reported[thread] = !store_ok && chosen_hot[thread];
+      line_reported[thread] = !store_ok && line_hot[thread];
       line_covered_by_store[thread] = store_mine[thread] &&
           (line_new[thread] ? store_covers_result : store_covers_hold[thread]);
       hold_keep[thread] = line_valid[thread] && !line_reported[thread] &&
@@ -222,7 +210,7 @@ module lk_dis_viol #(
       rr_q <= 1'b0;
     end else begin
       hold_valid_q <= hold_keep;
-      if (!store_ok && (&cand_valid)) rr_q <= ~chosen;
+      if (!store_ok && (&line_valid)) rr_q <= ~rr_q;
     end
   end
 

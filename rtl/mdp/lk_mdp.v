@@ -21,6 +21,8 @@ module lk_mdp #(
     stc_sq,
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
 
     dis_viol_valid,
     dis_viol_thread,
@@ -61,8 +63,10 @@ module lk_mdp #(
 
   input wire stc_valid;
   input wire [JW-1:0] stc_sq;
-  input wire [LK_THREADS-1:0] kill_valid;
+  input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
+  input wire [LK_ROB_W-1:0] viol_rob;
 
   input wire dis_viol_valid;
   input wire [LK_TID_W-1:0] dis_viol_thread;
@@ -102,8 +106,13 @@ module lk_mdp #(
       alloc_resolving[lane] = (lane_kind == LK_KIND_STORE) | (lane_kind == LK_KIND_LR) |
           (lane_kind == LK_KIND_SC) | (lane_kind == LK_KIND_AMO);
       // A violation can kill lanes of its thread in the cycle they transfer.
-      alloc_killed[lane] = kill_valid[lane_thread] & lk_rob_at_or_after(
-          alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_rob[lane_thread*LK_ROB_W+:LK_ROB_W]);
+      alloc_killed[lane] = lk_rob_killed(
+        alloc_rob[lane*LK_ROB_W+:LK_ROB_W],
+        kill_valid[lane_thread],
+        kill_rob[lane_thread*LK_ROB_W+:LK_ROB_W],
+        viol_kill[lane_thread],
+        viol_rob
+      );
     end
   end
 
@@ -247,8 +256,13 @@ module lk_mdp #(
     for (store_lane = 0; store_lane < LANES; store_lane = store_lane + 1) begin
       store_thread = thread_q[store_lane*LK_TID_W+:LK_TID_W];
       store_rob = rob_q[store_lane*LK_ROB_W+:LK_ROB_W];
-      store_killed = kill_valid[store_thread] &
-          lk_rob_at_or_after(store_rob, kill_rob[store_thread*LK_ROB_W+:LK_ROB_W]);
+      store_killed = lk_rob_killed(
+        store_rob,
+        kill_valid[store_thread],
+        kill_rob[store_thread*LK_ROB_W+:LK_ROB_W],
+        viol_kill[store_thread],
+        viol_rob
+      );
       if (store_q[store_lane] && lane_in_set[store_lane] && !store_killed) begin
         lfst_wr_valid  = 1'b1;
         lfst_wr_ssid   = lane_ssid[store_lane*LK_SSID_W+:LK_SSID_W];
@@ -275,6 +289,8 @@ module lk_mdp #(
       .stc_sq    (stc_sq),
       .kill_valid(kill_valid),
       .kill_rob  (kill_rob),
+      .viol_kill (viol_kill),
+      .viol_rob  (viol_rob),
       .rd_ssid   (lane_ssid),
       .rd_valid  (lfst_valid),
       .rd_thread (lfst_thread),

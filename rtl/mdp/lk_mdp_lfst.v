@@ -17,6 +17,8 @@ module lk_mdp_lfst #(
     stc_sq,
     kill_valid,
     kill_rob,
+    viol_kill,
+    viol_rob,
 
     rd_ssid,
     rd_valid,
@@ -48,6 +50,8 @@ module lk_mdp_lfst #(
   input wire [JW-1:0] stc_sq;
   input wire [LK_THREADS-1:0] kill_valid;
   input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_THREADS-1:0] viol_kill;
+  input wire [LK_ROB_W-1:0] viol_rob;
 
   input wire [LANES*LK_SSID_W-1:0] rd_ssid;
   output wire [LANES-1:0] rd_valid;
@@ -72,8 +76,13 @@ module lk_mdp_lfst #(
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       thread = thread_q[entry*LK_TID_W+:LK_TID_W];
-      killed = kill_valid[thread] &
-          lk_rob_at_or_after(rob_q[entry*LK_ROB_W+:LK_ROB_W], kill_rob[thread*LK_ROB_W+:LK_ROB_W]);
+      killed = lk_rob_killed(
+        rob_q[entry*LK_ROB_W+:LK_ROB_W],
+        kill_valid[thread],
+        kill_rob[thread*LK_ROB_W+:LK_ROB_W],
+        viol_kill[thread],
+        viol_rob
+      );
       // An SQ entry belongs to one thread at a time, so the index alone names the store.
       resolved = stc_valid & (stc_sq == sq_q[entry*JW+:JW]);
       // A new store replaces the entry whatever happens to the store it held.

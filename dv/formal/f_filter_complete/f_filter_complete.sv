@@ -9,6 +9,7 @@ module f_filter_complete #(
     input wire [2*2*$clog2(FLT_COUNTERS)-1:0] ins_idx,
     input wire [9:0] rm_valid,
     input wire [10*2*$clog2(FLT_COUNTERS)-1:0] rm_idx,
+    input wire [10*2*5-1:0] rm_slot_count,  // free, as the decrement count is assumed below
     input wire [2*$clog2(FLT_COUNTERS)-1:0] other_probe_idx,
     input wire [1:0] ins_watch,  // this insert is the watched half
     input wire [9:0] rm_watch  // this removal lane carries the watched half
@@ -42,6 +43,7 @@ module f_filter_complete #(
       .ins_idx  (ins_idx),
       .rm_valid (rm_valid),
       .rm_idx   (rm_idx),
+      .rm_slot_count(rm_slot_count),
       .probe_idx({other_probe_idx, watch_b, watch_a}),
       .probe_any(probe_any),
       .flt_mode (flt_mode)

@@ -35,7 +35,6 @@ module f_probe_progress #(
   wire probe_thread;
   wire [1:0] probe_idx;
   wire lcam_valid;
-  wire [2:0] lcam_slot;
   wire [Q-1:0] lcam_hot;
   wire [33:0] lcam_line;
   wire search_thread;

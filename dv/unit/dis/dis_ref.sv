@@ -56,7 +56,7 @@ module dis_ref #(
     lsnap_valid,
     lsnap_thread,
     lcam_valid,
-    lcam_slot,
+    lcam_hot,
     lcam_line,
     lcam_hit,
     lcam_ld_rob,
@@ -147,7 +147,7 @@ module dis_ref #(
   input logic [Q-1:0] lsnap_valid;
   input logic [Q-1:0] lsnap_thread;
   input logic lcam_valid;
-  input logic [SLOT_W-1:0] lcam_slot;
+  input logic [LK_PROBE_QUEUE-1:0] lcam_hot;
   input logic [LW-1:0] lcam_line;
   input logic lcam_hit;
   input logic [7:0] lcam_ld_rob;
@@ -542,10 +542,11 @@ module dis_ref #(
     if (search_valid && !search_hit) ends[search_slot] = 1;
     if (lcam_valid !== (search_valid && search_hit))
       mismatch($sformatf("lcam_valid %b, expected %b", lcam_valid, search_valid && search_hit));
-    else if (lcam_valid && (lcam_slot !== SLOT_W'(search_slot) || lcam_line !== q_line[search_slot]))
+    else if (lcam_valid && (lcam_hot !== LK_PROBE_QUEUE'(1) << search_slot ||
+                            lcam_line !== q_line[search_slot]))
       mismatch($sformatf(
-               "line search slot %0d line %h, expected %0d %h",
-               lcam_slot,
+               "line search slots %b line %h, expected %0d %h",
+               lcam_hot,
                lcam_line,
                search_slot,
                q_line[search_slot]

@@ -75,7 +75,6 @@ module tb;
   wire [LK_PROBE_QUEUE-1:0] lsnap_valid;
   wire [LK_PROBE_QUEUE-1:0] lsnap_thread;
   wire lcam_valid;
-  wire [SLOT_W-1:0] lcam_slot;
   wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   wire [33:0] lcam_line;
   logic lcam_hit;
@@ -154,7 +153,6 @@ module tb;
       .lsnap_valid        (lsnap_valid),
       .lsnap_thread       (lsnap_thread),
       .lcam_valid         (lcam_valid),
-      .lcam_slot          (lcam_slot),
       .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .lcam_hit           (lcam_hit),
@@ -615,10 +613,10 @@ module tb;
     end
     if (lcam_valid !== out.lcam_valid)
       fail($sformatf("lcam_valid %b, model %b", lcam_valid, out.lcam_valid));
-    else if (out.lcam_valid && (lcam_slot !== SLOT_W'(out.lcam_slot) || lcam_line !== out.lcam_line))
-      fail($sformatf("line search slot %0d, model %0d", lcam_slot, out.lcam_slot));
-    else if (out.lcam_valid && lcam_hot !== LK_PROBE_QUEUE'(1) << out.lcam_slot)
-      fail($sformatf("line search one-hot slot %b, model slot %0d", lcam_hot, out.lcam_slot));
+    else if (out.lcam_valid && (lcam_hot !== LK_PROBE_QUEUE'(1) << out.lcam_slot ||
+                                lcam_line !== out.lcam_line))
+      fail($sformatf("line search slots %b line %h, model slot %0d line %h", lcam_hot, lcam_line,
+                     out.lcam_slot, out.lcam_line));
     if (dis_lev_ready !== out.lev_ready)
       fail($sformatf("dis_lev_ready %b, model %b", dis_lev_ready, out.lev_ready));
     if (dis_sb_ready !== out.sb_ready)
@@ -728,7 +726,7 @@ module tb;
     scam_asked = scam_valid;
     scam_asked_rob = scam_rob;
     lcam_asked = lcam_valid;
-    lcam_asked_slot = lcam_slot;
+    for (int s = 0; s < LK_PROBE_QUEUE; s++) if (lcam_hot[s]) lcam_asked_slot = s;
     for (int s = 0; s < LK_PROBE_QUEUE; s++) if (lsnap_valid[s]) slot_thread[s] = lsnap_thread[s];
 
     // invalidations are decided only while the queue is ready

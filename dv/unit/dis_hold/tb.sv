@@ -39,7 +39,6 @@ module tb;
   wire [HIW-1:0] probe_idx;
   logic probe_hit;
   wire lcam_valid;
-  wire [SLOT_W-1:0] lcam_slot;
   wire [Q-1:0] lcam_hot;
   wire [LW-1:0] lcam_line;
   wire search_thread;
@@ -83,7 +82,6 @@ module tb;
       .probe_idx          (probe_idx),
       .probe_hit          (probe_hit),
       .lcam_valid         (lcam_valid),
-      .lcam_slot          (lcam_slot),
       .lcam_hot           (lcam_hot),
       .lcam_line          (lcam_line),
       .search_thread      (search_thread),

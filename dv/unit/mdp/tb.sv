@@ -31,6 +31,8 @@ module tb;
   logic [JW-1:0] stc_sq;
   logic [1:0] kill_valid;
   logic [15:0] kill_rob;
+  logic [1:0] viol_kill;
+  logic [7:0] viol_rob;
   logic dis_viol_valid;
   logic dis_viol_thread;
   logic [47:0] dis_viol_pc;
@@ -59,6 +61,8 @@ module tb;
       .stc_sq             (stc_sq),
       .kill_valid         (kill_valid),
       .kill_rob           (kill_rob),
+      .viol_kill          (viol_kill),
+      .viol_rob           (viol_rob),
       .dis_viol_valid     (dis_viol_valid),
       .dis_viol_thread    (dis_viol_thread),
       .dis_viol_pc        (dis_viol_pc),
@@ -229,6 +233,39 @@ module tb;
     plan.viol_store = from_store;
   endfunction
 
+  // KILL PORTS
+  // A planned kill reaches the core flush port, the violation port or both. Of two, one starts
+  // at the planned id and the other at the same or a younger one, so the ops they take are the
+  // plan's. The violation port carries one id, so it serves one thread a cycle. The routes come
+  // from a random stream of their own, which leaves the plans of the other draws unchanged.
+  int kills_split[3];
+  int kill_seed = 1;
+
+  task automatic drive_kills();
+    bit viol_used = 0;
+    kill_valid = '0;
+    kill_rob = '0;
+    viol_kill = '0;
+    viol_rob = '0;
+    for (int t = 0; t < 2; t++) begin
+      int route;
+      bit [7:0] later;
+      if (!plan.kill_valid[t]) continue;
+      route = viol_used ? 0 : {$random(kill_seed)} % 4;
+      later = plan.kill_rob[t] + 8'({$random(kill_seed)} % 4);
+      if (route != 1) begin
+        kill_valid[t] = 1;
+        kill_rob[t*8+:8] = route == 3 ? later : plan.kill_rob[t];
+      end
+      if (route != 0) begin
+        viol_kill[t] = 1;
+        viol_rob = route == 2 ? later : plan.kill_rob[t];
+        viol_used = 1;
+      end
+      kills_split[route == 3 ? 2 : route]++;
+    end
+  endtask
+
   // ONE CYCLE
   task automatic drive();
     for (int i = 0; i < 4; i++) begin
@@ -242,8 +279,7 @@ module tb;
     alloc_ready = plan.ready;
     stc_valid = plan.stc_valid;
     stc_sq = JW'(plan.stc_sq);
-    kill_valid = plan.kill_valid;
-    kill_rob = {plan.kill_rob[1], plan.kill_rob[0]};
+    drive_kills();
     dis_viol_valid = plan.viol_valid;
     dis_viol_thread = plan.viol_thread;
     dis_viol_pc = plan.viol_pc;
@@ -634,6 +670,8 @@ module tb;
     for (int guard = 0; guard < 200 && model.next_ssid != target; guard++) begin
       bit [47:0] store_pc = fresh_pc(avoid);
       bit [47:0] load_pc = fresh_pc(avoid);
+      avoid.push_back(ssit_index(store_pc));
+      avoid.push_back(ssit_index(load_pc));
       train_pair(1, store_pc, load_pc);
       drain_thread(1);
     end
@@ -762,8 +800,11 @@ module tb;
     $display("sweeps %0d, dropped %0d, violations %0d, kills %0d (%0d with allocs), resets %0d",
              model.sweeps, model.dropped, violations_sent, kills_sent, kills_with_alloc,
              resets_done);
+    $display("kills by flush %0d, by violation %0d, by both %0d", kills_split[0], kills_split[1],
+             kills_split[2]);
     if (predictions < 100 || group_predictions == 0 || model.merges == 0 || model.sweeps < 3 ||
-        kills_with_alloc == 0 || gated_predictions == 0)
+        kills_with_alloc == 0 || gated_predictions == 0 || kills_split[0] == 0 ||
+        kills_split[1] == 0 || kills_split[2] == 0)
       fail("the run did not reach every case it counts");
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d mismatches", errors);
