@@ -58,8 +58,8 @@ module lk_alloc #(
   reg     [        SQ_ENTRIES-1:0] sq_free_q;
   reg     [        LQ_ENTRIES-1:0] lq_owner_q;  // thread 1 holds the entry
   reg     [        SQ_ENTRIES-1:0] sq_owner_q;
-  reg     [       LK_LQ_CNT_W-1:0] lq_count_q                              [0:LK_THREADS-1];
-  reg     [       LK_SQ_CNT_W-1:0] sq_count_q                              [0:LK_THREADS-1];
+  reg     [       LK_LQ_CNT_W-1:0] lq_count_q                                  [    0:LK_THREADS-1];
+  reg     [       LK_SQ_CNT_W-1:0] sq_count_q                                  [    0:LK_THREADS-1];
   reg     [        LK_THREADS-1:0] ready_q;
 
   // PICKS OF THE CYCLE
@@ -75,9 +75,16 @@ module lk_alloc #(
   reg     [       LK_SQ_IDX_W-1:0] sq_first_index_q;
 
   // LANE DECODE
+  // The pick of a lane is written out as a one-hot rank among the valid load lanes before it,
+  // so the takes are a flat AND-OR of the lanes rather than a chain of indexed writes.
   reg     [    LK_ALLOC_LANES-1:0] lane_ok;
   reg     [    LK_ALLOC_LANES-1:0] lane_load;
   reg     [    LK_ALLOC_LANES-1:0] lane_store;
+  reg     [    LK_ALLOC_LANES-1:0] load_kind;  // valid load lane, ready or not
+  reg     [    LK_ALLOC_LANES-1:0] store_kind;
+  reg     [    LK_ALLOC_LANES-1:0] load_rank                                   [  0:LK_ALLOC_LANES];
+  reg     [    LK_ALLOC_LANES-1:0] store_first;
+  reg     [LK_ALLOC_LOADS_MAX-1:0] lane_pick                                   [0:LK_ALLOC_LANES-1];
   reg     [LK_ALLOC_LOADS_MAX-1:0] lq_picked;  // first, second, last
   reg                              sq_picked;
   reg     [        LQ_ENTRIES-1:0] lq_taken;
@@ -87,10 +94,8 @@ module lk_alloc #(
   reg     [        SQ_ENTRIES-1:0] sq_taken_one;
   reg     [          LK_TID_W-1:0] lane_thread;
   reg     [         LK_KIND_W-1:0] lane_kind;
-  reg     [                   1:0] load_ordinal;
-  reg                              store_seen;
-  reg     [                   1:0] lq_taken_by                             [0:LK_THREADS-1];
-  reg                              sq_taken_by                             [0:LK_THREADS-1];
+  reg     [                   1:0] lq_taken_by                                 [    0:LK_THREADS-1];
+  reg                              sq_taken_by                                 [    0:LK_THREADS-1];
   integer                          lane;
   integer                          thread;
 
@@ -99,8 +104,6 @@ module lk_alloc #(
     alloc_sq     = {LK_ALLOC_LANES * LK_SQ_IDX_W{1'b0}};
     alloc_lq_we  = {LK_ALLOC_LANES{1'b0}};
     alloc_sq_we  = {LK_ALLOC_LANES{1'b0}};
-    load_ordinal = 2'd0;
-    store_seen   = 1'b0;
 
     lq_picked    = {LK_ALLOC_LOADS_MAX{1'b0}};
     sq_picked    = 1'b0;
@@ -110,41 +113,50 @@ module lk_alloc #(
       lq_taken_by[thread] = 2'd0;
       sq_taken_by[thread] = 1'b0;
     end
+
+    // RANKS
+    // Ranks count valid lanes, ready or not, so the index mux does not wait for the ready, and
+    // a load lane past the lane limits is dropped to keep the free vectors exact.
+    load_rank[0] = {{(LK_ALLOC_LANES - 1) {1'b0}}, 1'b1};
     for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
       lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
       lane_kind = alloc_kind[lane*LK_KIND_W+:LK_KIND_W];
       lane_ok[lane] = alloc_valid[lane] & ready_q[lane_thread];
       lane_load[lane] = lane_ok[lane] & (lane_kind == LK_KIND_LOAD);
       lane_store[lane] = lane_ok[lane] & (lane_kind != LK_KIND_LOAD);
-
-      // Ordinals count valid lanes, ready or not, so the index mux does not wait for the ready
-      // and a lane past the lane limits is dropped to keep the free vectors exact. The index
-      // is driven whatever the ready, as it only counts on a lane that transfers.
-      if (alloc_valid[lane] && lane_kind == LK_KIND_LOAD && load_ordinal != 2'd3) begin
-        case (load_ordinal)
-          2'd0: alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_first_index_q;
-          2'd1: alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_second_index_q;
-          default: alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] = lq_last_index_q;
-        endcase
-        if (lane_load[lane]) begin
-          alloc_lq_we[lane] = 1'b1;
-          lq_taken_by[lane_thread] = lq_taken_by[lane_thread] + 2'd1;
-          lq_picked[load_ordinal] = 1'b1;
-          picked_one[load_ordinal] = lane_thread == 1'b1;
-        end
-        load_ordinal = load_ordinal + 2'd1;
-      end
-      if (alloc_valid[lane] && lane_kind != LK_KIND_LOAD && !store_seen) begin
-        alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] = sq_first_index_q;
-        if (lane_store[lane]) begin
-          alloc_sq_we[lane] = 1'b1;
-          sq_picked = 1'b1;
-          sq_taken_by[lane_thread] = 1'b1;
-          if (lane_thread == 1'b1) sq_taken_one = sq_first_hot_q;
-        end
-        store_seen = 1'b1;
-      end
+      load_kind[lane] = alloc_valid[lane] & (lane_kind == LK_KIND_LOAD);
+      store_kind[lane] = alloc_valid[lane] & (lane_kind != LK_KIND_LOAD);
+      load_rank[lane+1] = load_kind[lane] ? load_rank[lane] << 1 : load_rank[lane];
+      lane_pick[lane] = {LK_ALLOC_LOADS_MAX{load_kind[lane]}} &
+          load_rank[lane][LK_ALLOC_LOADS_MAX-1:0];
     end
+
+    // LANES
+    // The index is driven whatever the ready, as it only counts on a lane that transfers.
+    for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
+      lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
+      if (|lane_pick[lane])
+        alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] =
+            ({LK_LQ_IDX_W{lane_pick[lane][0]}} & lq_first_index_q) |
+            ({LK_LQ_IDX_W{lane_pick[lane][1]}} & lq_second_index_q) |
+            ({LK_LQ_IDX_W{lane_pick[lane][2]}} & lq_last_index_q);
+      alloc_lq_we[lane] = lane_load[lane] & (|lane_pick[lane]);
+      lq_picked = lq_picked | ({LK_ALLOC_LOADS_MAX{lane_load[lane]}} & lane_pick[lane]);
+      picked_one = picked_one |
+          ({LK_ALLOC_LOADS_MAX{lane_load[lane] && lane_thread == 1'b1}} & lane_pick[lane]);
+      for (thread = 0; thread < LK_THREADS; thread = thread + 1)
+      if (alloc_lq_we[lane] && lane_thread == thread[LK_TID_W-1:0])
+        lq_taken_by[thread] = lq_taken_by[thread] + 2'd1;
+
+      store_first[lane] = store_kind[lane] & ~|(store_kind & ~({LK_ALLOC_LANES{1'b1}} << lane));
+      if (store_first[lane]) alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] = sq_first_index_q;
+      alloc_sq_we[lane] = lane_store[lane] & store_first[lane];
+      sq_picked = sq_picked | alloc_sq_we[lane];
+      for (thread = 0; thread < LK_THREADS; thread = thread + 1)
+      if (alloc_sq_we[lane] && lane_thread == thread[LK_TID_W-1:0]) sq_taken_by[thread] = 1'b1;
+      if (alloc_sq_we[lane] && lane_thread == 1'b1) sq_taken_one = sq_first_hot_q;
+    end
+
     lq_taken = ({LQ_ENTRIES{lq_picked[0]}} & lq_first_hot_q) |
         ({LQ_ENTRIES{lq_picked[1]}} & lq_second_hot_q) |
         ({LQ_ENTRIES{lq_picked[2]}} & lq_last_hot_q);
