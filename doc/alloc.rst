@@ -36,9 +36,10 @@ highest of the search. Their order is settled by index compares before the
 lanes arrive, so the take bits only select among the candidates. The SQ pick
 stays unless it is taken or a freed entry lies below it, and then the lowest
 entry of its own search replaces it. Because the ordinals do not depend on
-the readies, that mux is selected by the valids and kinds alone, and
-``alloc_lq`` is driven on every valid load lane within the lane limits,
-ready or not. Each lane's ordinal is kept as a one-hot rank, shifted once
+the readies, that mux is selected by the valids and kinds alone. A lane's
+``alloc_lq`` is the pick of its rank whatever the lane holds, ready or not,
+so it waits only for the lanes below it, and it is free on a lane that
+receives no LQ entry. Each lane's ordinal is kept as a one-hot rank, shifted once
 for every valid load lane below it, so the index mux, the write enables and
 the take bits are each a flat AND-OR over the four lanes, and the first
 store-kind lane is found the same way.

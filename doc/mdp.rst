@@ -279,9 +279,13 @@ setup of the macros. The prediction path starts at the macro outputs (218 ps
 clock-to-output) and runs through the bypass mux, the 8:1 entry select, the
 thread compare, the 64:1 LFST read, the ROB compare and the lane priority to
 ``pred_valid`` and ``pred_sq``, which are combinational outputs. The LFST
-clear compares every entry against the kill and the store complete, both of
-which arrive from registers of other units. The unit has not been
-synthesized yet.
+clear compares every entry against the store complete, the core flush and
+the violation. The violation is the latest of them, because it is formed in
+the cycle from the LQ's CAM result registers. Each entry therefore compares
+its ROB id with the violation's id directly, and the violation's decoded
+thread (``viol_kill``) only gates the result, rather than waiting for the
+flush controller's merge of the two kills. The same holds for the kill
+checks of the alloc lanes and of the LFST write.
 
 Verification
 ------------
@@ -296,7 +300,9 @@ none, and resets in mid-traffic. A reference model written from this note
 predicts ``pred_valid`` and ``pred_sq`` of every lane in every cycle. The
 testbench also checks each prediction against its own record of the SQ: the
 named entry must hold an older store-kind op of the load's thread at the
-alloc.
+alloc. Each kill of the model reaches the unit on the core flush port, on
+the violation port, or on both with the second at the same or a younger id,
+and the run must show all three.
 
 Directed cases come first and check their own expected values as well:
 

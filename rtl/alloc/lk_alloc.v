@@ -132,14 +132,14 @@ module lk_alloc #(
     end
 
     // LANES
-    // The index is driven whatever the ready, as it only counts on a lane that transfers.
+    // The index is the pick of the lane's rank whatever the lane holds, as it only counts on a
+    // load lane that transfers. It then waits for the lanes below alone.
     for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
       lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
-      if (|lane_pick[lane])
-        alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] =
-            ({LK_LQ_IDX_W{lane_pick[lane][0]}} & lq_first_index_q) |
-            ({LK_LQ_IDX_W{lane_pick[lane][1]}} & lq_second_index_q) |
-            ({LK_LQ_IDX_W{lane_pick[lane][2]}} & lq_last_index_q);
+      alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] =
+          ({LK_LQ_IDX_W{load_rank[lane][0]}} & lq_first_index_q) |
+          ({LK_LQ_IDX_W{load_rank[lane][1]}} & lq_second_index_q) |
+          ({LK_LQ_IDX_W{load_rank[lane][2]}} & lq_last_index_q);
       alloc_lq_we[lane] = lane_load[lane] & (|lane_pick[lane]);
       lq_picked = lq_picked | ({LK_ALLOC_LOADS_MAX{lane_load[lane]}} & lane_pick[lane]);
       picked_one = picked_one |
