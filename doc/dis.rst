@@ -418,7 +418,13 @@ same run gave 187,220 cells and 157 ps on the mode path, and in the
 synthesis of the whole block the mode registers missed by up to 87 ps in the
 timing report. With the slot counts, the mode registers were 37 ps short in
 the first synthesis of the whole block and had more than 85 ps to spare in
-the latest. Before the mode was taken from the sum and the decrement count,
+a later one. Once the constraints gained the setup uncertainty, the path from
+the removal registers through the slot counts into the mode registers missed
+by 81 ps in the synthesis of the whole block. With the slot counts registered
+a cycle ahead, no end point of the unit came within 150 ps of the clock in
+the two syntheses of the whole block that followed, and neither did the
+violation paths from the S5 store result into the predictor and the
+queues. Before the mode was taken from the sum and the decrement count,
 the unit built at 2,048 counters (710,101 cells, 13,118 flops) missed the
 clock by 21 ps in the layout estimate, on the path from the removal
 registers through the counter update and the wider OR into the mode
