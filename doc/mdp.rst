@@ -95,7 +95,10 @@ its entry. The updates of cycle c+1 take effect at its end:
   names the store. A store complete with an exception clears it too.
 - A kill of thread ``t`` clears every valid entry of ``t`` whose ROB id is
   at or after the kill id, ``(rob - kill_rob[t]) mod 256 < 128``. Entries
-  of the other thread are never touched.
+  of the other thread are never touched. The core flush (``kill_*``) and the
+  violation (``viol_*``) are taken apart, each with its own id, and an entry
+  that either covers is cleared. The same rule drops a lane at alloc and a
+  store before its LFST write.
 - A write wins over a clear of the same entry in the same cycle. The
   cleared store is then an older one that the new store replaces anyway.
 
@@ -237,8 +240,13 @@ with thread 0 in the low bits. ``J`` is the SQ index width.
    * - ``kill_valid``, ``kill_rob``
      - 2, 2 x 8
      - in
-     - kill of each thread from this ROB id on
-     - ``kill_*`` of ``lk_rpl``
+     - core flush of each thread from this ROB id on
+     - the core's ``flush_*``
+   * - ``viol_kill``, ``viol_rob``
+     - 2, 8
+     - in
+     - violation of each thread from this ROB id on
+     - ``dis_viol_kill`` and ``dis_viol_rob`` of ``lk_dis``
    * - ``dis_viol_valid``, ``dis_viol_thread``, ``dis_viol_pc``
      - 1, 1, 48
      - in
@@ -271,9 +279,13 @@ setup of the macros. The prediction path starts at the macro outputs (218 ps
 clock-to-output) and runs through the bypass mux, the 8:1 entry select, the
 thread compare, the 64:1 LFST read, the ROB compare and the lane priority to
 ``pred_valid`` and ``pred_sq``, which are combinational outputs. The LFST
-clear compares every entry against the kill and the store complete, both of
-which arrive from registers of other units. The unit has not been
-synthesized yet.
+clear compares every entry against the store complete, the core flush and
+the violation. The violation is the latest of them, because it is formed in
+the cycle from the LQ's CAM result registers. Each entry therefore compares
+its ROB id with the violation's id directly, and the violation's decoded
+thread (``viol_kill``) only gates the result, rather than waiting for the
+flush controller's merge of the two kills. The same holds for the kill
+checks of the alloc lanes and of the LFST write.
 
 Verification
 ------------
@@ -288,7 +300,9 @@ none, and resets in mid-traffic. A reference model written from this note
 predicts ``pred_valid`` and ``pred_sq`` of every lane in every cycle. The
 testbench also checks each prediction against its own record of the SQ: the
 named entry must hold an older store-kind op of the load's thread at the
-alloc.
+alloc. Each kill of the model reaches the unit on the core flush port, on
+the violation port, or on both with the second at the same or a younger id,
+and the run must show all three.
 
 Directed cases come first and check their own expected values as well:
 
