@@ -254,9 +254,15 @@ proc unit_of {pin} {
   return $unit
 }
 
+# The report holds the single line "no path is found" when every end point meets by more than
+# the margin.
 set groups [dict create]
 set channel [open $out/near.txt r]
-foreach line [split [read $channel] "\n"] {
+set near_text [string trim [read $channel]]
+if {$near_text eq "no path is found"} {
+  set near_text ""
+}
+foreach line [split $near_text "\n"] {
   if {[string trim $line] eq ""} {
     continue
   }
