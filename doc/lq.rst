@@ -143,8 +143,9 @@ The bound checker asserts that the popped entry's ROB id equals the lane's.
 Flush
 -----
 
-A kill comes from two sources. The core flush arrives per thread on
-``kill_valid[t]`` with ``kill_rob[t]``, and the LSU's own violation on
+A kill comes from two sources. The core flush arrives on ``kill_valid[t]``
+with ``kill_rob``, a single id because the core flushes one thread per
+cycle at most, and the LSU's own violation on
 ``viol_kill[t]`` with ``viol_rob``. A core flush of one thread and a
 violation of the other can land in one cycle, so both threads may be killed
 together, and the LQ applies both in that cycle. When both sources name one
@@ -423,9 +424,9 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - top commit lanes, load lanes pop the LQ
      - c
    * - ``kill_valid``, ``kill_rob``
-     - 2, 2 x 8
+     - 2, 8
      - in
-     - core flush of each thread from this ROB id on
+     - core flush of the thread from this ROB id on
      - c
    * - ``viol_kill``, ``viol_rob``
      - 2, 8

@@ -155,8 +155,9 @@ cycle at the earliest, after the stage 3 of any load that saw it in r+1.
 Flush
 -----
 
-A kill comes from two sources. The core flush arrives per thread on
-``kill_valid[t]`` with ``kill_rob[t]``, and the LSU's own violation on
+A kill comes from two sources. The core flush arrives on ``kill_valid[t]``
+with ``kill_rob``, a single id because the core flushes one thread per
+cycle at most, and the LSU's own violation on
 ``viol_kill[t]`` with ``viol_rob``. Both threads can be killed in one cycle,
 and one thread can be killed by both sources at once, in which case the
 older id decides. A kill of thread ``t`` removes, in the cycle it is seen,
@@ -344,9 +345,9 @@ thread 0 in the low bits and per-entry vectors entry 0 in bit 0. ``N`` is
      - data in place
      - r
    * - ``kill_valid``, ``kill_rob``
-     - 2, 2 x 8
+     - 2, 8
      - in
-     - core flush of each thread from this ROB id on
+     - core flush of the thread from this ROB id on
      - c
    * - ``viol_kill``, ``viol_rob``
      - 2, 8

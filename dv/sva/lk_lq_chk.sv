@@ -98,7 +98,7 @@ module lk_lq_chk #(
   input logic [31:0] cmt_rob;
   input logic [11:0] cmt_kind;
   input logic [1:0] kill_valid;
-  input logic [15:0] kill_rob;
+  input logic [7:0] kill_rob;
   input logic [1:0] viol_kill;
   input logic [7:0] viol_rob;
   input logic [LK_PROBE_QUEUE-1:0] lsnap_valid;
@@ -146,10 +146,10 @@ module lk_lq_chk #(
   endfunction
 
   // Core flush or violation of the thread, from the sampled kills
-  function automatic logic killed_in(input logic [1:0] core, input logic [15:0] core_rob,
+  function automatic logic killed_in(input logic [1:0] core, input logic [7:0] core_from,
                                      input logic [1:0] viol, input logic [7:0] viol_from,
                                      input logic thread, input logic [7:0] rob);
-    killed_in = (core[thread] && killed_by(rob, core_rob[thread*8+:8])) ||
+    killed_in = (core[thread] && killed_by(rob, core_from)) ||
         (viol[thread] && killed_by(rob, viol_from));
   endfunction
 

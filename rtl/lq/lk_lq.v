@@ -226,7 +226,7 @@ module lk_lq #(
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
 
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
 

@@ -128,7 +128,7 @@ module lk_lq_entries #(
   input wire [L-1:0] alloc_sq_we;
 
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
   input wire ord_valid;
@@ -236,7 +236,7 @@ module lk_lq_entries #(
             !lk_rob_killed(
                 alloc_rob[push_lane*LK_ROB_W+:LK_ROB_W],
                 kill_valid[push_thread],
-                kill_rob[push_thread*LK_ROB_W+:LK_ROB_W],
+                kill_rob,
                 viol_kill[push_thread],
                 viol_rob
             )) begin
@@ -295,7 +295,7 @@ module lk_lq_entries #(
           slot_killed[slot] = wrapped[ORDER_CW-1:0] < count_q && lk_rob_killed(
             op_rob_q[slot],
             kill_valid[order_thread],
-            kill_rob[order_thread*LK_ROB_W+:LK_ROB_W],
+            kill_rob,
             viol_kill[order_thread],
             viol_rob
           );

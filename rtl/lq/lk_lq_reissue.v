@@ -62,7 +62,7 @@ module lk_lq_reissue #(
   input wire [N-1:0] kill_mask;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
   output wire [N-1:0] take_mask;
@@ -115,7 +115,7 @@ module lk_lq_reissue #(
     held_killed = lk_rob_killed(
       rei_rob,
       kill_valid[rei_thread],
-      kill_rob[rei_thread*LK_ROB_W+:LK_ROB_W],
+      kill_rob,
       viol_kill[rei_thread],
       viol_rob
     );
@@ -140,7 +140,7 @@ module lk_lq_reissue #(
     pick_killed = lk_rob_killed(
       pick_rob,
       kill_valid[pick_thread],
-      kill_rob[pick_thread*LK_ROB_W+:LK_ROB_W],
+      kill_rob,
       viol_kill[pick_thread],
       viol_rob
     );

@@ -71,7 +71,7 @@ module lk_lq_retire #(
   input wire [LK_CMT_LANES*LK_TID_W-1:0] cmt_thread;
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
   input wire flt_walk_ready;
@@ -126,7 +126,7 @@ module lk_lq_retire #(
             lk_rob_killed(
           entry_rob[entry*LK_ROB_W+:LK_ROB_W],
           kill_valid[t],
-          kill_rob[t*LK_ROB_W+:LK_ROB_W],
+          kill_rob,
           viol_kill[t],
           viol_rob
         );
@@ -136,7 +136,7 @@ module lk_lq_retire #(
             alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] && lk_rob_killed(
           alloc_rob[lane*LK_ROB_W+:LK_ROB_W],
           kill_valid[t],
-          kill_rob[t*LK_ROB_W+:LK_ROB_W],
+          kill_rob,
           viol_kill[t],
           viol_rob
         );

@@ -182,7 +182,7 @@ module lk_sq #(
 
   // FLUSH AND FREE
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
   output reg [N-1:0] sq_free;
@@ -300,7 +300,7 @@ module lk_sq #(
       alloc_lane_killed[lane] = lk_rob_killed(
         alloc_rob[lane*LK_ROB_W+:LK_ROB_W],
         kill_valid[lane_thread],
-        kill_rob[lane_thread*LK_ROB_W+:LK_ROB_W],
+        kill_rob,
         viol_kill[lane_thread],
         viol_rob
       );
@@ -359,7 +359,7 @@ module lk_sq #(
       assign kill[index] = valid[index] && !committed[index] && lk_rob_killed(
           rob[index],
           kill_valid[thread[index]],
-          kill_rob[thread[index]*LK_ROB_W+:LK_ROB_W],
+          kill_rob,
           viol_kill[thread[index]],
           viol_rob
       );

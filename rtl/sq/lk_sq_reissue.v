@@ -56,7 +56,7 @@ module lk_sq_reissue #(
   input wire [N*LK_VA_W-1:0] entry_va;
   input wire [N*LK_SIZE_W-1:0] entry_size;
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
 
@@ -165,7 +165,7 @@ module lk_sq_reissue #(
       pick_live[pick] = (|pick_hot[pick]) && !(!pick_committed[pick] && lk_rob_killed(
         pick_rob[pick],
         kill_valid[pick],
-        kill_rob[pick*LK_ROB_W+:LK_ROB_W],
+        kill_rob,
         viol_kill[pick],
         viol_rob
       ));
@@ -183,7 +183,7 @@ module lk_sq_reissue #(
   assign rei_killed = lk_rob_killed(
       rei_rob_q,
       kill_valid[sq_rei_thread],
-      kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W],
+      kill_rob,
       viol_kill[sq_rei_thread],
       viol_rob
   );

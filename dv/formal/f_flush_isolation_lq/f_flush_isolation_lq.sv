@@ -210,7 +210,7 @@ module f_flush_isolation_lq #(
         .cmt_rob          (cmt_rob),
         .cmt_kind         (cmt_kind),
         .kill_valid       (copy ? kill_b : kill_a),
-        .kill_rob         (kill_rob),
+        .kill_rob         (kill_rob[7:0]),
         .viol_kill        (viol_kill),
         .viol_rob         (viol_rob),
         .flt_walk_ready   (flt_walk_ready),

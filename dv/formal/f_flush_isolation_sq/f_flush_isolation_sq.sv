@@ -156,7 +156,7 @@ module f_flush_isolation_sq #(
         .sq_rel_mask1        (),
         .sq_rel_data         (),
         .kill_valid          (copy ? kill_b : kill_a),
-        .kill_rob            (kill_rob),
+        .kill_rob            (kill_rob[7:0]),
         .viol_kill           (viol_kill),
         .viol_rob            (viol_rob),
         .sq_free             (),

@@ -179,7 +179,7 @@ module f_lq_conserved #(
       .cmt_rob          (cmt_rob),
       .cmt_kind         (cmt_kind),
       .kill_valid       (kill_valid),
-      .kill_rob         (kill_rob),
+      .kill_rob         (kill_rob[7:0]),
       .viol_kill        (viol_kill),
       .viol_rob         (viol_rob),
       .flt_walk_ready   (flt_walk_ready),

@@ -167,7 +167,7 @@ module f_sq_conserved #(
       .sq_rel_mask1        (),
       .sq_rel_data         (),
       .kill_valid          (kill_valid),
-      .kill_rob            (kill_rob),
+      .kill_rob            (kill_rob[7:0]),
       .sq_free             (sq_free),
       .sb_drain_valid      (1'b0),
       .sb_drain_thread     (1'b0),

@@ -77,7 +77,7 @@ module tb;
   logic [1:0] kill_valid;
   logic [15:0] kill_rob;
   logic [1:0] port_kill_valid;
-  logic [15:0] port_kill_rob;
+  logic [7:0] port_kill_rob;
   logic [1:0] port_viol_kill;
   logic [7:0] port_viol_rob;
   wire [N-1:0] sq_free;
