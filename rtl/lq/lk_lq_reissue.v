@@ -112,13 +112,8 @@ module lk_lq_reissue #(
   integer entry;
 
   always @(*) begin
-    held_killed = lk_rob_killed(
-      rei_rob,
-      kill_valid[rei_thread],
-      kill_rob,
-      viol_kill[rei_thread],
-      viol_rob
-    );
+    held_killed =
+        lk_rob_killed(rei_rob, kill_valid[rei_thread], kill_rob, viol_kill[rei_thread], viol_rob);
     pick_thread = {LK_TID_W{1'b0}};
     pick_epoch = 1'b0;
     pick_rob = {LK_ROB_W{1'b0}};
@@ -137,13 +132,8 @@ module lk_lq_reissue #(
         pick_split = pick_split | entry_split[entry];
       end
     end
-    pick_killed = lk_rob_killed(
-      pick_rob,
-      kill_valid[pick_thread],
-      kill_rob,
-      viol_kill[pick_thread],
-      viol_rob
-    );
+    pick_killed = lk_rob_killed(pick_rob, kill_valid[pick_thread], kill_rob, viol_kill[pick_thread],
+                                viol_rob);
   end
 
   always @(posedge clk or negedge rst_n) begin

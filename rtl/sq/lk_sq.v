@@ -357,11 +357,7 @@ module lk_sq #(
   generate
     for (index = 0; index < N; index = index + 1) begin : g_kill
       assign kill[index] = valid[index] && !committed[index] && lk_rob_killed(
-          rob[index],
-          kill_valid[thread[index]],
-          kill_rob,
-          viol_kill[thread[index]],
-          viol_rob
+          rob[index], kill_valid[thread[index]], kill_rob, viol_kill[thread[index]], viol_rob
       );
     end
   endgenerate

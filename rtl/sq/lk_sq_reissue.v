@@ -162,13 +162,9 @@ module lk_sq_reissue #(
 
   always @(*) begin
     for (pick = 0; pick < LK_THREADS; pick = pick + 1) begin
-      pick_live[pick] = (|pick_hot[pick]) && !(!pick_committed[pick] && lk_rob_killed(
-        pick_rob[pick],
-        kill_valid[pick],
-        kill_rob,
-        viol_kill[pick],
-        viol_rob
-      ));
+      pick_live[pick] = (|pick_hot[pick]) &&
+          !(!pick_committed[pick] &&
+            lk_rob_killed(pick_rob[pick], kill_valid[pick], kill_rob, viol_kill[pick], viol_rob));
     end
   end
 
@@ -181,11 +177,7 @@ module lk_sq_reissue #(
 
   // RE-ISSUE REGISTER
   assign rei_killed = lk_rob_killed(
-      rei_rob_q,
-      kill_valid[sq_rei_thread],
-      kill_rob,
-      viol_kill[sq_rei_thread],
-      viol_rob
+      rei_rob_q, kill_valid[sq_rei_thread], kill_rob, viol_kill[sq_rei_thread], viol_rob
   );
   assign rei_load = (live0 || live1) && (!sq_rei_valid || sq_rei_ready || rei_killed);
 
