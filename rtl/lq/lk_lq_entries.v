@@ -268,7 +268,21 @@ module lk_lq_entries #(
           head_q + {{(ORDER_IW - 1) {1'b0}}, 1'b1};
       wire [ORDER_IW-1:0] tail_step = (tail_q == ORDER_LAST) ? {ORDER_IW{1'b0}} :
           tail_q + {{(ORDER_IW - 1) {1'b0}}, 1'b1};
-      wire [LK_ROB_W-1:0] head_rob = op_rob_q[head_q];
+
+      // The slots are read and written by decode, so no pointer value can leave the list.
+      reg [LK_ROB_W-1:0] head_rob;
+      reg [LK_ROB_W-1:0] next_rob;
+      integer read_slot;
+
+      always @(*) begin
+        head_rob = {LK_ROB_W{1'b0}};
+        next_rob = {LK_ROB_W{1'b0}};
+        for (read_slot = 0; read_slot < ORDER_SLOTS; read_slot = read_slot + 1) begin
+          if (head_q == read_slot[ORDER_IW-1:0]) head_rob = op_rob_q[read_slot];
+          if (second == read_slot[ORDER_IW-1:0]) next_rob = op_rob_q[read_slot];
+        end
+      end
+
       wire pop = ord_valid && ord_thread == THREAD && count_q != {ORDER_CW{1'b0}} &&
           ord_rob == head_rob;
 
@@ -292,13 +306,9 @@ module lk_lq_entries #(
           if (slot[ORDER_IW-1:0] >= head_q)
             wrapped = {1'b0, slot[ORDER_CW-1:0]} - {{(ORDER_CW + 1 - ORDER_IW) {1'b0}}, head_q};
           slot_offset[slot*ORDER_CW+:ORDER_CW] = wrapped[ORDER_CW-1:0];
-          slot_killed[slot] = wrapped[ORDER_CW-1:0] < count_q && lk_rob_killed(
-            op_rob_q[slot],
-            kill_valid[order_thread],
-            kill_rob,
-            viol_kill[order_thread],
-            viol_rob
-          );
+          slot_killed[slot] = wrapped[ORDER_CW-1:0] < count_q &&
+              lk_rob_killed(op_rob_q[slot], kill_valid[order_thread], kill_rob,
+                            viol_kill[order_thread], viol_rob);
         end
         // The pop is taken off every slot's offset before the kill picks one, so no subtract
         // follows the kill.
@@ -336,16 +346,19 @@ module lk_lq_entries #(
         end
       end
 
+      integer write_slot;
+
       always @(posedge clk) begin
-        if (order_push[order_thread])
-          op_rob_q[tail_q] <= order_push_rob[order_thread*LK_ROB_W+:LK_ROB_W];
+        for (write_slot = 0; write_slot < ORDER_SLOTS; write_slot = write_slot + 1)
+        if (order_push[order_thread] && tail_q == write_slot[ORDER_IW-1:0])
+          op_rob_q[write_slot] <= order_push_rob[order_thread*LK_ROB_W+:LK_ROB_W];
       end
 
       assign order_pop[order_thread] = pop;
       assign order_left[order_thread] = pop ? count_q > {{(ORDER_CW - 1) {1'b0}}, 1'b1} :
           count_q != {ORDER_CW{1'b0}};
       assign order_next_valid[order_thread] = count_q > {{(ORDER_CW - 1) {1'b0}}, 1'b1};
-      assign order_next_rob[order_thread*LK_ROB_W+:LK_ROB_W] = op_rob_q[second];
+      assign order_next_rob[order_thread*LK_ROB_W+:LK_ROB_W] = next_rob;
     end
   endgenerate
 
