@@ -151,12 +151,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        429.5 ps, from the input ``ent_banks`` to the output ``amo_data``, a
        path through the part that the port budget leaves 625 ps. The other
        corners and hold meet. Laid out once.
-   * - Layout of ``lk_lq_retire``
-     - ``make pnr-unit PNR_UNIT=lk_lq_retire.lq32`` routes with no DRC
-       violation and proves it equal to its RTL, but misses setup at the slow
-       corner by 105.7 ps, from the input ``viol_rob`` to the output
-       ``rollback_slots``, a path through the part that the port budget leaves
-       625 ps. The other corners and hold meet. Laid out once.
    * - Layout of ``lk_sb_drain``
      - ``make pnr-unit PNR_UNIT=lk_sb_drain`` routes the drain part (14,351
        cells) with no DRC violation and proves it equal to its RTL, but misses

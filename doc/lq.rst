@@ -34,6 +34,11 @@ the entry keeps both.
      - 1, 8, 48
      - allocation
      - from the alloc lane
+   * - prior ROB id
+     - 8
+     - allocation
+     - ROB id of the next older load of the thread, read only while that
+       load is in the ring
    * - epoch
      - 1
      - allocation
@@ -160,10 +165,19 @@ merge them. Each kill acts on its own thread alone:
 - the ring tail of thread ``t`` moves back to the ring position of the
   oldest killed entry of thread ``t``.
 
-Each thread has its own age select over its own kill mask. A single select
-over the merged mask would find only the older of the two threads' oldest
-killed entries. Entries of a thread without a kill, its ring and its parked
-loads are never changed, whatever the other thread's kill does.
+A kill takes the youngest loads of its thread, so the oldest killed entry
+is the ring head or the one killed entry whose prior load is not killed.
+Each entry compares its prior ROB id with the kill beside its own ROB id,
+and no age select is needed. Each thread finds its own oldest killed entry
+from its own kill mask, so a kill of the other thread never hides it.
+Entries of a thread without a kill, its ring and its parked loads are never
+changed, whatever the other thread's kill does.
+
+Each thread keeps the ROB id of its youngest load in the ring. An alloc lane
+takes it, or the ROB id of the last earlier lane of its thread in the same
+cycle, as its prior ROB id. A rollback sets it to the prior ROB id of the
+oldest killed entry. The value is stale while the ring is empty, but the next
+load then becomes the ring head, whose prior ROB id is never used.
 
 A killed entry stays allocated, with ``removing`` set, until the removal
 walk takes it. Killed entries of both threads join the same walk. The walk
@@ -550,13 +564,15 @@ across all 72 entries, so the whole-block result depended on unrelated
 changes elsewhere.
 Re-issue picks from the registered woken set and loads the re-issue
 register, so a load woken in cycle c can leave in c+2. Each thread's kill
-mask, the age select of its oldest killed entry and its tail rollback are
-done in the cycle the kill is seen. The two selects run side by side, so the
-rollback path is as deep as with a single kill (ROB compare, age select,
-one-hot slot mux, ring tail), and the second kill costs a second select over
-the age matrix. Each ring counts its surviving alloc lanes from its own
-thread's lane kills. Commit reads three ring slots and the entries behind them in
-one cycle and registers the removal lanes. A performed report compares
+mask, its oldest killed entry and its tail rollback are done in the cycle
+the kill is seen. The rollback path is the ROB compare of the entry and of
+its prior load, one gate, the one-hot slot mux and the ring tail. The age
+matrix is not on it. Each ring counts its surviving alloc lanes from its own
+thread's lane kills. Commit decodes the three head entries of each ring and
+reads their filter state from registers. The commit lanes only count the
+loads per thread and pick, for each removal lane, one of these six reads,
+so ``cmt_valid`` passes a small lane count and a 6-to-1 select on its way to
+the removal lane registers and the pop mask. A performed report compares
 ``ord_rob`` with the list head of its thread, and each entry then picks its
 next ordered bit with one 8-bit compare against the second list op, which
 also feeds the snapshot capture. No output depends on ``ord_*`` in the same

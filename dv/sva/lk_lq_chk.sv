@@ -185,6 +185,19 @@ module lk_lq_chk #(
          (u_ring0.slot_entry_q[entry_slot[entry*SLOT_W+:SLOT_W]] == entry &&
           (entry_slot[entry*SLOT_W+:SLOT_W] + SLOTS - ring_head0) % SLOTS < ring_count0)));
 
+    // A live entry behind its ring's head keeps the ROB id of the load in the slot before it.
+    logic [SLOT_W-1:0] prior_slot;
+    logic [IW-1:0] prior_entry;
+    assign prior_slot = SLOT_W'((int'(entry_slot[entry*SLOT_W+:SLOT_W]) + SLOTS - 1) % SLOTS);
+    assign prior_entry = entry_thread[entry] ? u_ring1.slot_entry_q[prior_slot] :
+        u_ring0.slot_entry_q[prior_slot];
+
+    a_prior_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_live[entry] &&
+      entry_slot[entry*SLOT_W+:SLOT_W] != (entry_thread[entry] ? ring_head1 : ring_head0) |->
+      u_retire.prior_rob_q[entry*8+:8] == entry_rob[prior_entry*8+:8]);
+
     a_wait_state :
     assert property (@(posedge clk) disable iff (!rst_n)
       !(entry_parked[entry] && entry_woken[entry]) &&

@@ -17,6 +17,7 @@ module lk_lq_retire #(
     flt_walk_ready,
 
     alloc_we,
+    alloc_index,
     alloc_thread,
     alloc_rob,
     alloc_kill,
@@ -36,7 +37,6 @@ module lk_lq_retire #(
     entry_slot,
     entry_flt_ins,
     entry_flt_idx,
-    older,
 
     kill_mask,
     pop_mask,
@@ -77,6 +77,7 @@ module lk_lq_retire #(
   input wire flt_walk_ready;
 
   input wire [L-1:0] alloc_we;
+  input wire [L*IW-1:0] alloc_index;
   input wire [L*LK_TID_W-1:0] alloc_thread;
   input wire [L*LK_ROB_W-1:0] alloc_rob;
   output reg [L-1:0] alloc_kill;
@@ -96,7 +97,6 @@ module lk_lq_retire #(
   input wire [N*SLOT_W-1:0] entry_slot;
   input wire [2*N-1:0] entry_flt_ins;
   input wire [2*N*HALF_IDX_W-1:0] entry_flt_idx;
-  input wire [N*N-1:0] older;
 
   output reg [N-1:0] kill_mask;
   output reg [N-1:0] pop_mask;
@@ -112,10 +112,13 @@ module lk_lq_retire #(
   integer lane;
   integer t;
 
+  reg [N*LK_ROB_W-1:0] prior_rob_q;  // the thread's next older load at allocation
+
   // FLUSH KILL
   // Each thread compares only its own entries and lanes against its own kill, so the kills of
   // both threads apply in one cycle.
   reg [LK_THREADS*N-1:0] thread_kill;
+  reg [N-1:0] prior_killed;  // the kill also covers the load before the entry
 
   always @(*) begin
     kill_mask  = {N{1'b0}};
@@ -123,108 +126,146 @@ module lk_lq_retire #(
     for (t = 0; t < LK_THREADS; t = t + 1) begin
       for (entry = 0; entry < N; entry = entry + 1) begin
         thread_kill[t*N+entry] = entry_live[entry] && entry_thread[entry] == t[LK_TID_W-1:0] &&
-            lk_rob_killed(
-          entry_rob[entry*LK_ROB_W+:LK_ROB_W],
-          kill_valid[t],
-          kill_rob,
-          viol_kill[t],
-          viol_rob
-        );
+            lk_rob_killed(entry_rob[entry*LK_ROB_W+:LK_ROB_W], kill_valid[t], kill_rob,
+                          viol_kill[t], viol_rob);
       end
       for (lane = 0; lane < L; lane = lane + 1) begin
         lane_kill[t*L+lane] = alloc_we[lane] &&
             alloc_thread[lane*LK_TID_W+:LK_TID_W] == t[LK_TID_W-1:0] && lk_rob_killed(
-          alloc_rob[lane*LK_ROB_W+:LK_ROB_W],
-          kill_valid[t],
-          kill_rob,
-          viol_kill[t],
-          viol_rob
-        );
+            alloc_rob[lane*LK_ROB_W+:LK_ROB_W], kill_valid[t], kill_rob, viol_kill[t], viol_rob);
       end
       kill_mask  = kill_mask | thread_kill[t*N+:N];
       alloc_kill = alloc_kill | lane_kill[t*L+:L];
     end
+    for (entry = 0; entry < N; entry = entry + 1)
+    prior_killed[entry] = lk_rob_killed(
+      prior_rob_q[entry*LK_ROB_W+:LK_ROB_W],
+      kill_valid[entry_thread[entry]],
+      kill_rob,
+      viol_kill[entry_thread[entry]],
+      viol_rob
+    );
+  end
+
+  // RING HEADS
+  // Thread 0's three heads come first, oldest first. The decode uses ring state alone.
+  localparam HEADS = LK_THREADS * LK_CMT_LOADS_MAX;
+  reg [HEADS*N-1:0] head_hot;
+  integer head;
+
+  always @(*) begin
+    for (head = 0; head < LK_CMT_LOADS_MAX; head = head + 1)
+    for (entry = 0; entry < N; entry = entry + 1) begin
+      head_hot[head*N+entry] = head_entry0[head*IW+:IW] == entry[IW-1:0];
+      head_hot[(LK_CMT_LOADS_MAX+head)*N+entry] = head_entry1[head*IW+:IW] == entry[IW-1:0];
+    end
   end
 
   // TAIL ROLLBACK
-  // One age select per thread, so a kill of the other thread never hides this thread's oldest.
+  // A kill takes the youngest loads of its thread, so its oldest killed entry is the ring head
+  // or the entry whose prior load survives. Each entry keeps that load's ROB id from its
+  // allocation, which keeps the age matrix off the path from the kill to the ring tail.
+  reg [LK_THREADS*LK_ROB_W-1:0] survivor_rob;  // youngest load left by the kill
+
   genvar thread;
   generate
     for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin : g_rollback
-      wire [N-1:0] oldest_killed_hot;
-      wire [IW-1:0] oldest_killed_index_unused;
+      wire [N-1:0] oldest_killed_hot = thread_kill[thread*N+:N] &
+          (head_hot[thread*LK_CMT_LOADS_MAX*N+:N] | ~prior_killed);
       reg [SLOT_W-1:0] rollback_slot;
+      reg [LK_ROB_W-1:0] prior_rob;
       integer index;
-
-      lk_age_oldest #(
-          .ENTRIES(N),
-          .INDEX_W(IW)
-      ) u_oldest_killed (
-          .candidates  (thread_kill[thread*N+:N]),
-          .older       (older),
-          .oldest_hot  (oldest_killed_hot),
-          .oldest_index(oldest_killed_index_unused),
-          .any         (rollback_valid[thread])
-      );
 
       always @(*) begin
         rollback_slot = {SLOT_W{1'b0}};
+        prior_rob = {LK_ROB_W{1'b0}};
         for (index = 0; index < N; index = index + 1)
-        if (oldest_killed_hot[index])
+        if (oldest_killed_hot[index]) begin
           rollback_slot = rollback_slot | entry_slot[index*SLOT_W+:SLOT_W];
+          prior_rob = prior_rob | prior_rob_q[index*LK_ROB_W+:LK_ROB_W];
+        end
+        survivor_rob[thread*LK_ROB_W+:LK_ROB_W] = prior_rob;
       end
 
+      assign rollback_valid[thread] = |thread_kill[thread*N+:N];
       assign rollback_slots[thread*SLOT_W+:SLOT_W] = rollback_slot;
     end
   endgenerate
 
-  // COMMIT POPS
-  function [IW-1:0] head_pick;
-    input [LK_CMT_LOADS_MAX*IW-1:0] heads;
-    input [1:0] ordinal;
-    begin
-      case (ordinal)
-        2'd0: head_pick = heads[0+:IW];
-        2'd1: head_pick = heads[IW+:IW];
-        default: head_pick = heads[2*IW+:IW];
-      endcase
-    end
-  endfunction
+  // PRIOR LOADS
+  // Each thread remembers its youngest load in the ring. A lane's prior load is the last earlier
+  // lane of its thread, or that load. The id is read only while the prior load is in the ring.
+  reg [LK_THREADS*LK_ROB_W-1:0] last_rob_q;
+  reg [LK_THREADS*LK_ROB_W-1:0] last_rob_d;
+  reg [LK_THREADS*LK_ROB_W-1:0] lane_last;
+  reg [L*LK_ROB_W-1:0] lane_prior_rob;
+  reg [LK_TID_W-1:0] lane_thread;
 
+  always @(*) begin
+    lane_last  = last_rob_q;
+    last_rob_d = last_rob_q;
+    for (lane = 0; lane < L; lane = lane + 1) begin
+      lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
+      lane_prior_rob[lane*LK_ROB_W+:LK_ROB_W] = lane_last[lane_thread*LK_ROB_W+:LK_ROB_W];
+      if (alloc_we[lane])
+        lane_last[lane_thread*LK_ROB_W+:LK_ROB_W] = alloc_rob[lane*LK_ROB_W+:LK_ROB_W];
+      if (alloc_we[lane] && !alloc_kill[lane])
+        last_rob_d[lane_thread*LK_ROB_W+:LK_ROB_W] = alloc_rob[lane*LK_ROB_W+:LK_ROB_W];
+    end
+    for (t = 0; t < LK_THREADS; t = t + 1)
+    if (rollback_valid[t]) last_rob_d[t*LK_ROB_W+:LK_ROB_W] = survivor_rob[t*LK_ROB_W+:LK_ROB_W];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) last_rob_q <= {LK_THREADS * LK_ROB_W{1'b0}};
+    else last_rob_q <= last_rob_d;
+  end
+
+  always @(posedge clk) begin
+    for (entry = 0; entry < N; entry = entry + 1)
+    for (lane = 0; lane < L; lane = lane + 1)
+    if (alloc_we[lane] && alloc_index[lane*IW+:IW] == entry[IW-1:0])
+      prior_rob_q[entry*LK_ROB_W+:LK_ROB_W] <= lane_prior_rob[lane*LK_ROB_W+:LK_ROB_W];
+  end
+
+  // COMMIT POPS
+  // Removal lane r takes the r-th load lane of the cycle, which is one of the six ring heads.
+  // The heads are decoded and read from ring and entry state, so the commit lanes only select
+  // among them at the end.
   reg [1:0] ordinal0;
   reg [1:0] ordinal1;
   reg [1:0] removal;
-  reg [IW-1:0] popped;
-  reg [LK_CMT_LOADS_MAX-1:0] pop_lane_valid;
-  reg [LK_CMT_LOADS_MAX*IW-1:0] pop_lane_entry;
+  reg [LK_CMT_LOADS_MAX*HEADS-1:0] lane_head;  // removal lane r takes head h
+  integer rank;
 
   always @(*) begin
-    ordinal0 = 2'd0;
-    ordinal1 = 2'd0;
-    removal = 2'd0;
-    popped = {IW{1'b0}};
-    pop_mask = {N{1'b0}};
-    pop_lane_valid = {LK_CMT_LOADS_MAX{1'b0}};
-    pop_lane_entry = {LK_CMT_LOADS_MAX * IW{1'b0}};
+    ordinal0  = 2'd0;
+    ordinal1  = 2'd0;
+    removal   = 2'd0;
+    lane_head = {LK_CMT_LOADS_MAX * HEADS{1'b0}};
     for (lane = 0; lane < LK_CMT_LANES; lane = lane + 1) begin
       if (cmt_valid[lane] && cmt_kind[lane*LK_KIND_W+:LK_KIND_W] == LK_KIND_LOAD &&
           removal != 2'd3) begin
-        if (cmt_thread[lane*LK_TID_W+:LK_TID_W] == 1'b0) begin
-          popped   = head_pick(head_entry0, ordinal0);
-          ordinal0 = ordinal0 + 2'd1;
-        end else begin
-          popped   = head_pick(head_entry1, ordinal1);
-          ordinal1 = ordinal1 + 2'd1;
+        for (rank = 0; rank < LK_CMT_LOADS_MAX; rank = rank + 1)
+        for (head = 0; head < LK_CMT_LOADS_MAX; head = head + 1)
+        if (removal == rank[1:0]) begin
+          if (cmt_thread[lane*LK_TID_W+:LK_TID_W] == 1'b0 && ordinal0 == head[1:0])
+            lane_head[rank*HEADS+head] = 1'b1;
+          if (cmt_thread[lane*LK_TID_W+:LK_TID_W] == 1'b1 && ordinal1 == head[1:0])
+            lane_head[rank*HEADS+LK_CMT_LOADS_MAX+head] = 1'b1;
         end
-        for (entry = 0; entry < N; entry = entry + 1)
-        if (popped == entry[IW-1:0]) pop_mask[entry] = 1'b1;
-        pop_lane_valid[removal] = 1'b1;
-        pop_lane_entry[removal*IW+:IW] = popped;
+        if (cmt_thread[lane*LK_TID_W+:LK_TID_W] == 1'b0) ordinal0 = ordinal0 + 2'd1;
+        else ordinal1 = ordinal1 + 2'd1;
         removal = removal + 2'd1;
       end
     end
     pop_count0 = ordinal0;
     pop_count1 = ordinal1;
+    pop_mask   = {N{1'b0}};
+    for (head = 0; head < LK_CMT_LOADS_MAX; head = head + 1) begin
+      if (ordinal0 > head[1:0]) pop_mask = pop_mask | head_hot[head*N+:N];
+      if (ordinal1 > head[1:0]) pop_mask = pop_mask | head_hot[(LK_CMT_LOADS_MAX+head)*N+:N];
+    end
   end
 
   // REMOVAL WALK
@@ -253,49 +294,70 @@ module lk_lq_retire #(
   assign walk_mask = (walk_first | walk_second) & {N{flt_walk_ready}};
 
   // REMOVAL LANES
-  reg [RM_LANES-1:0] rm_valid_d;
-  reg [RM_LANES-1:0] rm_thread_d;
-  reg [RM_LANES*2-1:0] rm_flt_valid_d;
-  reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx_d;
-  reg [IW-1:0] picked;
-  reg [N-1:0] read_hot;  // entry that the lane reads
+  // One-hot reads of the six heads and the two walk picks
+  localparam READS = HEADS + 2;
+  reg [READS-1:0] read_thread;
+  reg [READS*2-1:0] read_flt_valid;
+  reg [READS*2*HALF_IDX_W-1:0] read_flt_idx;
+  reg [N-1:0] read_hot;
+  integer read;
   wire [N-1:0] flt_ins0 = entry_flt_ins[N-1:0];
   wire [N-1:0] flt_ins1 = entry_flt_ins[2*N-1:N];
   wire [N*HALF_IDX_W-1:0] flt_idx0 = entry_flt_idx[N*HALF_IDX_W-1:0];
   wire [N*HALF_IDX_W-1:0] flt_idx1 = entry_flt_idx[2*N*HALF_IDX_W-1:N*HALF_IDX_W];
 
   always @(*) begin
+    read_thread = {READS{1'b0}};
+    read_flt_valid = {READS * 2{1'b0}};
+    read_flt_idx = {READS * 2 * HALF_IDX_W{1'b0}};
+    for (read = 0; read < READS; read = read + 1) begin
+      if (read < HEADS) read_hot = head_hot[read*N+:N];
+      else read_hot = (read == HEADS) ? walk_first : walk_second;
+      for (entry = 0; entry < N; entry = entry + 1) begin
+        if (read_hot[entry]) begin
+          read_thread[read] = read_thread[read] | entry_thread[entry];
+          read_flt_valid[read*2] = read_flt_valid[read*2] | flt_ins0[entry];
+          read_flt_valid[read*2+1] = read_flt_valid[read*2+1] | flt_ins1[entry];
+          read_flt_idx[(read*2)*HALF_IDX_W+:HALF_IDX_W] =
+              read_flt_idx[(read*2)*HALF_IDX_W+:HALF_IDX_W] |
+              flt_idx0[entry*HALF_IDX_W+:HALF_IDX_W];
+          read_flt_idx[(read*2+1)*HALF_IDX_W+:HALF_IDX_W] =
+              read_flt_idx[(read*2+1)*HALF_IDX_W+:HALF_IDX_W] |
+              flt_idx1[entry*HALF_IDX_W+:HALF_IDX_W];
+        end
+      end
+    end
+  end
+
+  // Commit lanes pick their head, walk lanes their pick
+  reg [RM_LANES-1:0] rm_valid_d;
+  reg [RM_LANES-1:0] rm_thread_d;
+  reg [RM_LANES*2-1:0] rm_flt_valid_d;
+  reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx_d;
+  integer walk_read;
+
+  always @(*) begin
     rm_valid_d = {RM_LANES{1'b0}};
     rm_thread_d = {RM_LANES{1'b0}};
     rm_flt_valid_d = {RM_LANES * 2{1'b0}};
     rm_flt_idx_d = {RM_LANES * 2 * HALF_IDX_W{1'b0}};
-    picked = {IW{1'b0}};
-    read_hot = {N{1'b0}};
-    for (lane = 0; lane < RM_LANES; lane = lane + 1) begin
-      if (lane < LK_CMT_LOADS_MAX) begin
-        rm_valid_d[lane] = pop_lane_valid[lane];
-        picked = pop_lane_entry[lane*IW+:IW];
-        for (entry = 0; entry < N; entry = entry + 1)
-        read_hot[entry] = pop_lane_valid[lane] && picked == entry[IW-1:0];
-      end else begin
-        read_hot = (lane == LK_CMT_LOADS_MAX) ? walk_first : walk_second;
-        rm_valid_d[lane] = |read_hot;
-      end
-
-      // One-hot read of the removed entry
-      for (entry = 0; entry < N; entry = entry + 1) begin
-        if (read_hot[entry]) begin
-          rm_thread_d[lane] = rm_thread_d[lane] | entry_thread[entry];
-          rm_flt_valid_d[lane*2] = rm_flt_valid_d[lane*2] | flt_ins0[entry];
-          rm_flt_valid_d[lane*2+1] = rm_flt_valid_d[lane*2+1] | flt_ins1[entry];
-          rm_flt_idx_d[(lane*2)*HALF_IDX_W+:HALF_IDX_W] =
-              rm_flt_idx_d[(lane*2)*HALF_IDX_W+:HALF_IDX_W] |
-              flt_idx0[entry*HALF_IDX_W+:HALF_IDX_W];
-          rm_flt_idx_d[(lane*2+1)*HALF_IDX_W+:HALF_IDX_W] =
-              rm_flt_idx_d[(lane*2+1)*HALF_IDX_W+:HALF_IDX_W] |
-              flt_idx1[entry*HALF_IDX_W+:HALF_IDX_W];
-        end
-      end
+    for (lane = 0; lane < LK_CMT_LOADS_MAX; lane = lane + 1)
+    for (read = 0; read < HEADS; read = read + 1)
+    if (lane_head[lane*HEADS+read]) begin
+      rm_valid_d[lane] = 1'b1;
+      rm_thread_d[lane] = rm_thread_d[lane] | read_thread[read];
+      rm_flt_valid_d[lane*2+:2] = rm_flt_valid_d[lane*2+:2] | read_flt_valid[read*2+:2];
+      rm_flt_idx_d[lane*2*HALF_IDX_W+:2*HALF_IDX_W] =
+          rm_flt_idx_d[lane*2*HALF_IDX_W+:2*HALF_IDX_W] |
+          read_flt_idx[read*2*HALF_IDX_W+:2*HALF_IDX_W];
+    end
+    for (lane = LK_CMT_LOADS_MAX; lane < RM_LANES; lane = lane + 1) begin
+      walk_read = lane - LK_CMT_LOADS_MAX + HEADS;
+      rm_valid_d[lane] = (lane == LK_CMT_LOADS_MAX) ? |walk_first : |walk_second;
+      rm_thread_d[lane] = read_thread[walk_read];
+      rm_flt_valid_d[lane*2+:2] = read_flt_valid[walk_read*2+:2];
+      rm_flt_idx_d[lane*2*HALF_IDX_W+:2*HALF_IDX_W] =
+          read_flt_idx[walk_read*2*HALF_IDX_W+:2*HALF_IDX_W];
     end
   end
 
