@@ -568,11 +568,13 @@ mask, its oldest killed entry and its tail rollback are done in the cycle
 the kill is seen. The rollback path is the ROB compare of the entry and of
 its prior load, one gate, the one-hot slot mux and the ring tail. The age
 matrix is not on it. Each ring counts its surviving alloc lanes from its own
-thread's lane kills. Commit decodes the three head entries of each ring and
-reads their filter state from registers. The commit lanes only count the
-loads per thread and pick, for each removal lane, one of these six reads,
-so ``cmt_valid`` passes a small lane count and a 6-to-1 select on its way to
-the removal lane registers and the pop mask. A performed report compares
+thread's lane kills. Commit finds the three head entries of each ring
+without reading the ring. A live entry is head k of its thread when its own
+ring slot equals the ring head plus k, and every term of that compare is a
+register. The filter state of the six heads is read from there. The commit
+lanes only count the loads per thread and pick, for each removal lane, one of
+these six reads, so ``cmt_valid`` passes a small lane count and a 6-to-1
+select on its way to the removal lane registers and the pop mask. A performed report compares
 ``ord_rob`` with the list head of its thread, and each entry then picks its
 next ordered bit with one 8-bit compare against the second list op, which
 also feeds the snapshot capture. No output depends on ``ord_*`` in the same
@@ -607,17 +609,16 @@ complement of the cycle's new entries plus the entries of earlier picks, and
 every column of a new entry is cleared, so only the take bits arrive late
 and no index is decoded on the way.
 
-We synthesized ``lk_lq`` alone at 72 entries with the slow-corner RVT
-libraries of the PDK, taking every input as arriving at the clock edge. With
-the per-thread kill it meets 3.125 ns in the synthesis estimate, by about
-30 ps after its estimate of the layout (about 179,000 cells, 28,200 of them
-flops, 1.8 % more area than with a single flush port). The latest paths run
-from the entry state and ``flt_walk_ready`` through the removal walk pick and
-the commit reads to the removal lane registers. The path from ``kill_rob`` to
-a ring tail arrives at about 1.5 ns with 22 cells, against 1.9 ns and 25
-cells for the single flush port in the same run. Built against a 1.5 ns
-clock, that path takes 27 cells against 24. The margin the estimate reports
-is what is left after trading spare time for area.
+We synthesized ``lk_lq`` alone at 72 entries (``make synth
+SYNTH_TOP=lk_lq``) with the slow-corner RVT libraries of the PDK, the block's
+port budget on its ports and the clock uncertainty of the SDC. It meets
+3.125 ns with 115 ps to spare, and with 13 ps in its estimate of the layout
+(198,500 cells, 30,200 of them flops). The latest paths run from
+``lcam_line`` through the line search to its result registers. The latest
+path from ``cmt_valid`` ends at an entry's live bit with 332 ps to spare, and
+no path from ``kill_rob`` or ``viol_rob`` is among the 500 worst, which reach
+552 ps of slack. The margin the estimate reports is what is left
+after trading spare time for area.
 
 In the synthesis of the whole block (``make synth``) the merged kill
 reached the LQ at about 1.9 ns, after the flush controller's compare of the

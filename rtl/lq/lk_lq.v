@@ -306,18 +306,18 @@ module lk_lq #(
   // RINGS
   wire [L*SLOT_W-1:0] push_slot0;
   wire [L*SLOT_W-1:0] push_slot1;
-  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry0;
-  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
   wire [1:0] pop_count0;
   wire [1:0] pop_count1;
   wire [LK_THREADS-1:0] rollback_valid;
   wire [LK_THREADS*SLOT_W-1:0] rollback_slots;
-  // Ring pointers and counts are read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W-1:0] ring_head0;
+  wire [SLOT_W-1:0] ring_head1;
+  // The head entries, tails and counts of the rings are read only by the checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry0;
+  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
   wire [SLOT_W-1:0] ring_tail0;
   wire [SLOT_W-1:0] ring_count0;
-  wire [SLOT_W-1:0] ring_head1;
   wire [SLOT_W-1:0] ring_tail1;
   wire [SLOT_W-1:0] ring_count1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -505,8 +505,8 @@ module lk_lq #(
       .alloc_rob     (alloc_rob),
       .alloc_kill    (alloc_kill),
       .lane_kill     (lane_kill),
-      .head_entry0   (head_entry0),
-      .head_entry1   (head_entry1),
+      .head_slot0    (ring_head0),
+      .head_slot1    (ring_head1),
       .pop_count0    (pop_count0),
       .pop_count1    (pop_count1),
       .rollback_valid(rollback_valid),

@@ -23,8 +23,8 @@ module lk_lq_retire #(
     alloc_kill,
     lane_kill,
 
-    head_entry0,
-    head_entry1,
+    head_slot0,
+    head_slot1,
     pop_count0,
     pop_count1,
     rollback_valid,
@@ -83,8 +83,8 @@ module lk_lq_retire #(
   output reg [L-1:0] alloc_kill;
   output reg [LK_THREADS*L-1:0] lane_kill;  // per thread, for its ring
 
-  input wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry0;
-  input wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
+  input wire [SLOT_W-1:0] head_slot0;  // ring head of each thread
+  input wire [SLOT_W-1:0] head_slot1;
   output reg [1:0] pop_count0;
   output reg [1:0] pop_count1;
   output wire [LK_THREADS-1:0] rollback_valid;
@@ -148,16 +148,25 @@ module lk_lq_retire #(
   end
 
   // RING HEADS
-  // Thread 0's three heads come first, oldest first. The decode uses ring state alone.
+  // Thread 0's three heads come first, oldest first. A live entry is head k of its thread when
+  // its own ring slot lies k slots past the ring head. Every term is a register, and no ring
+  // slot is read, because the read and its index decode were too deep ahead of the removal lanes.
   localparam HEADS = LK_THREADS * LK_CMT_LOADS_MAX;
+  localparam SLOTS = LK_LQ_CAP;
   reg [HEADS*N-1:0] head_hot;
+  reg [SLOT_W:0] head_at;
   integer head;
+  integer head_thread;
 
   always @(*) begin
-    for (head = 0; head < LK_CMT_LOADS_MAX; head = head + 1)
-    for (entry = 0; entry < N; entry = entry + 1) begin
-      head_hot[head*N+entry] = head_entry0[head*IW+:IW] == entry[IW-1:0];
-      head_hot[(LK_CMT_LOADS_MAX+head)*N+entry] = head_entry1[head*IW+:IW] == entry[IW-1:0];
+    for (head_thread = 0; head_thread < LK_THREADS; head_thread = head_thread + 1)
+    for (head = 0; head < LK_CMT_LOADS_MAX; head = head + 1) begin
+      head_at = {1'b0, (head_thread == 0) ? head_slot0 : head_slot1} + head[SLOT_W:0];
+      if (head_at >= SLOTS[SLOT_W:0]) head_at = head_at - SLOTS[SLOT_W:0];
+      for (entry = 0; entry < N; entry = entry + 1)
+      head_hot[(head_thread*LK_CMT_LOADS_MAX+head)*N+entry] = entry_live[entry] &&
+          entry_thread[entry] == head_thread[LK_TID_W-1:0] &&
+          entry_slot[entry*SLOT_W+:SLOT_W] == head_at[SLOT_W-1:0];
     end
   end
 
