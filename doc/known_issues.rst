@@ -18,8 +18,10 @@ the run. A listed test that passes is reported so that its row can be removed.
        the same RTL have given results up to 200 ps apart, because synthesis
        chooses structures such as the address adds and the LQ removal walk by
        heuristics that a change elsewhere can flip, so a later change may bring
-       a miss back. The latest paths run from ``cmt_valid`` into the LQ removal
-       lanes.
+       a miss back. The LQ removal lanes no longer depend on ``cmt_valid``
+       before their entry reads, and none of them is among the 500 worst end
+       points of the latest run. That run puts 368 rows of the LQ age matrix
+       there, behind ``alloc_thread`` and the take bits of the allocation unit.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap

@@ -625,10 +625,16 @@ reached the LQ at about 1.9 ns, after the flush controller's compare of the
 two ids and a wide buffer tree, and the ordering list tails missed by up to
 144 ps. The search slot's decode and the line mux put the line CAM result
 fields up to 77 ps short, and ``flt_walk_ready`` the removal lanes up to
-47 ps. With the two kill sources, the one-hot slot and line registers and
-the ready applied last, no LQ end point is among the 500 worst of the latest
-run, which reach 207 ps of slack. The worst LQ end point in that list
-is a ring slot behind ``alloc_valid``, with 153 ps to spare.
+47 ps. The two kill sources, the one-hot slot and line registers and the
+ready applied last removed those paths. Later runs put the removal lanes
+behind ``cmt_valid`` and then behind the ring head read up to 49 ps short,
+which the head compare on entry slots removed. In the latest run (worst
+slack -95.7 ps in the store buffer) no removal lane, ring tail or kill path
+of the LQ is among the 500 worst end points. The LQ end points in that list
+are 368 rows of the age matrix, up to 90.5 ps short, behind ``alloc_thread``
+and the allocation unit's take bits, which reach every bit of the matrix.
+The age matrix and the allocation unit are the same as in earlier runs that
+had no row of the matrix among the 500 worst.
 
 Sizes
 -----
