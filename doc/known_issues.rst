@@ -22,6 +22,8 @@ the run. A listed test that passes is reported so that its row can be removed.
        before their entry reads, and none of them is among the 500 worst end
        points of the latest run. That run puts 368 rows of the LQ age matrix
        there, behind ``alloc_thread`` and the take bits of the allocation unit.
+       The age matrix update was shortened after that run, and the whole block
+       has not been synthesized since.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap

@@ -605,19 +605,24 @@ select over the entries waits for it:
 The age matrix takes the allocation unit's three registered picks as
 one-hot vectors and a take bit for each. A taken pick is younger than the
 taken picks before it, which are the earlier lanes. A new row is the
-complement of the cycle's new entries plus the entries of earlier picks, and
-every column of a new entry is cleared, so only the take bits arrive late
-and no index is decoded on the way.
+complement of the cycle's new entries plus the entries of all earlier picks,
+taken or not, and every column of a new entry is cleared. The picks are
+distinct whenever one is taken, so an earlier pick that is not taken is not
+new and counts as older anyway. Each take bit therefore only selects the
+rows of its pick and clears their columns, and no index is decoded on the
+way.
 
 We synthesized ``lk_lq`` alone at 72 entries (``make synth
 SYNTH_TOP=lk_lq``) with the slow-corner RVT libraries of the PDK, the block's
 port budget on its ports and the clock uncertainty of the SDC. It meets
-3.125 ns with 115 ps to spare, and with 13 ps in its estimate of the layout
-(198,500 cells, 30,200 of them flops). The latest paths run from
-``lcam_line`` through the line search to its result registers. The latest
-path from ``cmt_valid`` ends at an entry's live bit with 332 ps to spare, and
-no path from ``kill_rob`` or ``viol_rob`` is among the 500 worst, which reach
-552 ps of slack. The margin the estimate reports is what is left
+3.125 ns with 24 ps to spare, and with 17 ps in its estimate of the layout
+(197,500 cells, 30,200 of them flops). The latest paths run from
+``lcam_line`` through the line search to its result registers, which the
+run before met with 115 ps to spare on the same line search RTL. The latest
+path from ``cmt_valid`` ends at an entry's live bit with 436 ps to spare,
+and that from ``viol_rob`` at an ordering list tail with 523 ps. No path from
+the kill to a ring tail, and none from the take bits of the age matrix, is
+among the 500 worst, which reach 623 ps of slack. The margin the estimate reports is what is left
 after trading spare time for area.
 
 In the synthesis of the whole block (``make synth``) the merged kill
@@ -633,8 +638,10 @@ slack -95.7 ps in the store buffer) no removal lane, ring tail or kill path
 of the LQ is among the 500 worst end points. The LQ end points in that list
 are 368 rows of the age matrix, up to 90.5 ps short, behind ``alloc_thread``
 and the allocation unit's take bits, which reach every bit of the matrix.
-The age matrix and the allocation unit are the same as in earlier runs that
-had no row of the matrix among the 500 worst.
+The rows of earlier picks in a new row were then taken from the picks alone,
+so that each take bit passes one row select or one column clear. In
+``lk_lq`` alone that moved the rows from about 480 ps of slack to past the
+500 worst, but the whole block has not been synthesized again since.
 
 Sizes
 -----

@@ -23,32 +23,36 @@ module lk_lq_age #(
   // Picks are taken in lane order, so the entries of earlier picks are the earlier lanes. Only
   // the take bits arrive late, and the picks themselves are registers.
   reg [ENTRIES-1:0] pick_hot[0:PICKS-1];
-  reg [ENTRIES-1:0] taken_hot[0:PICKS-1];
-  reg [ENTRIES-1:0] earlier_hot[0:PICKS-1];
+  reg [ENTRIES-1:0] earlier_hot[0:PICKS-1];  // entries of earlier picks, taken or not
+  reg [ENTRIES-1:0] offered;
   reg [ENTRIES-1:0] new_hot;
   integer pick;
   integer entry;
 
   always @(*) begin
+    offered = {ENTRIES{1'b0}};
     new_hot = {ENTRIES{1'b0}};
     for (pick = 0; pick < PICKS; pick = pick + 1) begin
       pick_hot[pick] = alloc_pick[pick*ENTRIES+:ENTRIES];
-      taken_hot[pick] = {ENTRIES{alloc_take[pick]}} & pick_hot[pick];
-      earlier_hot[pick] = new_hot;
-      new_hot = new_hot | taken_hot[pick];
+      earlier_hot[pick] = offered;
+      offered = offered | pick_hot[pick];
+      new_hot = new_hot | ({ENTRIES{alloc_take[pick]}} & pick_hot[pick]);
     end
   end
 
   // ROW UPDATE
   // A new entry is younger than everything held and than earlier lanes of its cycle. Rows of
-  // free entries keep stale bits, which every select masks with its own candidate set.
+  // free entries keep stale bits, which every select masks with its own candidate set. The
+  // picks are distinct whenever one is taken, so an earlier pick that is not taken is not new and
+  // already counts as older. Its bit in the new row can therefore come from the picks alone,
+  // which leaves each take bit one row select and one column clear.
   reg [ENTRIES-1:0] before_entry;
 
   always @(*) begin
     for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
       before_entry = {ENTRIES{1'b0}};
       for (pick = 0; pick < PICKS; pick = pick + 1)
-      before_entry = before_entry | ({ENTRIES{taken_hot[pick][entry]}} & earlier_hot[pick]);
+      before_entry = before_entry | ({ENTRIES{pick_hot[pick][entry]}} & earlier_hot[pick]);
       row_d[entry] = new_hot[entry] ? (~new_hot | before_entry) : (row_q[entry] & ~new_hot);
       row_d[entry][entry] = 1'b0;
     end
