@@ -18,8 +18,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        the same RTL have given results up to 200 ps apart, because synthesis
        chooses structures such as the address adds and the LQ removal walk by
        heuristics that a change elsewhere can flip, so a later change may bring
-       a miss back. The latest paths run from ``cmt_valid`` into the LQ removal
-       lanes.
+       a miss back. The LQ removal lanes no longer depend on ``cmt_valid``
+       before their entry reads, and none of them is among the 500 worst end
+       points of the latest run. That run puts 368 rows of the LQ age matrix
+       there, behind ``alloc_thread`` and the take bits of the allocation unit.
+       The age matrix update was shortened after that run, and the whole block
+       has not been synthesized since.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
@@ -124,12 +128,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        for the L1 write monitor. The other units are flattened, so their bound
        checkers are left out of the gate-level runs, and the checkers of
        ``lk_sb`` and ``lk_dc`` are not bound there either.
-   * - Layout of ``lk_lq_retire``
-     - ``make pnr-unit PNR_UNIT=lk_lq_retire.lq32`` routes with no DRC
-       violation and proves it equal to its RTL, but misses setup at the slow
-       corner by 105.7 ps, from the input ``viol_rob`` to the output
-       ``rollback_slots``, a path through the part that the port budget leaves
-       625 ps. The other corners and hold meet. Laid out once.
    * - Cover points not hit
      - ``make coverage`` reports ``lk_cov.c_sb_fence_epoch`` as not hit, and we
        hold it to be unreachable. It asks for two store buffer entries of one

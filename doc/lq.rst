@@ -34,6 +34,11 @@ the entry keeps both.
      - 1, 8, 48
      - allocation
      - from the alloc lane
+   * - prior ROB id
+     - 8
+     - allocation
+     - ROB id of the next older load of the thread, read only while that
+       load is in the ring
    * - epoch
      - 1
      - allocation
@@ -143,8 +148,9 @@ The bound checker asserts that the popped entry's ROB id equals the lane's.
 Flush
 -----
 
-A kill comes from two sources. The core flush arrives per thread on
-``kill_valid[t]`` with ``kill_rob[t]``, and the LSU's own violation on
+A kill comes from two sources. The core flush arrives on ``kill_valid[t]``
+with ``kill_rob``, a single id because the core flushes one thread per
+cycle at most, and the LSU's own violation on
 ``viol_kill[t]`` with ``viol_rob``. A core flush of one thread and a
 violation of the other can land in one cycle, so both threads may be killed
 together, and the LQ applies both in that cycle. When both sources name one
@@ -159,10 +165,19 @@ merge them. Each kill acts on its own thread alone:
 - the ring tail of thread ``t`` moves back to the ring position of the
   oldest killed entry of thread ``t``.
 
-Each thread has its own age select over its own kill mask. A single select
-over the merged mask would find only the older of the two threads' oldest
-killed entries. Entries of a thread without a kill, its ring and its parked
-loads are never changed, whatever the other thread's kill does.
+A kill takes the youngest loads of its thread, so the oldest killed entry
+is the ring head or the one killed entry whose prior load is not killed.
+Each entry compares its prior ROB id with the kill beside its own ROB id,
+and no age select is needed. Each thread finds its own oldest killed entry
+from its own kill mask, so a kill of the other thread never hides it.
+Entries of a thread without a kill, its ring and its parked loads are never
+changed, whatever the other thread's kill does.
+
+Each thread keeps the ROB id of its youngest load in the ring. An alloc lane
+takes it, or the ROB id of the last earlier lane of its thread in the same
+cycle, as its prior ROB id. A rollback sets it to the prior ROB id of the
+oldest killed entry. The value is stale while the ring is empty, but the next
+load then becomes the ring head, whose prior ROB id is never used.
 
 A killed entry stays allocated, with ``removing`` set, until the removal
 walk takes it. Killed entries of both threads join the same walk. The walk
@@ -423,9 +438,9 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - top commit lanes, load lanes pop the LQ
      - c
    * - ``kill_valid``, ``kill_rob``
-     - 2, 2 x 8
+     - 2, 8
      - in
-     - core flush of each thread from this ROB id on
+     - core flush of the thread from this ROB id on
      - c
    * - ``viol_kill``, ``viol_rob``
      - 2, 8
@@ -549,13 +564,17 @@ across all 72 entries, so the whole-block result depended on unrelated
 changes elsewhere.
 Re-issue picks from the registered woken set and loads the re-issue
 register, so a load woken in cycle c can leave in c+2. Each thread's kill
-mask, the age select of its oldest killed entry and its tail rollback are
-done in the cycle the kill is seen. The two selects run side by side, so the
-rollback path is as deep as with a single kill (ROB compare, age select,
-one-hot slot mux, ring tail), and the second kill costs a second select over
-the age matrix. Each ring counts its surviving alloc lanes from its own
-thread's lane kills. Commit reads three ring slots and the entries behind them in
-one cycle and registers the removal lanes. A performed report compares
+mask, its oldest killed entry and its tail rollback are done in the cycle
+the kill is seen. The rollback path is the ROB compare of the entry and of
+its prior load, one gate, the one-hot slot mux and the ring tail. The age
+matrix is not on it. Each ring counts its surviving alloc lanes from its own
+thread's lane kills. Commit finds the three head entries of each ring
+without reading the ring. A live entry is head k of its thread when its own
+ring slot equals the ring head plus k, and every term of that compare is a
+register. The filter state of the six heads is read from there. The commit
+lanes only count the loads per thread and pick, for each removal lane, one of
+these six reads, so ``cmt_valid`` passes a small lane count and a 6-to-1
+select on its way to the removal lane registers and the pop mask. A performed report compares
 ``ord_rob`` with the list head of its thread, and each entry then picks its
 next ordered bit with one 8-bit compare against the second list op, which
 also feeds the snapshot capture. No output depends on ``ord_*`` in the same
@@ -586,31 +605,43 @@ select over the entries waits for it:
 The age matrix takes the allocation unit's three registered picks as
 one-hot vectors and a take bit for each. A taken pick is younger than the
 taken picks before it, which are the earlier lanes. A new row is the
-complement of the cycle's new entries plus the entries of earlier picks, and
-every column of a new entry is cleared, so only the take bits arrive late
-and no index is decoded on the way.
+complement of the cycle's new entries plus the entries of all earlier picks,
+taken or not, and every column of a new entry is cleared. The picks are
+distinct whenever one is taken, so an earlier pick that is not taken is not
+new and counts as older anyway. Each take bit therefore only selects the
+rows of its pick and clears their columns, and no index is decoded on the
+way.
 
-We synthesized ``lk_lq`` alone at 72 entries with the slow-corner RVT
-libraries of the PDK, taking every input as arriving at the clock edge. With
-the per-thread kill it meets 3.125 ns in the synthesis estimate, by about
-30 ps after its estimate of the layout (about 179,000 cells, 28,200 of them
-flops, 1.8 % more area than with a single flush port). The latest paths run
-from the entry state and ``flt_walk_ready`` through the removal walk pick and
-the commit reads to the removal lane registers. The path from ``kill_rob`` to
-a ring tail arrives at about 1.5 ns with 22 cells, against 1.9 ns and 25
-cells for the single flush port in the same run. Built against a 1.5 ns
-clock, that path takes 27 cells against 24. The margin the estimate reports
-is what is left after trading spare time for area.
+We synthesized ``lk_lq`` alone at 72 entries (``make synth
+SYNTH_TOP=lk_lq``) with the slow-corner RVT libraries of the PDK, the block's
+port budget on its ports and the clock uncertainty of the SDC. It meets
+3.125 ns with 24 ps to spare, and with 17 ps in its estimate of the layout
+(197,500 cells, 30,200 of them flops). The latest paths run from
+``lcam_line`` through the line search to its result registers, which the
+run before met with 115 ps to spare on the same line search RTL. The latest
+path from ``cmt_valid`` ends at an entry's live bit with 436 ps to spare,
+and that from ``viol_rob`` at an ordering list tail with 523 ps. No path from
+the kill to a ring tail, and none from the take bits of the age matrix, is
+among the 500 worst, which reach 623 ps of slack. The margin the estimate reports is what is left
+after trading spare time for area.
 
 In the synthesis of the whole block (``make synth``) the merged kill
 reached the LQ at about 1.9 ns, after the flush controller's compare of the
 two ids and a wide buffer tree, and the ordering list tails missed by up to
 144 ps. The search slot's decode and the line mux put the line CAM result
 fields up to 77 ps short, and ``flt_walk_ready`` the removal lanes up to
-47 ps. With the two kill sources, the one-hot slot and line registers and
-the ready applied last, no LQ end point is among the 500 worst of the latest
-run, which reach 207 ps of slack. The worst LQ end point in that list
-is a ring slot behind ``alloc_valid``, with 153 ps to spare.
+47 ps. The two kill sources, the one-hot slot and line registers and the
+ready applied last removed those paths. Later runs put the removal lanes
+behind ``cmt_valid`` and then behind the ring head read up to 49 ps short,
+which the head compare on entry slots removed. In the latest run (worst
+slack -95.7 ps in the store buffer) no removal lane, ring tail or kill path
+of the LQ is among the 500 worst end points. The LQ end points in that list
+are 368 rows of the age matrix, up to 90.5 ps short, behind ``alloc_thread``
+and the allocation unit's take bits, which reach every bit of the matrix.
+The rows of earlier picks in a new row were then taken from the picks alone,
+so that each take bit passes one row select or one column clear. In
+``lk_lq`` alone that moved the rows from about 480 ps of slack to past the
+500 worst, but the whole block has not been synthesized again since.
 
 Sizes
 -----

@@ -98,7 +98,7 @@ module lk_lq_chk #(
   input logic [31:0] cmt_rob;
   input logic [11:0] cmt_kind;
   input logic [1:0] kill_valid;
-  input logic [15:0] kill_rob;
+  input logic [7:0] kill_rob;
   input logic [1:0] viol_kill;
   input logic [7:0] viol_rob;
   input logic [LK_PROBE_QUEUE-1:0] lsnap_valid;
@@ -146,10 +146,10 @@ module lk_lq_chk #(
   endfunction
 
   // Core flush or violation of the thread, from the sampled kills
-  function automatic logic killed_in(input logic [1:0] core, input logic [15:0] core_rob,
+  function automatic logic killed_in(input logic [1:0] core, input logic [7:0] core_from,
                                      input logic [1:0] viol, input logic [7:0] viol_from,
                                      input logic thread, input logic [7:0] rob);
-    killed_in = (core[thread] && killed_by(rob, core_rob[thread*8+:8])) ||
+    killed_in = (core[thread] && killed_by(rob, core_from)) ||
         (viol[thread] && killed_by(rob, viol_from));
   endfunction
 
@@ -184,6 +184,19 @@ module lk_lq_chk #(
           (entry_slot[entry*SLOT_W+:SLOT_W] + SLOTS - ring_head1) % SLOTS < ring_count1) :
          (u_ring0.slot_entry_q[entry_slot[entry*SLOT_W+:SLOT_W]] == entry &&
           (entry_slot[entry*SLOT_W+:SLOT_W] + SLOTS - ring_head0) % SLOTS < ring_count0)));
+
+    // A live entry behind its ring's head keeps the ROB id of the load in the slot before it.
+    logic [SLOT_W-1:0] prior_slot;
+    logic [IW-1:0] prior_entry;
+    assign prior_slot = SLOT_W'((int'(entry_slot[entry*SLOT_W+:SLOT_W]) + SLOTS - 1) % SLOTS);
+    assign prior_entry = entry_thread[entry] ? u_ring1.slot_entry_q[prior_slot] :
+        u_ring0.slot_entry_q[prior_slot];
+
+    a_prior_load :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      entry_live[entry] &&
+      entry_slot[entry*SLOT_W+:SLOT_W] != (entry_thread[entry] ? ring_head1 : ring_head0) |->
+      u_retire.prior_rob_q[entry*8+:8] == entry_rob[prior_entry*8+:8]);
 
     a_wait_state :
     assert property (@(posedge clk) disable iff (!rst_n)

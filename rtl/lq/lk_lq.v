@@ -226,7 +226,7 @@ module lk_lq #(
   input wire [LK_CMT_LANES*LK_KIND_W-1:0] cmt_kind;
 
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
 
@@ -306,18 +306,18 @@ module lk_lq #(
   // RINGS
   wire [L*SLOT_W-1:0] push_slot0;
   wire [L*SLOT_W-1:0] push_slot1;
-  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry0;
-  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
   wire [1:0] pop_count0;
   wire [1:0] pop_count1;
   wire [LK_THREADS-1:0] rollback_valid;
   wire [LK_THREADS*SLOT_W-1:0] rollback_slots;
-  // Ring pointers and counts are read only by the bound checker.
-  /* verilator lint_off UNUSEDSIGNAL */
   wire [SLOT_W-1:0] ring_head0;
+  wire [SLOT_W-1:0] ring_head1;
+  // The head entries, tails and counts of the rings are read only by the checkers.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry0;
+  wire [LK_CMT_LOADS_MAX*IW-1:0] head_entry1;
   wire [SLOT_W-1:0] ring_tail0;
   wire [SLOT_W-1:0] ring_count0;
-  wire [SLOT_W-1:0] ring_head1;
   wire [SLOT_W-1:0] ring_tail1;
   wire [SLOT_W-1:0] ring_count1;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -500,12 +500,13 @@ module lk_lq #(
       .viol_rob      (viol_rob),
       .flt_walk_ready(flt_walk_ready),
       .alloc_we      (alloc_lq_we),
+      .alloc_index   (alloc_lq),
       .alloc_thread  (alloc_thread),
       .alloc_rob     (alloc_rob),
       .alloc_kill    (alloc_kill),
       .lane_kill     (lane_kill),
-      .head_entry0   (head_entry0),
-      .head_entry1   (head_entry1),
+      .head_slot0    (ring_head0),
+      .head_slot1    (ring_head1),
       .pop_count0    (pop_count0),
       .pop_count1    (pop_count1),
       .rollback_valid(rollback_valid),
@@ -517,7 +518,6 @@ module lk_lq #(
       .entry_slot    (entry_slot),
       .entry_flt_ins (entry_flt_ins),
       .entry_flt_idx (entry_flt_idx),
-      .older         (older),
       .kill_mask     (kill_mask),
       .pop_mask      (pop_mask),
       .walk_mask     (walk_mask),

@@ -62,7 +62,7 @@ module lk_lq_reissue #(
   input wire [N-1:0] kill_mask;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
   output wire [N-1:0] take_mask;
@@ -112,13 +112,8 @@ module lk_lq_reissue #(
   integer entry;
 
   always @(*) begin
-    held_killed = lk_rob_killed(
-      rei_rob,
-      kill_valid[rei_thread],
-      kill_rob[rei_thread*LK_ROB_W+:LK_ROB_W],
-      viol_kill[rei_thread],
-      viol_rob
-    );
+    held_killed =
+        lk_rob_killed(rei_rob, kill_valid[rei_thread], kill_rob, viol_kill[rei_thread], viol_rob);
     pick_thread = {LK_TID_W{1'b0}};
     pick_epoch = 1'b0;
     pick_rob = {LK_ROB_W{1'b0}};
@@ -137,13 +132,8 @@ module lk_lq_reissue #(
         pick_split = pick_split | entry_split[entry];
       end
     end
-    pick_killed = lk_rob_killed(
-      pick_rob,
-      kill_valid[pick_thread],
-      kill_rob[pick_thread*LK_ROB_W+:LK_ROB_W],
-      viol_kill[pick_thread],
-      viol_rob
-    );
+    pick_killed = lk_rob_killed(pick_rob, kill_valid[pick_thread], kill_rob, viol_kill[pick_thread],
+                                viol_rob);
   end
 
   always @(posedge clk or negedge rst_n) begin

@@ -56,7 +56,7 @@ module lk_sq_reissue #(
   input wire [N*LK_VA_W-1:0] entry_va;
   input wire [N*LK_SIZE_W-1:0] entry_size;
   input wire [LK_THREADS-1:0] kill_valid;  // core flush per thread
-  input wire [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  input wire [LK_ROB_W-1:0] kill_rob;
   input wire [LK_THREADS-1:0] viol_kill;  // violation per thread
   input wire [LK_ROB_W-1:0] viol_rob;
 
@@ -162,13 +162,9 @@ module lk_sq_reissue #(
 
   always @(*) begin
     for (pick = 0; pick < LK_THREADS; pick = pick + 1) begin
-      pick_live[pick] = (|pick_hot[pick]) && !(!pick_committed[pick] && lk_rob_killed(
-        pick_rob[pick],
-        kill_valid[pick],
-        kill_rob[pick*LK_ROB_W+:LK_ROB_W],
-        viol_kill[pick],
-        viol_rob
-      ));
+      pick_live[pick] = (|pick_hot[pick]) &&
+          !(!pick_committed[pick] &&
+            lk_rob_killed(pick_rob[pick], kill_valid[pick], kill_rob, viol_kill[pick], viol_rob));
     end
   end
 
@@ -181,11 +177,7 @@ module lk_sq_reissue #(
 
   // RE-ISSUE REGISTER
   assign rei_killed = lk_rob_killed(
-      rei_rob_q,
-      kill_valid[sq_rei_thread],
-      kill_rob[sq_rei_thread*LK_ROB_W+:LK_ROB_W],
-      viol_kill[sq_rei_thread],
-      viol_rob
+      rei_rob_q, kill_valid[sq_rei_thread], kill_rob, viol_kill[sq_rei_thread], viol_rob
   );
   assign rei_load = (live0 || live1) && (!sq_rei_valid || sq_rei_ready || rei_killed);
 
