@@ -336,7 +336,7 @@ synth: | check-units
 PNR_DC_PARTS := lk_dc_banks lk_dc_tags lk_dc_state lk_dc_svc lk_dc_mshr lk_dc_lookup lk_dc_arb lk_dc_fill lk_dc_wb \
   lk_dc_snoop lk_dc_drain lk_dc_l2
 PNR_TLB_PARTS := lk_tlb_entry lk_tlb_port lk_tlb_walk lk_tlb_repl
-PNR_DIS_PARTS := lk_dis_filter.flt256 lk_dis_queue lk_dis_store lk_dis_viol
+PNR_DIS_PARTS := lk_dis_filter.flt256 lk_dis_rm_count lk_dis_queue lk_dis_store lk_dis_viol
 PNR_SB_PARTS := lk_sb_hold lk_sb_order lk_sb_release lk_sb_entry lk_sb_drain lk_sb_atomic
 PNR_LQ_PARTS := lk_lq_age lk_lq_ring lk_lq_reissue.lq32 lk_lq_retire.lq32 lk_lq_scam.lq32 lk_lq_lcam.lq32 \
   lk_lq_entries.lq8
