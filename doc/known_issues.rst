@@ -106,11 +106,14 @@ the run. A listed test that passes is reported so that its row can be removed.
        a full queue. The replay proof also fixes each thread's ROB window at
        reset, so it never sees the window wrap.
    * - Formal proofs and the allocation unit
-     - The conservation proofs take the allocation unit's port rules as
-       assumptions. The allocation unit's own side (free vector, owners, counts)
-       is checked only by its bound checker and unit test, because the cluster
-       of ``lk_alloc`` with ``lk_lq`` or ``lk_sq`` did not get past four cycles
-       of bounded proof in several minutes.
+     - ``f_alloc_entries`` proves the allocation unit alone by k-induction,
+       with no bound: free vectors, owners and counts agree, no entry is
+       handed out twice, and the reservations and caps hold. The conservation
+       proofs take the same port rules as assumptions, and the allocation
+       proof in turn assumes that a queue frees only entries it holds. The two
+       sides are joined by that argument and not by a proof of the cluster,
+       because ``lk_alloc`` with ``lk_lq`` or ``lk_sq`` did not get past four
+       cycles of bounded proof in several minutes.
    * - Function reading in the formal flow
      - The SystemVerilog reader of the formal flow keeps one copy of a static
        function's locals and arguments for all call sites and shorts them

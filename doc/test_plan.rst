@@ -412,6 +412,16 @@ simulation. A bounded proof states its depth in its log.
 ===================== ======= ============================================================
 Property              Status  Statement
 ===================== ======= ============================================================
+f_alloc_entries       exists  ``lk_alloc`` alone, with free lanes (also past the lane limits),
+                              any MSHR counts, resets at any time and frees of held entries
+                              only. The free vectors, owner bits and per-thread counts match
+                              the entries held as seen at the ports, no entry is handed out
+                              while held or twice in a cycle, shared use stays within the
+                              pool (reservation 1 LQ and 1 SQ entry per thread at this
+                              size), every count stays within its cap, and every group
+                              within the cap that its ready was set under. Mode prove
+                              (k-induction, depth 2), with the registered picks and the
+                              readies as invariants
 f_filter_complete     exists  the filter never gives a false negative: every load that has
                               inserted a line and not left the filter has both of its
                               counters above zero, or its thread is in full-search mode.
@@ -476,7 +486,9 @@ f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as
 The twins of our proofs in the bound checkers are ``a_no_false_negative``
 and ``a_exact_counts`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
 (``lk_dis_queue_chk``), ``writes_apart``, ``epoch_order``, ``fence_reported``
-and ``fence_sent`` (``lk_sb_chk``), and ``a_reissued_in_bound``
+and ``fence_sent`` (``lk_sb_chk``), ``a_port_free_vectors``, ``a_port_owners``, ``a_port_counts``, ``a_handed_once``,
+``a_lq_reserved``, ``a_sq_reserved``, the cap and group cap assertions, the pick assertions
+and ``a_ready_fits`` (``lk_alloc_chk``), and ``a_reissued_in_bound``
 (``lk_rpl_chk``) for the replay bound, counting only the cycles in which both
 pipes take their registers. The same checkers also bound the clear of
 a store buffer write entry of the probe queue by its own write-complete report
@@ -485,7 +497,8 @@ each once urgent, doubled for the other write queue entry, and two cycles to
 the report) and hold every thread to 40 TLB entries (``a_thread_max``).
 
 The conservation proofs replace the allocation unit by its port rules: picks are distinct
-free entries taken in ordinal order, and no thread holds more than its cap. The LQ proof
+free entries taken in ordinal order, and no thread holds more than its cap.
+``f_alloc_entries`` proves those rules on the unit itself. The LQ proof
 holds the stage writes, parks, wakes and searches idle, because none of them writes an
 entry's live, removing, thread or slot state. Program order
 and the 128-op window are stated as their consequence at the queue, that a kill takes the
@@ -494,8 +507,7 @@ also assert the invariants that make the induction close (ring pointers, entry s
 the age matrix against ring order in the LQ, the committed prefix, the pending rollback and
 the registered head in the SQ). We first ran the LQ with ``lk_alloc`` as a cluster, but
 bounded runs of that cluster did not get past four cycles in several minutes, so the
-allocation unit's own side (free vector, owners and counts) is left to its bound checker
-and unit test.
+allocation unit is proved alone.
 
 The isolation proofs run two copies of the unit from reset. The replay queue's inserts
 keep each thread's ROB ids within 128 of a base fixed at reset, and no load is inserted

@@ -66,6 +66,14 @@ module lk_alloc_chk #(
     over = count > reserved ? count - reserved : 0;
   endfunction
 
+  function automatic logic fits(input int held, input int other, input int reserved,
+                                input int shared, input int cap, input int group);
+    int spare;
+    spare = held < reserved ? reserved - held : 0;
+    fits = held + group <= cap && group <= spare + shared - over(held, reserved) -
+        over(other, reserved);
+  endfunction
+
   // PROTOCOL
   a_lane_limits :
   assert property (@(posedge clk) disable iff (!rst_n) loads <= 3 && stores <= 1);
@@ -200,6 +208,74 @@ module lk_alloc_chk #(
     held(sq_free_q, SQ_ENTRIES, sq_owner_q, 0) == sq_count0 &&
     held(sq_free_q, SQ_ENTRIES, sq_owner_q, 1) == sq_count1);
 
+  // ENTRIES HELD, FROM THE PORTS
+  // Twin of the allocation proof: an entry is held from the cycle after a lane writes it until
+  // the cycle after its queue frees it, and the unit's free vectors, owners and counts follow.
+  logic [LQ_ENTRIES-1:0] port_lq_held, port_lq_one, lq_written, lq_written_one;
+  logic [SQ_ENTRIES-1:0] port_sq_held, port_sq_one, sq_written, sq_written_one;
+  logic lq_twice, sq_twice, sq_out_of_range;
+  int port_lq_count[2], port_sq_count[2];
+
+  always_comb begin
+    lq_written = '0;
+    sq_written = '0;
+    lq_written_one = '0;
+    sq_written_one = '0;
+    lq_twice = 1'b0;
+    sq_twice = 1'b0;
+    sq_out_of_range = 1'b0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (alloc_lq_we[lane]) begin
+        lq_twice |= port_lq_held[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]] ||
+            lq_written[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]];
+        lq_written[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]] = 1'b1;
+        if (alloc_thread[lane]) lq_written_one[alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W]] = 1'b1;
+      end
+      if (alloc_sq_we[lane]) begin
+        if (alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W] >= SQ_ENTRIES) begin
+          sq_out_of_range = 1'b1;
+        end else begin
+          sq_twice |= port_sq_held[alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W]] ||
+              sq_written[alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W]];
+          sq_written[alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W]] = 1'b1;
+          if (alloc_thread[lane]) sq_written_one[alloc_sq[lane*LK_SQ_IDX_W+:LK_SQ_IDX_W]] = 1'b1;
+        end
+      end
+    end
+    port_lq_count = '{0, 0};
+    port_sq_count = '{0, 0};
+    for (int i = 0; i < LQ_ENTRIES; i++) if (port_lq_held[i]) port_lq_count[port_lq_one[i]]++;
+    for (int i = 0; i < SQ_ENTRIES; i++) if (port_sq_held[i]) port_sq_count[port_sq_one[i]]++;
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      port_lq_held <= '0;
+      port_sq_held <= '0;
+      port_lq_one  <= '0;
+      port_sq_one  <= '0;
+    end else begin
+      port_lq_held <= (port_lq_held & ~lq_free) | lq_written;
+      port_sq_held <= (port_sq_held & ~sq_free) | sq_written;
+      port_lq_one  <= (port_lq_one & ~lq_written) | lq_written_one;
+      port_sq_one  <= (port_sq_one & ~sq_written) | sq_written_one;
+    end
+  end
+
+  a_port_free_vectors :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lq_free_q == ~port_lq_held && sq_free_q == ~port_sq_held);
+  a_port_owners :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (lq_owner_q & port_lq_held) == (port_lq_one & port_lq_held) &&
+    (sq_owner_q & port_sq_held) == (port_sq_one & port_sq_held));
+  a_port_counts :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    lq_count0 == port_lq_count[0] && lq_count1 == port_lq_count[1] &&
+    sq_count0 == port_sq_count[0] && sq_count1 == port_sq_count[1]);
+  a_handed_once :
+  assert property (@(posedge clk) disable iff (!rst_n) !lq_twice && !sq_twice && !sq_out_of_range);
+
   // RESERVATIONS AND CAPS
   a_lq_reserved :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -243,6 +319,14 @@ module lk_alloc_chk #(
       $rose(rst_n) |-> !alloc_ready[thread] ##1
       (alloc_ready[thread] || $past(dc_mshr_count[thread*4+:4]) > 3 &&
        (LK_LQ_MISS_CAP < 3 || LK_SQ_MISS_CAP < 1)));
+    // A high ready means that a full group fits under the counts and the MSHR counts that set it.
+    a_ready_fits :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) && alloc_ready[thread] |->
+      fits(lq_held, alloc_lq_count[(1-thread)*LK_LQ_CNT_W+:LK_LQ_CNT_W], LK_LQ_RSV, LK_LQ_SHARED,
+           $past(dc_mshr_count[thread*4+:4]) > 3 ? LK_LQ_MISS_CAP : LK_LQ_CAP, 3) &&
+      fits(sq_held, alloc_sq_count[(1-thread)*LK_SQ_CNT_W+:LK_SQ_CNT_W], LK_SQ_RSV, LK_SQ_SHARED,
+           $past(dc_mshr_count[thread*4+:4]) > 3 ? LK_SQ_MISS_CAP : LK_SQ_CAP, 1));
     a_reserve_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) && lq_held + 3 <= LK_LQ_RSV && sq_held + 1 <= LK_SQ_RSV |-> alloc_ready[thread]);
