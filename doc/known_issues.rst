@@ -35,11 +35,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        not a full one.
    * - Filter proof, decrement count
      - ``f_filter_complete`` takes the filter's per-counter decrement count
-       (the slot counts of its twenty removal slots) to equal the number of
-       removal slots that name the counter. None of the solvers here (yices,
-       bitwuzla, btormc, ABC) proved that equality within two minutes, even
-       for the count alone at 2 counters, so it is assumed in the proof and
-       checked only in simulation (``a_exact_counts`` and the ``dis`` models).
+       to equal the number of removal slots that name the counter.
+       ``f_filter_count_2`` proves that equality on its own at 2 counters, as a
+       miter of the unit's count logic against a plain count in the harness,
+       which the PDR engine closes once ABC has collapsed the miter into BDDs
+       (SAT alone did not finish). The same check at 512 counters is not yet
+       part of ``make formal``, because its BDDs do not finish.
    * - Store buffer proof depth
      - ``f_sb_order`` is a bounded proof of depth 13. At that depth it finds a
        drain select that ignores the line conditions (at cycle 11) and one that

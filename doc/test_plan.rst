@@ -428,8 +428,13 @@ f_filter_complete     exists  the filter never gives a false negative: every loa
                               ``lk_dis_filter`` at 2 counters, one watched half among up to
                               16, through saturation, the sticky mode and its drain. Mode
                               prove, depth 1. The decrement count per counter is assumed
-                              equal to the removal slots that name it (see the known
-                              issues); ``a_exact_counts`` checks it in simulation
+                              equal to the removal slots that name it, which
+                              ``f_filter_count_2`` proves
+f_filter_count_2      exists  the filter's decrement for each counter (``dec_sum``) equals
+                              the number of valid removal slots that name the counter,
+                              counted plainly in the harness. ``lk_dis_filter`` at 2
+                              counters, every removal input (the logic has no state). Mode
+                              prove, PDR after the miter is collapsed into BDDs
 f_probe_progress      exists  every probe queue entry probes the filter within 8 cycles of
                               its event cycle and searches in the next: an arrival is
                               younger than every entry and the oldest waiting entry probes
@@ -483,8 +488,8 @@ f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as
                               or a kill (k-induction, depth 2)
 ===================== ======= ============================================================
 
-The twins of our proofs in the bound checkers are ``a_no_false_negative``
-and ``a_exact_counts`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
+The twins of our proofs in the bound checkers are ``a_no_false_negative``,
+``a_exact_counts`` and ``a_dec_count`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
 (``lk_dis_queue_chk``), ``writes_apart``, ``epoch_order``, ``fence_reported``
 and ``fence_sent`` (``lk_sb_chk``), ``a_port_free_vectors``, ``a_port_owners``, ``a_port_counts``, ``a_handed_once``,
 ``a_lq_reserved``, ``a_sq_reserved``, the cap and group cap assertions, the pick assertions

@@ -22,6 +22,10 @@ depth=$(option depth)
 mode=${mode:-bmc}
 depth=${depth:-20}
 
+# PDR takes no depth
+engine=$(awk '/^\[/ {inside = ($0 == "[engines]"); next} inside && NF {print; exit}' "$file")
+case "$engine" in *pdr*) depth=none ;; esac
+
 start=$SECONDS
 note=
 if [ ! -f "$file" ]; then

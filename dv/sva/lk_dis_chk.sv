@@ -10,6 +10,7 @@ module lk_dis_filter_chk #(
     rm_valid,
     rm_idx,
     count_q,
+    dec_sum,
     under,
     resident_q,
     flt_mode
@@ -32,6 +33,7 @@ module lk_dis_filter_chk #(
   input logic [RM_HALVES-1:0] rm_valid;
   input logic [RM_HALVES*HIW-1:0] rm_idx;
   input logic [C-1:0] count_q[0:CW-1];
+  input logic [C-1:0] dec_sum[0:4];
   input logic [C-1:0] under;
   input logic [RES_W-1:0] resident_q;
   input logic flt_mode;
@@ -84,6 +86,32 @@ module lk_dis_filter_chk #(
       if (shadow[i] != value) count_differs = 1'b1;
     end
   end
+
+  // DECREMENT COUNT
+  // Twin of the filter count proof: each counter's decrement is the number of removal slots
+  // that name it.
+  logic dec_differs;
+
+  always_comb begin
+    int slots[C];
+    dec_differs = 1'b0;
+    for (int i = 0; i < C; i++) slots[i] = 0;
+    for (int h = 0; h < RM_HALVES; h++) begin
+      if (rm_valid[h]) begin
+        slots[rm_idx[h*HIW+:FIW]]++;
+        slots[rm_idx[h*HIW+FIW+:FIW]]++;
+      end
+    end
+    for (int i = 0; i < C; i++) begin
+      int value;
+      value = 0;
+      for (int plane = 0; plane < 5; plane++) value |= int'(dec_sum[plane][i]) << plane;
+      if (slots[i] != value) dec_differs = 1'b1;
+    end
+  end
+
+  a_dec_count :
+  assert property (@(posedge clk) disable iff (!rst_n) !dec_differs);
 
   // NO FALSE NEGATIVE
   // Outside full-search mode every counter of a resident half is non-zero,
