@@ -36,11 +36,17 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Filter proof, decrement count
      - ``f_filter_complete`` takes the filter's per-counter decrement count
        to equal the number of removal slots that name the counter.
-       ``f_filter_count_2`` proves that equality on its own at 2 counters, as a
-       miter of the unit's count logic against a plain count in the harness,
-       which the PDR engine closes once ABC has collapsed the miter into BDDs
-       (SAT alone did not finish). The same check at 512 counters is not yet
-       part of ``make formal``, because its BDDs do not finish.
+       ``f_filter_count_2`` proves that equality on its own at 2 counters, the
+       size of ``f_filter_complete``, as a miter of the unit's count logic
+       against a plain count in the harness. The PDR engine closes it in
+       seconds once ABC has collapsed the miter into BDDs, where SAT alone did
+       not finish. At the default 512 counters the BDDs did not finish in 15
+       minutes, so the count is proved there in part: ``f_filter_slots`` shows
+       that every slot's adder tree counts the valid slots with its index. The
+       step that gives each counter the count of a slot that names it was
+       tried with the slot counts and their match to the counter counts as
+       assumptions, but the PDR engine timed out on each counter it tried, so at 512
+       counters that step is covered by simulation (``a_dec_count``) only.
    * - Store buffer proof depth
      - ``f_sb_order`` is a bounded proof of depth 13. At that depth it finds a
        drain select that ignores the line conditions (at cycle 11) and one that
@@ -119,8 +125,10 @@ the run. A listed test that passes is reported so that its row can be removed.
      - The SystemVerilog reader of the formal flow keeps one copy of a static
        function's locals and arguments for all call sites and shorts them
        together (``lk_lq`` elaborates with conflicting drivers on ``kill_rob``).
-       Every proof script therefore rewrites each RTL function as automatic in
-       its own copy of the sources before reading them.
+       Every proof script that reads a source with a function through that
+       reader therefore rewrites each function as automatic in its own copy of
+       the sources first. The replay progress proof uses the formal tool's own
+       Verilog reader instead.
    * - Layout of units by parts
      - ``lk_dc`` (92,524 cells), ``lk_sb`` (78,722), ``lk_tlb`` (40,486),
        ``lk_dis`` (104,627) and ``lk_lq`` (196,500) are laid out as their part

@@ -435,6 +435,13 @@ f_filter_count_2      exists  the filter's decrement for each counter (``dec_sum
                               counted plainly in the harness. ``lk_dis_filter`` at 2
                               counters, every removal input (the logic has no state). Mode
                               prove, PDR after the miter is collapsed into BDDs
+f_filter_slots        exists  the first step of the same count at the default 512
+                              counters: every removal slot's count (``slot_count``, an
+                              adder tree) equals the plain number of valid slots with its
+                              index, itself included, and is zero on an invalid slot. Mode
+                              prove, PDR. The second step, which picks a slot count for
+                              each counter, is proved only at 2 counters (see the known
+                              issues)
 f_probe_progress      exists  every probe queue entry probes the filter within 8 cycles of
                               its event cycle and searches in the next: an arrival is
                               younger than every entry and the oldest waiting entry probes

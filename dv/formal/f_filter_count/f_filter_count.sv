@@ -2,7 +2,7 @@ module f_filter_count #(
     parameter LQ_ENTRIES   = 8,
     parameter SQ_ENTRIES   = 6,
     parameter FLT_COUNTERS = 512,
-    parameter STEP         = 0    // 0 whole, 1 slot counts, 2 counters given 1
+    parameter SLOTS_ONLY   = 0    // prove the slot counts alone
 ) (
     input wire clk,
     input wire rst_n,
@@ -51,50 +51,37 @@ module f_filter_count #(
   genvar i;
   generate
     for (s = 0; s < SLOTS; s = s + 1) begin : g_slot
-      reg [DEC_W-1:0] same;
-      integer other;
+      if (SLOTS_ONLY) begin : g_count
+        reg [DEC_W-1:0] same;
+        integer other;
 
-      always @(*) begin
-        same = {DEC_W{1'b0}};
-        for (other = 0; other < SLOTS; other = other + 1)
-        if (rm_valid[s/2] && rm_valid[other/2] && rm_idx[other*FIW+:FIW] == rm_idx[s*FIW+:FIW])
-          same = same + 1'b1;
-      end
+        always @(*) begin
+          same = {DEC_W{1'b0}};
+          for (other = 0; other < SLOTS; other = other + 1)
+          if (rm_valid[s/2] && rm_valid[other/2] && rm_idx[other*FIW+:FIW] == rm_idx[s*FIW+:FIW])
+            same = same + 1'b1;
+        end
 
-      if (STEP == 1) begin : g_prove
         always @(*) if (started) assert (u_filter.slot_count[s] == same);
-      end else if (STEP == 2) begin : g_given
-        always @(*) assume (u_filter.slot_count[s] == same);
       end
     end
 
     // COUNTER COUNTS
     for (i = 0; i < C; i = i + 1) begin : g_counter
-      reg [DEC_W-1:0] plain;
-      reg [DEC_W-1:0] dec;
-      integer slot;
-      integer plane;
+      if (!SLOTS_ONLY) begin : g_count
+        reg [DEC_W-1:0] plain;
+        reg [DEC_W-1:0] dec;
+        integer slot;
+        integer plane;
 
-      always @(*) begin
-        plain = {DEC_W{1'b0}};
-        for (slot = 0; slot < SLOTS; slot = slot + 1)
-        if (rm_valid[slot/2] && rm_idx[slot*FIW+:FIW] == i) plain = plain + 1'b1;
-        for (plane = 0; plane < DEC_W; plane = plane + 1) dec[plane] = u_filter.dec_sum[plane][i];
-      end
-
-      if (STEP != 1) begin : g_decrement
-        always @(*) if (started) assert (dec == plain);
-      end
-
-      // A valid slot's count is that of its counter. Both sides are harness counts.
-      for (s = 0; s < SLOTS; s = s + 1) begin : g_match
-        if (STEP == 1) begin : g_prove
-          always @(*)
-            if (started && rm_valid[s/2] && rm_idx[s*FIW+:FIW] == i)
-              assert (g_slot[s].same == plain);
-        end else if (STEP == 2) begin : g_given
-          always @(*) if (rm_valid[s/2] && rm_idx[s*FIW+:FIW] == i) assume (g_slot[s].same == plain);
+        always @(*) begin
+          plain = {DEC_W{1'b0}};
+          for (slot = 0; slot < SLOTS; slot = slot + 1)
+          if (rm_valid[slot/2] && rm_idx[slot*FIW+:FIW] == i) plain = plain + 1'b1;
+          for (plane = 0; plane < DEC_W; plane = plane + 1) dec[plane] = u_filter.dec_sum[plane][i];
         end
+
+        always @(*) if (started) assert (dec == plain);
       end
     end
   endgenerate

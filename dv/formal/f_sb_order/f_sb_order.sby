@@ -6,6 +6,9 @@ depth 13
 smtbmc bitwuzla
 
 [script]
+# The reader shares a static function's locals between call sites and shorts them, so every
+# function is read as automatic.
+!sed -Ei 's/^(\s*)function (automatic )?/\1function automatic /' *.v *.vh
 read_slang -I . --top f_sb_order lk_sb_entry.v lk_sb_amo.v lk_sb_resv.v lk_sb_release.v lk_sb_drain.v lk_sb_atomic.v lk_sb_hold.v lk_sb_order.v lk_sb.v f_sb_order.sv
 prep -flatten -top f_sb_order
 

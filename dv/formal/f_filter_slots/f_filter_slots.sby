@@ -1,0 +1,15 @@
+[options]
+mode prove
+
+[engines]
+abc pdr
+
+[script]
+read_slang -I . -G SLOTS_ONLY=1 --top f_filter_count lk_dis_filter.v f_filter_count.sv
+prep -flatten -top f_filter_count
+
+[files]
+rtl/include/lk_defs.vh
+rtl/include/lk_sizes.vh
+rtl/dis/lk_dis_filter.v
+dv/formal/f_filter_count/f_filter_count.sv
