@@ -31,8 +31,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        every such entry of that thread and line. Two writes of one thread to
        one line must therefore never overlap. The store buffer checker asserts
        this (``writes_apart``) in every simulation, and ``f_sb_order`` shows it
-       for every trace of up to 13 cycles after reset. That is a bounded proof,
-       not a full one.
+       for every trace of up to 13 cycles after reset, which can fill the
+       buffer but not reuse an entry after that. That is a bounded proof, not
+       a full one.
    * - Filter proof, decrement count
      - ``f_filter_complete`` takes the filter's per-counter decrement count
        to equal the number of removal slots that name the counter.
@@ -48,11 +49,16 @@ the run. A listed test that passes is reported so that its row can be removed.
        assumptions, but the PDR engine timed out on each counter it tried, so at 512
        counters that step is covered by simulation (``a_dec_count``) only.
    * - Store buffer proof depth
-     - ``f_sb_order`` is a bounded proof of depth 13. At that depth it finds a
-       drain select that ignores the line conditions (at cycle 11) and one that
-       ignores the epoch (at cycle 12), but longer traces are not covered. It
-       takes 92 to 110 s in ``make formal``, but took up to five
-       minutes while the machine was loaded.
+     - ``f_sb_order`` is a bounded proof of depth 13. It needs depth 15 to fill
+       the buffer and then reuse an entry (the arithmetic is in the test plan,
+       section Formal properties). Depth 15 passed in a run by hand in 449 s
+       with the load average falling from 24 to 8, which is over the five
+       minutes a proof may take in a loaded CI run, and depth 13 took 294 s
+       under a load average of 24 to 48. The ABC PDR engine, which needs no
+       depth, ran for 11 minutes without deciding any of its 360 outputs (load
+       average 60 to 75), and k-induction has no invariants for the buffer yet.
+       At depth 13 the proof finds a drain select that ignores the line
+       conditions (at cycle 11) and one that ignores the epoch (at cycle 12).
    * - Replay progress proof
      - ``f_replay_progress`` reads ``lk_rpl`` with the formal tool's own
        Verilog reader rather than the SystemVerilog one (``read_slang``), which
@@ -60,8 +66,14 @@ the run. A listed test that passes is reported so that its row can be removed.
        variables shared by several always blocks and the static variables of
        its event and ROB age functions become latches that, once flattened,
        also drive ``entry_rob`` and ``ins_reason_s4``. The proof is bounded at
-       depth 7, where a bound one cycle shorter already fails. Depth 8 did not
-       finish in ten minutes on the loaded machine.
+       depth 7, where the re-issue bound one cycle shorter already fails. It
+       needs depth 11 to fill the queue and reuse an entry (test plan, section
+       Formal properties), but no run got there: the ABC PDR engine stopped
+       after 25 minutes in frame 5 (load average 50 to 80), ABC's bmc3 spent 16
+       minutes in step 6, and the SMT solver spent over seven minutes on step 8
+       alone at a load average of 8 to 18. k-induction has no invariants for
+       the queue yet, so the bound stays at 7, where at most 12 loads have been
+       inserted.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.

@@ -451,7 +451,8 @@ f_sb_order            exists  two writes of one thread to one line are never out
                               the L1 together, and a write completes only when no older
                               entry of its thread from another epoch remains. ``lk_sb``,
                               with stores allowed past a pending fence but not a fence or
-                              an atomic. Mode bmc, depth 13
+                              an atomic. Mode bmc, depth 13, which fills the buffer but
+                              does not reuse an entry after that (see below)
 f_fence_progress      exists  a fence whose thread holds no store buffer entry is reported
                               on ``ord_performed_*`` within 3 cycles, and its ordered
                               completion follows within 3 cycles of the first cycle in
@@ -464,7 +465,8 @@ f_replay_progress     exists  a woken replay entry is re-issued within 2 cycles 
                               every register and no flush, epoch change or older insert of
                               its thread comes. ``lk_rpl``, watching a load inserted woken,
                               with the loads of a thread within one ROB window and room for
-                              every insert. Mode bmc, depth 7 (see the known issues)
+                              every insert. Mode bmc, depth 7, short of a full queue (see
+                              below)
 f_flush_isolation_agu exists  ``lk_agu_ld_pipe``, two copies that see the same inputs except
                               one kill: every stage holding a load of the other thread, and
                               that thread's stage counts, match in the next cycle (bounded,
@@ -494,6 +496,23 @@ f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as
                               its own thread's ring window, or on ``sq_free`` after a release
                               or a kill (k-induction, depth 2)
 ===================== ======= ============================================================
+
+Two of the bounded proofs fall short of the depth that fills their queue and then reuses
+an entry of it. We found the shortest such traces with cover runs of the two harnesses
+(reset in step 0, so depth d checks steps 0 to d - 1):
+
+- The store buffer holds 16 entries at every queue size and takes at most two a cycle, for
+  a release across two lines. A release passes its register before it takes entries, and
+  one thread holds at most 12, so both threads release. The cover run fills the buffer at
+  step 11. The first entry that frees after that (its write taken, reported done and the
+  entry released) is taken again at step 14 at the earliest, so fill and reuse need depth
+  15. ``f_sb_order`` at depth 15 passed in a run by hand (449 s, load average falling from
+  24 to 8), which is over the five minutes a proof may take in CI, so ``make formal`` runs
+  depth 13.
+- The replay queue holds 16 entries and takes two inserts a cycle. Inserts in steps 1 to 8
+  fill it at step 9, a load leaves at step 9 and an insert takes its entry at step 10, so
+  fill and reuse need depth 11. Depth 7 reaches at most 12 inserts. Depth 11 did not finish
+  in the time we had (see the known issues).
 
 The twins of our proofs in the bound checkers are ``a_no_false_negative``,
 ``a_exact_counts`` and ``a_dec_count`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
