@@ -516,16 +516,16 @@ an entry of it. We found the shortest such traces with cover runs of the two har
 
 The twins of our proofs in the bound checkers are ``a_no_false_negative``,
 ``a_exact_counts`` and ``a_dec_count`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
-(``lk_dis_queue_chk``), ``writes_apart``, ``epoch_order``, ``fence_reported``
-and ``fence_sent`` (``lk_sb_chk``), ``a_port_free_vectors``, ``a_port_owners``, ``a_port_counts``, ``a_handed_once``,
-``a_lq_reserved``, ``a_sq_reserved``, the cap and group cap assertions, the pick assertions
-and ``a_ready_fits`` (``lk_alloc_chk``), and ``a_reissued_in_bound``
-(``lk_rpl_chk``) for the replay bound, counting only the cycles in which both
-pipes take their registers. The same checkers also bound the clear of
-a store buffer write entry of the probe queue by its own write-complete report
-to 128 cycles (``a_write_reported``: seven more banks of at most nine cycles
-each once urgent, doubled for the other write queue entry, and two cycles to
-the report) and hold every thread to 40 TLB entries (``a_thread_max``).
+(``lk_dis_queue_chk``), ``writes_apart``, ``epoch_order``, ``fence_reported`` and
+``fence_sent`` (``lk_sb_chk``), ``a_port_free_vectors``, ``a_port_owners``,
+``a_port_counts``, ``a_handed_once``, ``a_lq_reserved``, ``a_sq_reserved``, the cap and
+group cap assertions, the pick assertions and ``a_ready_fits`` (``lk_alloc_chk``), and
+``a_reissued_in_bound`` (``lk_rpl_chk``) for the replay bound, counting only the cycles in
+which both pipes take their registers. The same checkers also bound the clear of a store
+buffer write entry of the probe queue by its own write-complete report to 128 cycles
+(``a_write_reported``: seven more banks of at most nine cycles each once urgent, doubled
+for the other write queue entry, and two cycles to the report) and hold every thread to 40
+TLB entries (``a_thread_max``).
 
 The conservation proofs replace the allocation unit by its port rules: picks are distinct
 free entries taken in ordinal order, and no thread holds more than its cap.
