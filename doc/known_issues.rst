@@ -35,8 +35,8 @@ the run. A listed test that passes is reported so that its row can be removed.
        buffer but not reuse an entry after that. That is a bounded proof, not
        a full one.
    * - Filter proof, decrement count
-     - ``f_filter_complete`` takes the filter's per-counter decrement count
-       to equal the number of removal slots that name the counter.
+     - ``f_filter_complete`` takes the filter's per-counter decrement count to
+       equal the number of removal slots that name the counter.
        ``f_filter_count_2`` proves that equality on its own at 2 counters, the
        size of ``f_filter_complete``, as a miter of the unit's count logic
        against a plain count in the harness. The PDR engine closes it in
@@ -44,10 +44,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        not finish. At the default 512 counters the BDDs did not finish in 15
        minutes, so the count is proved there in part: ``f_filter_slots`` shows
        that every slot's adder tree counts the valid slots with its index. The
-       step that gives each counter the count of a slot that names it was
-       tried with the slot counts and their match to the counter counts as
-       assumptions, but the PDR engine timed out on each counter it tried, so at 512
-       counters that step is covered by simulation (``a_dec_count``) only.
+       step that gives each counter the count of a slot that names it closes
+       (tried at 32 counters) once every slot count is given as the plain count
+       of the counter it names, but neither the adder trees nor the harness's
+       own count of equal slots could be proved equal to that form in several
+       minutes, even at 32 counters. At 512 counters that step is therefore
+       covered by simulation (``a_dec_count``) only.
    * - Store buffer proof depth
      - ``f_sb_order`` is a bounded proof of depth 13. It needs depth 15 to fill
        the buffer and then reuse an entry (the arithmetic is in the test plan,
