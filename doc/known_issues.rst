@@ -37,7 +37,7 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Filter proof, decrement count
      - ``f_filter_complete`` takes the filter's per-counter decrement count to
        equal the number of removal slots that name the counter.
-       ``f_filter_count_2`` proves that equality on its own at 2 counters, the
+       ``f_filter_count`` proves that equality on its own at 2 counters, the
        size of ``f_filter_complete``, as a miter of the unit's count logic
        against a plain count in the harness. The PDR engine closes it in
        seconds once ABC has collapsed the miter into BDDs, where SAT alone did

@@ -429,8 +429,8 @@ f_filter_complete     exists  the filter never gives a false negative: every loa
                               16, through saturation, the sticky mode and its drain. Mode
                               prove, depth 1. The decrement count per counter is assumed
                               equal to the removal slots that name it, which
-                              ``f_filter_count_2`` proves
-f_filter_count_2      exists  the filter's decrement for each counter (``dec_sum``) equals
+                              ``f_filter_count`` proves
+f_filter_count        exists  the filter's decrement for each counter (``dec_sum``) equals
                               the number of valid removal slots that name the counter,
                               counted plainly in the harness. ``lk_dis_filter`` at 2
                               counters, every removal input (the logic has no state). Mode
