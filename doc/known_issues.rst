@@ -72,10 +72,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        needs depth 11 to fill the queue and reuse an entry (test plan, section
        Formal properties), but no run got there: the ABC PDR engine stopped
        after 25 minutes in frame 5 (load average 50 to 80), ABC's bmc3 spent 16
-       minutes in step 6, and the SMT solver spent over seven minutes on step 8
-       alone at a load average of 8 to 18. k-induction has no invariants for
-       the queue yet, so the bound stays at 7, where at most 12 loads have been
-       inserted.
+       minutes in step 6, and the SMT solver was still in step 8 when it
+       stopped at 30 minutes, after 25 minutes on that step (load average 8 to
+       34). k-induction at depth 7 without invariants fails its induction step
+       (164 s). No invariants for the queue have been written yet, so the bound
+       stays at 7, where at most 12 loads have been inserted.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
