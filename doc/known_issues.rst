@@ -35,21 +35,36 @@ the run. A listed test that passes is reported so that its row can be removed.
        every such entry of that thread and line. Two writes of one thread to
        one line must therefore never overlap. The store buffer checker asserts
        this (``writes_apart``) in every simulation, and ``f_sb_order`` shows it
-       for every trace of up to 13 cycles after reset. That is a bounded proof,
-       not a full one.
+       for every trace of up to 13 cycles after reset, which can fill the
+       buffer but not reuse an entry after that. That is a bounded proof, not
+       a full one.
    * - Filter proof, decrement count
-     - ``f_filter_complete`` takes the filter's per-counter decrement count
-       (the slot counts of its twenty removal slots) to equal the number of
-       removal slots that name the counter. None of the solvers here (yices,
-       bitwuzla, btormc, ABC) proved that equality within two minutes, even
-       for the count alone at 2 counters, so it is assumed in the proof and
-       checked only in simulation (``a_exact_counts`` and the ``dis`` models).
+     - ``f_filter_complete`` takes the filter's per-counter decrement count to
+       equal the number of removal slots that name the counter.
+       ``f_filter_count`` proves that equality on its own at 2 counters, the
+       size of ``f_filter_complete``, as a miter of the unit's count logic
+       against a plain count in the harness. The PDR engine closes it in
+       seconds once ABC has collapsed the miter into BDDs, where SAT alone did
+       not finish. At the default 512 counters the BDDs did not finish in 15
+       minutes, so the count is proved there in part: ``f_filter_slots`` shows
+       that every slot's adder tree counts the valid slots with its index. The
+       step that gives each counter the count of a slot that names it closes
+       (tried at 32 counters) once every slot count is given as the plain count
+       of the counter it names, but neither the adder trees nor the harness's
+       own count of equal slots could be proved equal to that form in several
+       minutes, even at 32 counters. At 512 counters that step is therefore
+       covered by simulation (``a_dec_count``) only.
    * - Store buffer proof depth
-     - ``f_sb_order`` is a bounded proof of depth 13. At that depth it finds a
-       drain select that ignores the line conditions (at cycle 11) and one that
-       ignores the epoch (at cycle 12), but longer traces are not covered. It
-       takes 92 to 110 s in ``make formal``, but took up to five
-       minutes while the machine was loaded.
+     - ``f_sb_order`` is a bounded proof of depth 13. It needs depth 15 to fill
+       the buffer and then reuse an entry (the arithmetic is in the test plan,
+       section Formal properties). Depth 15 passed in a run by hand in 449 s
+       with the load average falling from 24 to 8, which is over the five
+       minutes a proof may take in a loaded CI run, and depth 13 took 294 s
+       under a load average of 24 to 48. The ABC PDR engine, which needs no
+       depth, ran for 11 minutes without deciding any of its 360 outputs (load
+       average 60 to 75), and k-induction has no invariants for the buffer yet.
+       At depth 13 the proof finds a drain select that ignores the line
+       conditions (at cycle 11) and one that ignores the epoch (at cycle 12).
    * - Replay progress proof
      - ``f_replay_progress`` reads ``lk_rpl`` with the formal tool's own
        Verilog reader rather than the SystemVerilog one (``read_slang``), which
@@ -57,8 +72,15 @@ the run. A listed test that passes is reported so that its row can be removed.
        variables shared by several always blocks and the static variables of
        its event and ROB age functions become latches that, once flattened,
        also drive ``entry_rob`` and ``ins_reason_s4``. The proof is bounded at
-       depth 7, where a bound one cycle shorter already fails. Depth 8 did not
-       finish in ten minutes on the loaded machine.
+       depth 7, where the re-issue bound one cycle shorter already fails. It
+       needs depth 11 to fill the queue and reuse an entry (test plan, section
+       Formal properties), but no run got there: the ABC PDR engine stopped
+       after 25 minutes in frame 5 (load average 50 to 80), ABC's bmc3 spent 16
+       minutes in step 6, and the SMT solver was still in step 8 when it
+       stopped at 30 minutes, after 25 minutes on that step (load average 8 to
+       34). k-induction at depth 7 without invariants fails its induction step
+       (164 s). No invariants for the queue have been written yet, so the bound
+       stays at 7, where at most 12 loads have been inserted.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
@@ -102,17 +124,22 @@ the run. A listed test that passes is reported so that its row can be removed.
        a full queue. The replay proof also fixes each thread's ROB window at
        reset, so it never sees the window wrap.
    * - Formal proofs and the allocation unit
-     - The conservation proofs take the allocation unit's port rules as
-       assumptions. The allocation unit's own side (free vector, owners, counts)
-       is checked only by its bound checker and unit test, because the cluster
-       of ``lk_alloc`` with ``lk_lq`` or ``lk_sq`` did not get past four cycles
-       of bounded proof in several minutes.
+     - ``f_alloc_entries`` proves the allocation unit alone by k-induction,
+       with no bound: free vectors, owners and counts agree, no entry is
+       handed out twice, and the reservations and caps hold. The conservation
+       proofs take the same port rules as assumptions, and the allocation
+       proof in turn assumes that a queue frees only entries it holds. The two
+       sides are joined by that argument and not by a proof of the cluster,
+       because ``lk_alloc`` with ``lk_lq`` or ``lk_sq`` did not get past four
+       cycles of bounded proof in several minutes.
    * - Function reading in the formal flow
      - The SystemVerilog reader of the formal flow keeps one copy of a static
        function's locals and arguments for all call sites and shorts them
        together (``lk_lq`` elaborates with conflicting drivers on ``kill_rob``).
-       Every proof script therefore rewrites each RTL function as automatic in
-       its own copy of the sources before reading them.
+       Every proof script that reads a source with a function through that
+       reader therefore rewrites each function as automatic in its own copy of
+       the sources first. The replay progress proof uses the formal tool's own
+       Verilog reader instead.
    * - Layout of units by parts
      - ``lk_dc`` (92,524 cells), ``lk_sb`` (78,722), ``lk_tlb`` (40,486),
        ``lk_dis`` (104,627) and ``lk_lq`` (196,500) are laid out as their part

@@ -423,14 +423,36 @@ simulation. A bounded proof states its depth in its log.
 ===================== ======= ============================================================
 Property              Status  Statement
 ===================== ======= ============================================================
+f_alloc_entries       exists  ``lk_alloc`` alone, with free lanes (also past the lane limits),
+                              any MSHR counts, resets at any time and frees of held entries
+                              only. The free vectors, owner bits and per-thread counts match
+                              the entries held as seen at the ports, no entry is handed out
+                              while held or twice in a cycle, shared use stays within the
+                              pool (reservation 1 LQ and 1 SQ entry per thread at this
+                              size), every count stays within its cap, and every group
+                              within the cap that its ready was set under. Mode prove
+                              (k-induction, depth 2), with the registered picks and the
+                              readies as invariants
 f_filter_complete     exists  the filter never gives a false negative: every load that has
                               inserted a line and not left the filter has both of its
                               counters above zero, or its thread is in full-search mode.
                               ``lk_dis_filter`` at 2 counters, one watched half among up to
                               16, through saturation, the sticky mode and its drain. Mode
                               prove, depth 1. The decrement count per counter is assumed
-                              equal to the removal slots that name it (see the known
-                              issues); ``a_exact_counts`` checks it in simulation
+                              equal to the removal slots that name it, which
+                              ``f_filter_count`` proves
+f_filter_count        exists  the filter's decrement for each counter (``dec_sum``) equals
+                              the number of valid removal slots that name the counter,
+                              counted plainly in the harness. ``lk_dis_filter`` at 2
+                              counters, every removal input (the logic has no state). Mode
+                              prove, PDR after the miter is collapsed into BDDs
+f_filter_slots        exists  the first step of the same count at the default 512
+                              counters: every removal slot's count (``slot_count``, an
+                              adder tree) equals the plain number of valid slots with its
+                              index, itself included, and is zero on an invalid slot. Mode
+                              prove, PDR. The second step, which picks a slot count for
+                              each counter, is proved only at 2 counters (see the known
+                              issues)
 f_probe_progress      exists  every probe queue entry probes the filter within 8 cycles of
                               its event cycle and searches in the next: an arrival is
                               younger than every entry and the oldest waiting entry probes
@@ -440,7 +462,8 @@ f_sb_order            exists  two writes of one thread to one line are never out
                               the L1 together, and a write completes only when no older
                               entry of its thread from another epoch remains. ``lk_sb``,
                               with stores allowed past a pending fence but not a fence or
-                              an atomic. Mode bmc, depth 13
+                              an atomic. Mode bmc, depth 13, which fills the buffer but
+                              does not reuse an entry after that (see below)
 f_fence_progress      exists  a fence whose thread holds no store buffer entry is reported
                               on ``ord_performed_*`` within 3 cycles, and its ordered
                               completion follows within 3 cycles of the first cycle in
@@ -453,7 +476,8 @@ f_replay_progress     exists  a woken replay entry is re-issued within 2 cycles 
                               every register and no flush, epoch change or older insert of
                               its thread comes. ``lk_rpl``, watching a load inserted woken,
                               with the loads of a thread within one ROB window and room for
-                              every insert. Mode bmc, depth 7 (see the known issues)
+                              every insert. Mode bmc, depth 7, short of a full queue (see
+                              below)
 f_flush_isolation_agu exists  ``lk_agu_ld_pipe``, two copies that see the same inputs except
                               one kill: every stage holding a load of the other thread, and
                               that thread's stage counts, match in the next cycle (bounded,
@@ -484,19 +508,39 @@ f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as
                               or a kill (k-induction, depth 2)
 ===================== ======= ============================================================
 
-The twins of our proofs in the bound checkers are ``a_no_false_negative``
-and ``a_exact_counts`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
-(``lk_dis_queue_chk``), ``writes_apart``, ``epoch_order``, ``fence_reported``
-and ``fence_sent`` (``lk_sb_chk``), and ``a_reissued_in_bound``
-(``lk_rpl_chk``) for the replay bound, counting only the cycles in which both
-pipes take their registers. The same checkers also bound the clear of
-a store buffer write entry of the probe queue by its own write-complete report
-to 128 cycles (``a_write_reported``: seven more banks of at most nine cycles
-each once urgent, doubled for the other write queue entry, and two cycles to
-the report) and hold every thread to 40 TLB entries (``a_thread_max``).
+Two of the bounded proofs fall short of the depth that fills their queue and then reuses
+an entry of it. We found the shortest such traces with cover runs of the two harnesses
+(reset in step 0, so depth d checks steps 0 to d - 1):
+
+- The store buffer holds 16 entries at every queue size and takes at most two a cycle, for
+  a release across two lines. A release passes its register before it takes entries, and
+  one thread holds at most 12, so both threads release. The cover run fills the buffer at
+  step 11. The first entry that frees after that (its write taken, reported done and the
+  entry released) is taken again at step 14 at the earliest, so fill and reuse need depth
+  15. ``f_sb_order`` at depth 15 passed in a run by hand (449 s, load average falling from
+  24 to 8), which is over the five minutes a proof may take in CI, so ``make formal`` runs
+  depth 13.
+- The replay queue holds 16 entries and takes two inserts a cycle. Inserts in steps 1 to 8
+  fill it at step 9, a load leaves at step 9 and an insert takes its entry at step 10, so
+  fill and reuse need depth 11. Depth 7 reaches at most 12 inserts. Depth 11 did not finish
+  in the time we had (see the known issues).
+
+The twins of our proofs in the bound checkers are ``a_no_false_negative``,
+``a_exact_counts`` and ``a_dec_count`` (``lk_dis_filter_chk``), ``a_probed_in_bound``
+(``lk_dis_queue_chk``), ``writes_apart``, ``epoch_order``, ``fence_reported`` and
+``fence_sent`` (``lk_sb_chk``), ``a_port_free_vectors``, ``a_port_owners``,
+``a_port_counts``, ``a_handed_once``, ``a_lq_reserved``, ``a_sq_reserved``, the cap and
+group cap assertions, the pick assertions and ``a_ready_fits`` (``lk_alloc_chk``), and
+``a_reissued_in_bound`` (``lk_rpl_chk``) for the replay bound, counting only the cycles in
+which both pipes take their registers. The same checkers also bound the clear of a store
+buffer write entry of the probe queue by its own write-complete report to 128 cycles
+(``a_write_reported``: seven more banks of at most nine cycles each once urgent, doubled
+for the other write queue entry, and two cycles to the report) and hold every thread to 40
+TLB entries (``a_thread_max``).
 
 The conservation proofs replace the allocation unit by its port rules: picks are distinct
-free entries taken in ordinal order, and no thread holds more than its cap. The LQ proof
+free entries taken in ordinal order, and no thread holds more than its cap.
+``f_alloc_entries`` proves those rules on the unit itself. The LQ proof
 holds the stage writes, parks, wakes and searches idle, because none of them writes an
 entry's live, removing, thread or slot state. Program order
 and the 128-op window are stated as their consequence at the queue, that a kill takes the
@@ -505,8 +549,7 @@ also assert the invariants that make the induction close (ring pointers, entry s
 the age matrix against ring order in the LQ, the committed prefix, the pending rollback and
 the registered head in the SQ). We first ran the LQ with ``lk_alloc`` as a cluster, but
 bounded runs of that cluster did not get past four cycles in several minutes, so the
-allocation unit's own side (free vector, owners and counts) is left to its bound checker
-and unit test.
+allocation unit is proved alone.
 
 The isolation proofs run two copies of the unit from reset. The replay queue's inserts
 keep each thread's ROB ids within 128 of a base fixed at reset, and no load is inserted
