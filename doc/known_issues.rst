@@ -12,18 +12,16 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Test or item
      - Reason
    * - Timing margin at 320 MHz
-     - ``make synth`` of the whole block meets the clock at the slow corner with
-       a worst setup slack of +9.4 ps and no failing end point (the layout
-       estimate of the same netlist meets with 19 ps to spare). Runs of nearly
-       the same RTL have given results up to 200 ps apart, because synthesis
-       chooses structures such as the address adds and the LQ removal walk by
-       heuristics that a change elsewhere can flip, so a later change may bring
-       a miss back. The LQ removal lanes no longer depend on ``cmt_valid``
-       before their entry reads, and none of them is among the 500 worst end
-       points of the latest run. That run puts 368 rows of the LQ age matrix
-       there, behind ``alloc_thread`` and the take bits of the allocation unit.
-       The age matrix update was shortened after that run, and the whole block
-       has not been synthesized since.
+     - ``make synth`` of the whole block meets the clock at the slow corner,
+       with the SDC's 50 ps setup uncertainty, by +34.3 ps and no failing end
+       point. The synthesis tool's layout estimate of the same netlist meets by
+       only 2 ps. Runs of nearly the same RTL have given results up to 150 ps
+       apart, because synthesis picks structures by heuristics that a change
+       elsewhere can flip. The structures that moved most (the LQ removal lanes
+       behind ``cmt_valid``, the allocation lane decode, the LQ age matrix
+       update and the violation's thread) are now written out or decoded from
+       registers, but the margin is still smaller than that spread. The worst
+       path runs from the predictor's SSIT write row to ``pred_valid``.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
