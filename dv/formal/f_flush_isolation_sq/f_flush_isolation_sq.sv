@@ -289,6 +289,129 @@ module f_flush_isolation_sq #(
     end
   end
 
+  // COPIES IN STEP
+  // Both copies are one piece of hardware until the flush, so every register, reset or not,
+  // starts with the same content in both. They take the same inputs up to the flush, and the
+  // compare below holds through the flush cycle, which lets induction start from any such
+  // cycle.
+`define SAME(field) (g_copy[0].u.field == g_copy[1].u.field)
+  logic [N-1:0] entry_alike;
+  logic queue_alike;
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_alike
+    always_comb
+      entry_alike[entry] = `SAME(g_entry[entry].u_entry.valid) &&
+          `SAME(g_entry[entry].u_entry.linger) && `SAME(g_entry[entry].u_entry.thread) &&
+          `SAME(g_entry[entry].u_entry.kind) && `SAME(g_entry[entry].u_entry.amo_op) &&
+          `SAME(g_entry[entry].u_entry.aq) && `SAME(g_entry[entry].u_entry.rl) &&
+          `SAME(g_entry[entry].u_entry.rob) && `SAME(g_entry[entry].u_entry.committed) &&
+          `SAME(g_entry[entry].u_entry.va) && `SAME(g_entry[entry].u_entry.size) &&
+          `SAME(g_entry[entry].u_entry.mask0) && `SAME(g_entry[entry].u_entry.mask1_low) &&
+          `SAME(g_entry[entry].u_entry.offv) && `SAME(g_entry[entry].u_entry.pav0) &&
+          `SAME(g_entry[entry].u_entry.pav1) && `SAME(g_entry[entry].u_entry.frame0) &&
+          `SAME(g_entry[entry].u_entry.frame1) && `SAME(g_entry[entry].u_entry.walk_wait) &&
+          `SAME(g_entry[entry].u_entry.rei) && `SAME(g_entry[entry].u_entry.in_pass) &&
+          `SAME(g_entry[entry].u_entry.exc) && `SAME(g_entry[entry].u_entry.datav) &&
+          `SAME(g_entry[entry].u_entry.data) && `SAME(u_age.row_q[entry]);
+  end
+
+  always_comb begin
+    queue_alike = `SAME(kill_q) && `SAME(kill_valid_q) && `SAME(page_we_q) && `SAME(page_va_q) &&
+        `SAME(sq_free) && `SAME(sq_std_ready) && `SAME(sq_wake_std_valid) &&
+        `SAME(sq_wake_std_thread) && `SAME(sq_wake_std_rob) && `SAME(sq_wake_drain_valid) &&
+        `SAME(sq_wake_drain_thread) && `SAME(sq_wake_drain_rob) && `SAME(u_reissue.rei_rob_q) &&
+        `SAME(u_reissue.sq_rei_valid) && `SAME(u_reissue.sq_rei_thread) &&
+        `SAME(u_reissue.sq_rei_sq) && `SAME(u_reissue.sq_rei_va) &&
+        `SAME(u_reissue.sq_rei_size) && `SAME(u_release.last_thread_q) &&
+        `SAME(g_ring[0].u_ring.head_q) && `SAME(g_ring[0].u_ring.commit_q) &&
+        `SAME(g_ring[0].u_ring.tail_q) && `SAME(g_ring[0].u_ring.count_q) &&
+        `SAME(g_ring[0].u_ring.committed_count) && `SAME(g_ring[0].u_ring.head_onehot) &&
+        `SAME(g_ring[1].u_ring.head_q) && `SAME(g_ring[1].u_ring.commit_q) &&
+        `SAME(g_ring[1].u_ring.tail_q) && `SAME(g_ring[1].u_ring.count_q) &&
+        `SAME(g_ring[1].u_ring.committed_count) && `SAME(g_ring[1].u_ring.head_onehot);
+    for (int slot = 0; slot < SLOTS; slot++)
+    queue_alike = queue_alike && `SAME(g_ring[0].u_ring.slot_q[slot]) &&
+        `SAME(g_ring[1].u_ring.slot_q[slot]);
+
+    if (!u_once.started) assume (&entry_alike && queue_alike);
+    if (!u_once.flushed_q) assert (&entry_alike && queue_alike);
+  end
+`undef SAME
+
+  // FIRST COPY CONSISTENT
+  // The invariants of the conservation proof, held on the first copy, keep every ring read on
+  // its slots. A slot read past the last one is free in each copy and would split them.
+  function automatic logic [PTR_W-1:0] slot_at(input logic [PTR_W-1:0] head,
+                                               input logic [PTR_W-1:0] offset);
+    logic [PTR_W:0] sum;
+    sum = head + offset;
+    slot_at = sum >= SLOTS ? PTR_W'(sum - SLOTS) : PTR_W'(sum);
+  endfunction
+
+  function automatic logic [LK_SQ_CNT_W-1:0] in_ring(input int t, input logic [IW-1:0] entry);
+    in_ring = '0;
+    for (int k = 0; k < SLOTS; k++)
+    if (k < ring_a_count[t] && ring_a_slot[t][slot_at(ring_a_head_q[t], PTR_W'(k))] == entry)
+      in_ring = in_ring + 1'b1;
+  endfunction
+
+  logic [IW-1:0] window_entry[2][SLOTS];
+  logic [1:0] window_kill_ok;
+  logic [N-1:0] entry_ok;
+  logic [1:0] ring_ok;
+  logic [LK_SQ_CNT_W-1:0] pending[2];
+  logic [LK_SQ_CNT_W-1:0] live[2];
+  logic [N-1:0] thread_a;
+
+  always_comb begin
+    for (int entry = 0; entry < N; entry++) thread_a[entry] = g_copy[0].u.thread[entry];
+
+    // Program order and the 128-op window make every kill the youngest uncommitted entries of
+    // its thread's ring, and the thread's alloc lane too once an entry is killed.
+    for (int t = 0; t < 2; t++) begin
+      window_kill_ok[t] = 1'b1;
+      for (int k = 0; k < SLOTS; k++)
+      window_entry[t][k] = ring_a_slot[t][slot_at(ring_a_head_q[t], PTR_W'(k))];
+      for (int k = 0; k + 1 < SLOTS; k++)
+      if (k + 1 < ring_a_count[t] && g_copy[0].u.kill[window_entry[t][k]] &&
+          !g_copy[0].u.kill[window_entry[t][k+1]])
+        window_kill_ok[t] = 1'b0;
+      if (|(g_copy[0].u.kill & (t ? thread_a : ~thread_a)) &&
+          g_copy[0].u.alloc_any && g_copy[0].u.alloc_lane_thread == t[0] &&
+          !g_copy[0].u.alloc_killed)
+        window_kill_ok[t] = 1'b0;
+    end
+    if (rst_n) assume (window_kill_ok == 2'b11);
+
+    for (int t = 0; t < 2; t++) begin
+      pending[t] = '0;
+      live[t] = '0;
+    end
+    for (int entry = 0; entry < N; entry++) begin
+      entry_ok[entry] = !(g_copy[0].u.valid[entry] && g_copy[0].u.sq_free[entry]) &&
+          in_ring(0, IW'(entry)) == LK_SQ_CNT_W'(g_copy[0].u.valid[entry] && g_copy[0].u.thread[entry] == 1'b0) &&
+          in_ring(1, IW'(entry)) == LK_SQ_CNT_W'(g_copy[0].u.valid[entry] && g_copy[0].u.thread[entry] == 1'b1) &&
+          (!g_copy[0].u.kill_q[entry] ||
+           (g_copy[0].u.sq_free[entry] && g_copy[0].u.kill_valid_q[g_copy[0].u.thread[entry]]));
+      if (g_copy[0].u.kill_q[entry])
+        pending[g_copy[0].u.thread[entry]] = pending[g_copy[0].u.thread[entry]] + 1'b1;
+      if (g_copy[0].u.valid[entry])
+        live[g_copy[0].u.thread[entry]] = live[g_copy[0].u.thread[entry]] + 1'b1;
+    end
+    for (int t = 0; t < 2; t++) begin
+      ring_ok[t] = ring_a_count[t] <= SLOTS && ring_a_head_q[t] < SLOTS &&
+          ring_a_committed_count[t] <= ring_a_count[t] && ring_a_count_q[t] == live[t] + pending[t] &&
+          ring_a_tail_q[t] == slot_at(ring_a_head_q[t], PTR_W'(ring_a_count_q[t])) &&
+          ring_a_commit_q[t] == slot_at(ring_a_head_q[t], PTR_W'(ring_a_committed_count[t])) &&
+          (ring_a_count_q[t] == 0 || ring_a_head_onehot[t] == N'(1) << ring_a_slot[t][ring_a_head_q[t]]);
+      for (int k = 0; k < SLOTS; k++)
+      if (k < ring_a_count[t] &&
+          g_copy[0].u.committed[window_entry[t][k]] != (k < ring_a_committed_count[t]))
+        ring_ok[t] = 1'b0;
+    end
+    if (rst_n) assert (&entry_ok && &ring_ok);
+  end
+
   // OTHER THREAD COMPARED
   logic [N-1:0] mine;
   logic [N-1:0] entry_same;
