@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 3
+depth 4
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 # The reader shares a static function's locals between call sites and shorts them, so every

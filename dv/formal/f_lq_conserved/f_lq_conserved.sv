@@ -10,7 +10,7 @@ module f_lq_conserved #(
     input logic [3:0] alloc_valid,
     input logic [3:0] alloc_thread,
     input logic [11:0] alloc_kind,
-    input logic [31:0] alloc_rob,
+    input logic [15:0] rob_base,
     input logic [1:0] alloc_ready,
     input logic [2:0] pick_valid,
     input logic [8:0] pick_index,
@@ -107,6 +107,36 @@ module f_lq_conserved #(
     end
   end
 
+  // ROB IDS
+  // Each thread's loads take ROB ids in program order from a count that starts anywhere at
+  // reset. The ids of other ops between them change no kill's choice of loads, so the count
+  // steps by one per load.
+  logic [7:0] rob_next_q[2];
+  logic [7:0] rob_next[2];
+  logic [31:0] alloc_rob;
+
+  always_comb begin
+    rob_next = rob_next_q;
+    alloc_rob = '0;
+    for (int lane = 0; lane < 4; lane++)
+    if (alloc_lq_we[lane]) begin
+      alloc_rob[lane*8+:8] = rob_next[alloc_thread[lane]];
+      rob_next[alloc_thread[lane]] = rob_next[alloc_thread[lane]] + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rob_next_q[0] <= rob_base[7:0];
+      rob_next_q[1] <= rob_base[15:8];
+    end else begin
+      rob_next_q <= rob_next;
+    end
+  end
+
+  // The acquire bit, the PC and the stage, park, wake and search ports are tied off. None of
+  // them writes an entry's live, removing, thread or slot state, the ring or the age matrix, so
+  // the property and its invariants read nothing that they reach.
   lk_lq #(
       .LQ_ENTRIES  (LQ_ENTRIES),
       .SQ_ENTRIES  (SQ_ENTRIES),
@@ -327,7 +357,11 @@ module f_lq_conserved #(
 
   // CONSERVATION
   // Every entry is in exactly one place: the free vector, its thread's ring (live), the
-  // removal walk (removing) or the one-cycle release to the allocation unit.
+  // removal walk (removing) or the one-cycle release to the allocation unit. A live entry
+  // names its own slot in its thread's ring window, and every slot of a window names a live
+  // entry of the thread that names that slot back. As entries name one slot each, this is the
+  // same as each live entry sitting in exactly one slot of the two windows, and it needs no
+  // count.
   function automatic logic [SLOT_W-1:0] slot_at(input logic [SLOT_W-1:0] head,
                                                  input logic [SLOT_W-1:0] offset);
     logic [SLOT_W:0] sum;
@@ -336,17 +370,11 @@ module f_lq_conserved #(
   endfunction
 
   // A slot is in the window when its distance from the head is below the count.
-  function automatic logic in_window(input int t, input int slot);
+  function automatic logic in_window(input logic t, input logic [SLOT_W-1:0] slot);
     logic [SLOT_W:0] offset;
-    offset = slot >= ring_head[t] ? (SLOT_W + 1)'(slot - ring_head[t]) :
-        (SLOT_W + 1)'(slot + SLOTS - ring_head[t]);
+    offset = slot >= ring_head[t] ? (SLOT_W + 1)'(slot) - ring_head[t] :
+        (SLOT_W + 1)'(slot) + SLOTS - ring_head[t];
     in_window = offset < ring_count[t];
-  endfunction
-
-  function automatic logic [SLOT_W-1:0] in_ring(input int t, input logic [IW-1:0] entry);
-    in_ring = '0;
-    for (int slot = 0; slot < SLOTS; slot++)
-    if (in_window(t, slot) && ring_slot[t][slot] == entry) in_ring = in_ring + 1'b1;
   endfunction
 
   // Checks and the invariants that make them inductive feed one assertion.
@@ -359,8 +387,6 @@ module f_lq_conserved #(
       logic [SLOT_W-1:0] slot;
       slot = u_lq.entry_slot[entry*SLOT_W+:SLOT_W];
       entry_ok[entry] = 3'(free_q[entry]) + live[entry] + removing[entry] + lq_free[entry] == 3'd1 &&
-          in_ring(0, IW'(entry)) == SLOT_W'(live[entry] && thread[entry] == 1'b0) &&
-          in_ring(1, IW'(entry)) == SLOT_W'(live[entry] && thread[entry] == 1'b1) &&
           (free_q[entry] || owner_q[entry] == thread[entry]) &&
           (!live[entry] || (slot < SLOTS && ring_slot[thread[entry]][slot] == entry &&
                             in_window(thread[entry], slot)));
@@ -373,9 +399,17 @@ module f_lq_conserved #(
         order_ok[entry] = order_ok[entry] && u_lq.older[entry*N+other] &&
             !u_lq.older[other*N+entry];
     end
-    for (int t = 0; t < 2; t++)
-    ring_ok[t] = ring_count[t] <= SLOTS && ring_head[t] < SLOTS &&
-        ring_tail[t] == slot_at(ring_head[t], ring_count[t]);
+    for (int t = 0; t < 2; t++) begin
+      ring_ok[t] = ring_count[t] <= SLOTS && ring_head[t] < SLOTS &&
+          ring_tail[t] == slot_at(ring_head[t], ring_count[t]);
+      for (int slot = 0; slot < SLOTS; slot++) begin
+        logic [IW-1:0] named;
+        named = ring_slot[t][slot];
+        if (in_window(t[0], SLOT_W'(slot)))
+          ring_ok[t] = ring_ok[t] && live[named] && thread[named] == t[0] &&
+              u_lq.entry_slot[named*SLOT_W+:SLOT_W] == SLOT_W'(slot);
+      end
+    end
     if (rst_n) assert (&entry_ok && &ring_ok && &order_ok);
   end
 
