@@ -270,17 +270,68 @@ module f_flush_isolation_lq #(
     end
   end
 
-  // Both copies are the same hardware, so memories without reset start with the same content.
-  always_comb begin
-    if (!u_once.started) begin
-      for (int slot = 0; slot < SLOTS; slot++)
-      assume (g_copy[0].u.u_ring0.slot_entry_q[slot] == g_copy[1].u.u_ring0.slot_entry_q[slot] &&
-              g_copy[0].u.u_ring1.slot_entry_q[slot] == g_copy[1].u.u_ring1.slot_entry_q[slot]);
-      for (int slot = 0; slot < LK_SQ_CAP + 1; slot++)
-      assume (g_copy[0].u.u_entries.g_order[0].op_rob_q[slot] == g_copy[1].u.u_entries.g_order[0].op_rob_q[slot] &&
-              g_copy[0].u.u_entries.g_order[1].op_rob_q[slot] == g_copy[1].u.u_entries.g_order[1].op_rob_q[slot]);
+  // SAME START
+  // Both copies are one piece of hardware, so every register, reset or not, starts with the
+  // same content in both. A register without reset that differed would let a load that was
+  // parked before its address write re-issue a different stale VA, size or sign in each copy.
+`define SAME(field) (g_copy[0].u.field == g_copy[1].u.field)
+  logic [N-1:0] entry_alike;  // registers of an entry match
+  logic queue_alike;
+
+  for (genvar entry = 0; entry < N; entry++) begin : g_alike
+    always_comb begin
+      entry_alike[entry] = `SAME(u_entries.g_entry[entry].live_q) &&
+          `SAME(u_entries.g_entry[entry].removing_q) && `SAME(u_entries.g_entry[entry].epoch_q) &&
+          `SAME(u_entries.g_entry[entry].ordered_q) && `SAME(u_entries.g_entry[entry].split_q) &&
+          `SAME(u_entries.g_entry[entry].parked_q) && `SAME(u_entries.g_entry[entry].woken_q) &&
+          `SAME(u_entries.g_entry[entry].exec_q) && `SAME(u_entries.g_entry[entry].addressed_q) &&
+          `SAME(u_entries.g_entry[entry].fwd_sq_q) && `SAME(u_entries.g_entry[entry].fwd_sb_q) &&
+          `SAME(u_entries.g_entry[entry].flt_ins_q) && `SAME(u_entries.g_entry[entry].thread_q) &&
+          `SAME(u_entries.g_entry[entry].rob_q) && `SAME(u_entries.g_entry[entry].pc_q) &&
+          `SAME(u_entries.g_entry[entry].slot_q) && `SAME(u_entries.g_entry[entry].va_q) &&
+          `SAME(u_entries.g_entry[entry].size_q) && `SAME(u_entries.g_entry[entry].signed_q) &&
+          `SAME(u_entries.g_entry[entry].reason_q) && `SAME(u_entries.g_entry[entry].event_q) &&
+          `SAME(u_age.row_q[entry]);
+      for (int half = 0; half < 2; half++)
+      entry_alike[entry] = entry_alike[entry] && `SAME(u_entries.g_entry[entry].word_q[half]) &&
+          `SAME(u_entries.g_entry[entry].mask_q[half]) &&
+          `SAME(u_entries.g_entry[entry].fwd_rob_q[half]) &&
+          `SAME(u_entries.g_entry[entry].flt_idx_q[half]);
     end
   end
+
+  always_comb begin
+    queue_alike = `SAME(u_ring0.head_q) && `SAME(u_ring0.tail_q) && `SAME(u_ring0.count_q) &&
+        `SAME(u_ring1.head_q) && `SAME(u_ring1.tail_q) && `SAME(u_ring1.count_q) &&
+        `SAME(u_entries.wake_std_valid_q) && `SAME(u_entries.wake_std_thread_q) &&
+        `SAME(u_entries.wake_std_rob_q) && `SAME(u_entries.wake_drain_valid_q) &&
+        `SAME(u_entries.wake_drain_thread_q) && `SAME(u_entries.wake_drain_rob_q) &&
+        `SAME(u_entries.wake_fill_valid_q) && `SAME(u_entries.wake_fill_mshr_q) &&
+        `SAME(u_retire.rm_valid) && `SAME(u_retire.rm_thread) && `SAME(u_retire.rm_flt_valid) &&
+        `SAME(u_retire.rm_flt_idx) && `SAME(u_retire.lq_free) && `SAME(u_reissue.rei_valid) &&
+        `SAME(u_reissue.rei_thread) && `SAME(u_reissue.rei_lq) && `SAME(u_reissue.rei_epoch) &&
+        `SAME(u_reissue.rei_rob) && `SAME(u_reissue.rei_va) && `SAME(u_reissue.rei_size) &&
+        `SAME(u_reissue.rei_signed) && `SAME(u_reissue.rei_split) && `SAME(u_scam.scam_hit) &&
+        `SAME(u_scam.scam_lq) && `SAME(u_scam.scam_ld_rob) && `SAME(u_scam.scam_ld_pc) &&
+        `SAME(u_lcam.fresh_q) && `SAME(u_lcam.lcam_hit) && `SAME(u_lcam.lcam_thread) &&
+        `SAME(u_lcam.lcam_lq) && `SAME(u_lcam.lcam_ld_rob) && `SAME(u_lcam.lcam_ld_pc);
+    for (int slot = 0; slot < SLOTS; slot++)
+    queue_alike = queue_alike && `SAME(u_ring0.slot_entry_q[slot]) &&
+        `SAME(u_ring1.slot_entry_q[slot]);
+    queue_alike = queue_alike && `SAME(u_entries.g_order[0].head_q) &&
+        `SAME(u_entries.g_order[0].tail_q) && `SAME(u_entries.g_order[0].count_q) &&
+        `SAME(u_entries.g_order[1].head_q) && `SAME(u_entries.g_order[1].tail_q) &&
+        `SAME(u_entries.g_order[1].count_q);
+    for (int slot = 0; slot < LK_SQ_CAP + 1; slot++)
+    queue_alike = queue_alike && `SAME(u_entries.g_order[0].op_rob_q[slot]) &&
+        `SAME(u_entries.g_order[1].op_rob_q[slot]);
+    for (int slot = 0; slot < LK_PROBE_QUEUE; slot++)
+    queue_alike = queue_alike && `SAME(u_lcam.read_q[slot]) && `SAME(u_lcam.unread_q[slot]) &&
+        `SAME(u_lcam.ordered_q[slot]) && `SAME(u_lcam.thread_q[slot]);
+
+    if (!u_once.started) assume (&entry_alike && queue_alike);
+  end
+`undef SAME
 
   always_comb begin
     if (rst_n) begin
