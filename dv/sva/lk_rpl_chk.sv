@@ -72,6 +72,36 @@ module lk_rpl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       $onehot0(u_issue.first0) && $onehot0(u_issue.first1));
 
+  // AGE ORDER AND REGISTER OWNERSHIP
+  // Two valid entries of a thread have distinct ROB ids, which the age matrix orders, and a
+  // re-issue register holds an issuing entry that the other register does not hold.
+  function automatic logic ordered_by_rob();
+    logic [7:0] distance;
+    for (int entry = 0; entry < N; entry++)
+    for (int other = 0; other < N; other++) begin
+      if (other != entry && entry_valid[entry] && entry_valid[other] &&
+          entry_thread[other] == entry_thread[entry]) begin
+        distance = entry_rob[entry*8+:8] - entry_rob[other*8+:8];
+        if (distance == 8'd0) return 1'b0;
+        if (u_entries.older[entry*N+other] != !distance[7]) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  a_age_by_rob :
+  assert property (@(posedge clk) disable iff (!rst_n) ordered_by_rob());
+
+  for (genvar pipe = 0; pipe < 2; pipe++) begin : g_issuing
+    a_rei_issuing :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      rpl_rei_valid[pipe] |-> u_entries.entry_issuing[rei_entry[pipe*4+:4]]);
+  end
+
+  a_rei_apart :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rpl_rei_valid == 2'b11 |-> rei_entry[3:0] != rei_entry[7:4]);
+
   function automatic logic at_or_after(logic [7:0] rob, logic [7:0] from);
     logic [7:0] distance;
     distance = rob - from;

@@ -42,6 +42,7 @@ module f_flush_isolation_rpl #(
 
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
+  `include "lk_rob_age.vh"
 
   localparam N = LK_RPL_ENTRIES;
   localparam IW = LK_LQ_IDX_W;
@@ -149,6 +150,80 @@ module f_flush_isolation_rpl #(
       assume (!(ins_valid_s4 == 2'b11 && ins_thread_s4[0] == ins_thread_s4[1] &&
                 ins_rob_s4[7:0] == ins_rob_s4[15:8]));
     end
+  end
+
+  // COPIES IN STEP
+  // Both copies are one piece of hardware until the flush, so every register, reset or not,
+  // starts with the same content in both. They take the same inputs up to the flush, and the
+  // compare below holds through the flush cycle, which lets induction start from any such
+  // cycle.
+`define SAME(field) (g_copy[0].u.field == g_copy[1].u.field)
+  wire copies_alike = `SAME(u_entries.entry_valid) && `SAME(u_entries.entry_woken) &&
+      `SAME(u_entries.entry_thread) && `SAME(u_entries.entry_rob) && `SAME(u_entries.entry_lq) &&
+      `SAME(u_entries.entry_epoch) && `SAME(u_entries.entry_reason) &&
+      `SAME(u_entries.entry_va) && `SAME(u_entries.entry_size) &&
+      `SAME(u_entries.entry_signed) && `SAME(u_entries.entry_split) &&
+      `SAME(u_entries.entry_issuing) && `SAME(u_entries.entry_event) &&
+      `SAME(u_entries.older) && `SAME(u_entries.walk_done_q) && `SAME(u_entries.mshr_free_q) &&
+      `SAME(u_entries.std_valid_q) && `SAME(u_entries.std_thread_q) &&
+      `SAME(u_entries.std_rob_q) && `SAME(u_entries.drain_valid_q) &&
+      `SAME(u_entries.drain_thread_q) && `SAME(u_entries.drain_rob_q) &&
+      `SAME(u_entries.probe_done_q) && `SAME(u_entries.waits_full_q) &&
+      `SAME(u_entries.waits_near_q) && `SAME(u_issue.rpl_rei_valid) &&
+      `SAME(u_issue.rpl_rei_thread) && `SAME(u_issue.rpl_rei_rob) && `SAME(u_issue.rpl_rei_lq) &&
+      `SAME(u_issue.rpl_rei_epoch) && `SAME(u_issue.rpl_rei_va) &&
+      `SAME(u_issue.rpl_rei_size) && `SAME(u_issue.rpl_rei_signed) &&
+      `SAME(u_issue.rpl_rei_split) && `SAME(u_issue.rei_entry) && `SAME(u_issue.rr_q) &&
+      `SAME(u_credit.rpl_credit) && `SAME(u_credit.over_cap) &&
+      `SAME(u_credit.take_history_q) && `SAME(u_credit.split_history_q) &&
+      `SAME(u_credit.wide_q);
+`undef SAME
+
+  // The entries of a thread lie in its ROB window with distinct ids, and the age matrix orders
+  // them by id, which leaves one oldest entry per thread.
+  logic [N-1:0] age_by_rob;
+
+  always_comb begin
+    for (int entry = 0; entry < N; entry++) begin
+      logic [7:0] rob;
+      logic thread;
+      rob = g_copy[0].u.entry_rob[entry*8+:8];
+      thread = g_copy[0].u.entry_thread[entry];
+      age_by_rob[entry] = !g_copy[0].u.entry_valid[entry] ||
+          8'(rob - base_q[thread*8+:8]) < 8'd128;
+      for (int other = 0; other < N; other++) begin
+        logic [7:0] other_rob;
+        other_rob = g_copy[0].u.entry_rob[other*8+:8];
+        if (other != entry && g_copy[0].u.entry_valid[entry] && g_copy[0].u.entry_valid[other] &&
+            g_copy[0].u.entry_thread[other] == thread)
+          age_by_rob[entry] = age_by_rob[entry] && rob != other_rob &&
+              g_copy[0].u.u_entries.older[entry*N+other] == lk_rob_older(other_rob, rob);
+      end
+    end
+  end
+
+  // A re-issue register names a live entry of its own thread that is marked issuing, and the
+  // two registers name different entries.
+  logic [1:0] registers_live;
+
+  always_comb begin
+    for (int pipe = 0; pipe < 2; pipe++) begin
+      logic [LK_RPL_IDX_W-1:0] entry;
+      entry = g_copy[0].u.u_issue.rei_entry[pipe*LK_RPL_IDX_W+:LK_RPL_IDX_W];
+      registers_live[pipe] = !g_copy[0].u.rpl_rei_valid[pipe] ||
+          (g_copy[0].u.entry_valid[entry] &&
+           g_copy[0].u.entry_thread[entry] == g_copy[0].u.rpl_rei_thread[pipe] &&
+           g_copy[0].u.entry_rob[entry*8+:8] == g_copy[0].u.rpl_rei_rob[pipe*8+:8] &&
+           g_copy[0].u.entry_epoch[entry] == g_copy[0].u.rpl_rei_epoch[pipe] &&
+           g_copy[0].u.u_entries.entry_issuing[entry]);
+    end
+    if (g_copy[0].u.rpl_rei_valid == 2'b11)
+      registers_live[1] = registers_live[1] &&
+          g_copy[0].u.u_issue.rei_entry[0+:LK_RPL_IDX_W] !=
+          g_copy[0].u.u_issue.rei_entry[LK_RPL_IDX_W+:LK_RPL_IDX_W];
+    if (!u_once.started) assume (copies_alike);
+    if (!u_once.flushed_q) assert (copies_alike);
+    if (rst_n) assert (&registers_live && &age_by_rob);
   end
 
   // OTHER THREAD COMPARED
