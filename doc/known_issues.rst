@@ -91,20 +91,51 @@ the run. A listed test that passes is reported so that its row can be removed.
        never reach the engine together and the rule that the younger one waits
        is exercised by no test or model.
    * - ``f_lq_conserved`` is bounded
-     - The LQ conservation proof runs as a bounded proof of depth 3, which
-       covers only the first two cycles after reset. Its harness carries the
-       invariants for induction, and the base case passes, but the induction
-       step was still undecided after 55 minutes of wall time with Yices and 30
-       with Bitwuzla, on a machine loaded well past its eight cores. A bounded run of
-       depth 4 did not finish in six minutes either. The conservation
+     - The LQ conservation proof is a bounded proof of depth 4, which checks
+       the first three cycles after reset, before a committed entry is
+       allocated again. Filling the queue and wrapping a ring needs depth 6
+       (see the test plan), but the check of cycle 4 alone took about 15 CPU
+       minutes, against 58 CPU seconds for all of depth 4. The harness
+       carries the invariants for induction and the base case passes, but the
+       induction step at depth 1 stayed undecided: Yices and the PDR engine
+       ran 20 minutes each on an earlier form of the harness with the machine
+       loaded to 45 to 80 on its eight cores, and Bitwuzla ran 15 minutes (28
+       CPU minutes, load 8 to 18) on the current one. The conservation
        assertions of ``lk_lq_chk`` hold on every LQ and top-level run.
    * - Depth of the isolation proofs
-     - The LQ, SQ and replay isolation proofs are bounded at depths 4, 6 and 5
-       to stay near two minutes each, so a flush is checked only within the
-       first three, five and four cycles after reset. That reaches at most nine
-       loads in the LQ, five stores in the SQ and eight replay inserts, short of
-       a full queue. The replay proof also fixes each thread's ROB window at
-       reset, so it never sees the window wrap.
+     - The LQ isolation proof is bounded at depth 4, so a flush and its check
+       fall within the first three cycles after reset, with at most nine loads
+       and no entry allocated twice. Depth 7 would fill the queue and wrap a
+       ring before the flush, but runs of depth 5 and 7 were still checking
+       cycle 4 after 12 and 8 CPU minutes. Its induction failed on states with
+       a ring or ordering-list pointer past the last slot. A read there is
+       free in each copy, so the copies part before the flush, and the
+       invariants that rule such states out are those of the LQ conservation
+       proof, which does not close either. The replay isolation proof is
+       bounded at depth 5, which reaches eight inserts of the 16 entries. Depth 12 would fill the
+       queue and use an entry twice (see the test plan). Its harness carries
+       the invariants for induction, but the induction step at depth 1 was
+       still undecided after about 15 CPU minutes. The replay harness also
+       fixes each thread's ROB window at reset, so it never sees the window
+       wrap.
+   * - ``f_flush_isolation_sq`` fails
+     - A flush of one thread can move a store of the other thread into the SQ
+       re-issue register a cycle early. The register is shared, and when the
+       kill covers the store it holds, ``lk_sq_reissue`` loads the surviving
+       pick in the same cycle, which may be the other thread's. A bounded run
+       of the proof's harness found this at cycle 7. Cycle 1: thread 0
+       allocates a store (entry 5). Cycle 2: thread 1 allocates an AMO (entry
+       3), and entry 5 passes S1. Cycles 3 to 5: both miss in S2, their walks
+       complete, and entry 5 enters the re-issue register while the pipe is
+       not ready and entry 3 waits. Cycle 6: the first copy alone takes a core
+       flush of thread 0 at ROB id 0x96, which covers entry 5. Expected in
+       cycle 7: thread 1's state alike in both copies, with entry 3 still
+       waiting. Seen: the flushed copy holds entry 3 of thread 1 in the
+       register, the other still holds entry 5 of thread 0. Thread 1 loses
+       nothing, but its store re-issues earlier because of the flush. The
+       proof stays in ``make formal`` and fails until the register is left
+       empty for a cycle, as the LQ and replay re-issue registers do, or the
+       specification allows the early take.
    * - Formal proofs and the allocation unit
      - The conservation proofs take the allocation unit's port rules as
        assumptions. The allocation unit's own side (free vector, owners, counts)

@@ -450,23 +450,25 @@ f_flush_isolation_agu exists  ``lk_agu_ld_pipe``, two copies that see the same i
 f_flush_isolation_lq  exists  ``lk_lq``, two copies as above, which share the violation
                               kill: the other thread's entries (every field once written),
                               ring, age order, ordering list, re-issue register, removal
-                              lanes and frees match in the next cycle (bounded, depth 4)
+                              lanes and frees match in the next cycle (bounded, depth 4,
+                              see the known issues)
 f_flush_isolation_rpl exists  ``lk_rpl``, two copies of which only one takes the core flush:
                               the other thread's kill and violation report match in the flush
                               cycle, and its replay entries and re-issue registers in the next
-                              (bounded, depth 5). The credits are left out, because they
-                              count the sibling's entries against the shared cap
+                              (bounded, depth 5, see the known issues). The credits are left
+                              out, because they count the sibling's entries against the
+                              shared cap
 f_flush_isolation_sq  exists  ``lk_sq``, two copies as above, which share the violation
                               kill: the other thread's entries, ring, re-issue register,
                               release offer, data wake and readies match in the next cycle
-                              (bounded, depth 6). The store buffer
-                              has no flush input, and the release offer is its only path
-                              from a flush
+                              (k-induction, depth 2). The store buffer has no flush input,
+                              and the release offer is its only path from a flush. The
+                              proof fails on the re-issue register (see the known issues)
 f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions,
                               and core flushes and violations that kill the young end of a
                               thread: every entry is exactly once free, live in exactly one
                               slot of its own thread's ring window, removing, or on
-                              ``lq_free`` (bounded, depth 3, see the known issues)
+                              ``lq_free`` (bounded, depth 4, see the known issues)
 f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as assumptions:
                               every entry is exactly once free, valid in exactly one slot of
                               its own thread's ring window, or on ``sq_free`` after a release
@@ -487,22 +489,64 @@ the report) and hold every thread to 40 TLB entries (``a_thread_max``).
 The conservation proofs replace the allocation unit by its port rules: picks are distinct
 free entries taken in ordinal order, and no thread holds more than its cap. The LQ proof
 holds the stage writes, parks, wakes and searches idle, because none of them writes an
-entry's live, removing, thread or slot state. Program order
+entry's live, removing, thread or slot state, and gives each thread's loads consecutive ROB
+ids from a count that starts anywhere at reset, since the ids of other ops between them do
+not change which loads a kill takes. Program order
 and the 128-op window are stated as their consequence at the queue, that a kill takes the
 youngest entries of its thread's ring and the thread's later alloc lanes. The harnesses
-also assert the invariants that make the induction close (ring pointers, entry slots and
-the age matrix against ring order in the LQ, the committed prefix, the pending rollback and
-the registered head in the SQ). We first ran the LQ with ``lk_alloc`` as a cluster, but
-bounded runs of that cluster did not get past four cycles in several minutes, so the
+also assert the invariants for induction (ring pointers, each live entry and the window slot
+that names it, and the age matrix against ring order in the LQ, the committed prefix, the
+pending rollback and the registered head in the SQ). We first ran the LQ with ``lk_alloc``
+as a cluster, but bounded runs of that cluster did not get past four cycles in several minutes, so the
 allocation unit's own side (free vector, owners and counts) is left to its bound checker
 and unit test.
 
 The isolation proofs run two copies of the unit from reset. The replay queue's inserts
 keep each thread's ROB ids within 128 of a base fixed at reset, and no load is inserted
 while it is in the queue, because the age matrix orders a thread's entries by ROB id. A field that no write has
-reached since allocation is left out of the compare, and memories without reset start with
-the same content in both copies, because they are one piece of hardware. Each proof runs
-from the repository root through ``make formal``.
+reached since allocation is left out of the compare. Every register, with or without reset,
+starts with the same content in both copies, because they are one piece of hardware. With
+only the memories alike, the LQ proof failed at depth 5 on a load parked before its address
+write, whose stale sign bit differed between the copies when it was re-issued. Data fields
+(addresses, data, PCs, masks) stay free inputs, because the compare reads them.
+
+The SQ proof runs by induction, and the replay harness is written for it too. Both harnesses
+assert that the two copies hold the same state in every cycle up to the flush, so the check
+is one step from any such cycle, and they hold the first copy to the invariants that keep it
+consistent: the SQ harness those of its conservation proof, with the same rule that a kill
+takes the young end of a thread, and the replay harness that a thread's entries have distinct ROB ids in its window, ordered by
+the age matrix (``a_age_by_rob``), and that each re-issue register names a valid, issuing
+entry of its own thread that the other register does not name (``a_rei_live``,
+``a_rei_issuing``, ``a_rei_apart``). A slot read past the end of a ring is free in each copy,
+so without these invariants the copies part before the flush. Each proof runs from the
+repository root through ``make formal``.
+
+Depth of the bounded proofs
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Cycle 0 of a proof is reset, and a proof of depth D checks cycles 1 to D-1. At LQ 8 the
+queue takes three loads a cycle, each thread's ring has ``LK_LQ_CAP`` = 7 slots, and a
+committed entry is on ``lq_free`` in the next cycle and free in the one after. The shortest
+way to fill the queue and wrap a ring is:
+
+- cycle 1: three loads of thread 0 take ring slots 0 to 2;
+- cycle 2: three more take slots 3 to 5, and the loads of cycle 1 commit;
+- cycle 3: a load of thread 0 takes slot 6 and a load of thread 1 the last unused entry,
+  while the committed entries sit on ``lq_free`` and still count against thread 0's cap;
+- cycle 4: the committed entries are free again, and three loads of thread 0 take them into
+  slots 0 to 2, which wraps the ring.
+
+In cycle 5 all eight entries are live and ring 0 has wrapped. ``f_lq_conserved`` would check
+that cycle at depth 6, and ``f_flush_isolation_lq``, which flushes in it and checks cycle 6,
+at depth 7. Both run at depth 4, which ends before a committed entry is allocated again,
+because the check of cycle 4 alone took about 15 CPU minutes in the conservation proof and
+ran for more than 12 in the isolation proof.
+
+The replay queue has 16 entries and takes two inserts a cycle. An entry inserted woken in
+cycle 1 is valid in cycle 2, sits in a re-issue register in cycle 3, where its pipe takes
+it, and is free again in cycle 4. Filling all 16 entries with one of them used twice takes
+17 inserts, so inserts run in cycles 1 to 9 and the queue is full in cycle 10. A flush there
+is checked in cycle 11, which needs depth 12. ``f_flush_isolation_rpl`` runs at depth 5.
 
 Protocol models
 ---------------
