@@ -134,24 +134,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        still undecided after about 15 CPU minutes. The replay harness also
        fixes each thread's ROB window at reset, so it never sees the window
        wrap.
-   * - ``f_flush_isolation_sq`` fails
-     - A flush of one thread can move a store of the other thread into the SQ
-       re-issue register a cycle early. The register is shared, and when the
-       kill covers the store it holds, ``lk_sq_reissue`` loads the surviving
-       pick in the same cycle, which may be the other thread's. A bounded run
-       of the proof's harness found this at cycle 7. Cycle 1: thread 0
-       allocates a store (entry 5). Cycle 2: thread 1 allocates an AMO (entry
-       3), and entry 5 passes S1. Cycles 3 to 5: both miss in S2, their walks
-       complete, and entry 5 enters the re-issue register while the pipe is
-       not ready and entry 3 waits. Cycle 6: the first copy alone takes a core
-       flush of thread 0 at ROB id 0x96, which covers entry 5. Expected in
-       cycle 7: thread 1's state alike in both copies, with entry 3 still
-       waiting. Seen: the flushed copy holds entry 3 of thread 1 in the
-       register, the other still holds entry 5 of thread 0. Thread 1 loses
-       nothing, but its store re-issues earlier because of the flush. The
-       proof stays in ``make formal`` and fails until the register is left
-       empty for a cycle, as the LQ and replay re-issue registers do, or the
-       specification allows the early take.
    * - Formal proofs and the allocation unit
      - ``f_alloc_entries`` proves the allocation unit alone by k-induction,
        with no bound: free vectors, owners and counts agree, no entry is

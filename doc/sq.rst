@@ -104,7 +104,10 @@ Re-issue entries are picked oldest first by the age matrix, across both
 threads, into the re-issue register (``sq_rei_*``), which holds the store's
 thread, entry, VA and size until ``sq_rei_ready``. The entry leaves re-issue
 when it is loaded. Its next S1 marks it PA-pending again and it resolves as
-before. A kill of the entry drops it from the register too.
+before. A kill of the entry drops it from the register too, and the register
+then stays empty for that cycle. The thread whose pick goes next is chosen
+before any kill is applied, and a killed pick loads nothing, so a flush of
+one thread never moves the other thread's store into the register early.
 
 Store-data pipe
 ---------------
@@ -410,11 +413,11 @@ the per-entry ROB compare and the kill mask, which is registered. The
 population count per thread and the tail rollback run from that register in
 the next cycle. The re-issue pick finds the oldest waiting entry of each
 thread from registers, with one AND-OR over N bits per entry through the age
-matrix, and muxes both picks' fields. A kill that takes a thread's pick also
-takes every later waiter of that thread, so the kill only chooses between
-the two picks, which keeps the per-entry kill mask off the field mux. Each
-pick is compared with its thread's kill by its own ROB id and committed bit,
-as its entry would be, so the kill mask stays off the grant too.
+matrix, and muxes both picks' fields. The choice between the two picks is
+made from registers alone. The chosen pick is then compared with its
+thread's kill by its own ROB id and committed bit, as its entry would be, so
+the kill only gates the grant and the load, and the per-entry kill mask stays
+off both.
 
 The allocation lane takes its fields by an AND-OR over the four lanes with
 their write enables, because at most one lane writes the SQ. Every lane is

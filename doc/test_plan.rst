@@ -496,9 +496,9 @@ f_flush_isolation_rpl exists  ``lk_rpl``, two copies of which only one takes the
 f_flush_isolation_sq  exists  ``lk_sq``, two copies as above, which share the violation
                               kill: the other thread's entries, ring, re-issue register,
                               release offer, data wake and readies match in the next cycle
-                              (k-induction, depth 2). The store buffer has no flush input,
-                              and the release offer is its only path from a flush. The
-                              proof fails on the re-issue register (see the known issues)
+                              (k-induction, depth 2, unbounded). The store buffer has no
+                              flush input, and the release offer is its only path from a
+                              flush
 f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions,
                               and core flushes and violations that kill the young end of a
                               thread: every entry is exactly once free, live in exactly one

@@ -269,18 +269,19 @@ module lk_sq_chk #(
                          int'(committed1) == expected_committed[1]);
 
   // RE-ISSUE PICK
-  // The pick is the oldest waiting entry that the kill of the cycle leaves, by allocation order.
+  // The pick is the oldest waiting entry by allocation order, chosen before the kill of the
+  // cycle. A killed pick grants nothing, so the other thread never takes its place.
   logic [N-1:0] rei_expected;
   always_comb begin
     logic [N-1:0] waiting;
-    waiting = rei & valid & ~in_pass & ~kill;
+    waiting = rei & valid & ~in_pass;
     rei_expected = '0;
     for (int e = 0; e < N; e++) begin
       logic older_waiting;
       older_waiting = 1'b0;
       for (int o = 0; o < N; o++)
       if (o != e && waiting[o] && sq_fwd_younger[e*N+o]) older_waiting = 1'b1;
-      rei_expected[e] = waiting[e] && !older_waiting;
+      rei_expected[e] = waiting[e] && !older_waiting && !kill[e];
     end
   end
 
@@ -296,6 +297,8 @@ module lk_sq_chk #(
       sq_rei_va
   ));
   assert property (@(posedge clk) disable iff (!rst_n) sq_rei_valid |-> valid[sq_rei_sq]);
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sq_rei_valid && rei_killed && !sq_rei_ready |=> !sq_rei_valid);
 
   // PIPE WRITES
   assert property (@(posedge clk) disable iff (!rst_n) sta_s1_valid |-> valid[sta_s1_sq]);

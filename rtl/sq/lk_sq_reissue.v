@@ -168,18 +168,20 @@ module lk_sq_reissue #(
     end
   end
 
+  // The thread is chosen before the kill is applied, and a killed choice leaves the register
+  // empty for the cycle. A flush of one thread then never moves the other thread's pick into
+  // the register earlier than it would have gone.
   wire zero_first = |(rei_oldest & ~thread_one);
-  wire live0 = pick_live[0];
-  wire live1 = pick_live[1];
-  wire take1 = live1 && (!zero_first || !live0);
+  wire take1 = (|pick_hot[1]) && (!zero_first || !(|pick_hot[0]));
+  wire take_live = pick_live[take1];
 
-  assign rei_grant = live0 && !take1 ? pick_hot[0] : (take1 ? pick_hot[1] : {N{1'b0}});
+  assign rei_grant = take_live ? pick_hot[take1] : {N{1'b0}};
 
   // RE-ISSUE REGISTER
   assign rei_killed = lk_rob_killed(
       rei_rob_q, kill_valid[sq_rei_thread], kill_rob, viol_kill[sq_rei_thread], viol_rob
   );
-  assign rei_load = (live0 || live1) && (!sq_rei_valid || sq_rei_ready || rei_killed);
+  assign rei_load = take_live && (!sq_rei_valid || sq_rei_ready);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
