@@ -39,21 +39,24 @@ the run. A listed test that passes is reported so that its row can be removed.
        buffer but not reuse an entry after that. That is a bounded proof, not
        a full one.
    * - Filter proof, decrement count
-     - ``f_filter_complete`` takes the filter's per-counter decrement count to
-       equal the number of removal slots that name the counter.
-       ``f_filter_count`` proves that equality on its own at 2 counters, the
-       size of ``f_filter_complete``, as a miter of the unit's count logic
-       against a plain count in the harness. The PDR engine closes it in
-       seconds once ABC has collapsed the miter into BDDs, where SAT alone did
-       not finish. At the default 512 counters the BDDs did not finish in 15
-       minutes, so the count is proved there in part: ``f_filter_slots`` shows
-       that every slot's adder tree counts the valid slots with its index. The
-       step that gives each counter the count of a slot that names it closes
-       (tried at 32 counters) once every slot count is given as the plain count
-       of the counter it names, but neither the adder trees nor the harness's
-       own count of equal slots could be proved equal to that form in several
-       minutes, even at 32 counters. At 512 counters that step is therefore
-       covered by simulation (``a_dec_count``) only.
+     - ``f_filter_complete`` takes each counter's decrement to equal the number
+       of valid removal slots that name the counter. Three proofs give that
+       equality on the current RTL. ``f_filter_slots`` shows, at 2 and at 512
+       counters, that the registered counts of ``lk_dis_rm_count`` equal a
+       plain count of the valid slots of the cycle before with the same index.
+       ``f_filter_wiring`` shows, at both sizes, that ``lk_dis`` hands each
+       filter the lanes its counts were formed from, in the same cycle.
+       ``f_filter_count`` shows that the filter, given lanes and their plain
+       slot counts, decrements each counter by the number of valid slots that
+       name it, but at 2 counters only, the size of ``f_filter_complete``.
+       At 512 counters this last step is not proved. k-induction of every
+       counter with bitwuzla stopped after 10 minutes in its induction step,
+       and so did bitwuzla and yices on one free watched counter after 10
+       minutes (load average 40 to 60), while ABC's PDR on that counter left
+       its output undecided after 6 minutes. BDDs had not finished in 15
+       minutes before. At 512 counters the step is covered by simulation
+       (``a_dec_count``) only, so the assumption of ``f_filter_complete`` is
+       proved in full at 2 counters only.
    * - Store buffer proof depth
      - ``f_sb_order`` is a bounded proof of depth 13. It needs depth 15 to fill
        the buffer and then reuse an entry (the arithmetic is in the test plan,

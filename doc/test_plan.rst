@@ -439,20 +439,26 @@ f_filter_complete     exists  the filter never gives a false negative: every loa
                               ``lk_dis_filter`` at 2 counters, one watched half among up to
                               16, through saturation, the sticky mode and its drain. Mode
                               prove, depth 1. The decrement count per counter is assumed
-                              equal to the removal slots that name it, which
-                              ``f_filter_count`` proves
-f_filter_count        exists  the filter's decrement for each counter (``dec_sum``) equals
-                              the number of valid removal slots that name the counter,
-                              counted plainly in the harness. ``lk_dis_filter`` at 2
-                              counters, every removal input (the logic has no state). Mode
-                              prove, PDR after the miter is collapsed into BDDs
-f_filter_slots        exists  the first step of the same count at the default 512
-                              counters: every removal slot's count (``slot_count``, an
-                              adder tree) equals the plain number of valid slots with its
-                              index, itself included, and is zero on an invalid slot. Mode
-                              prove, PDR. The second step, which picks a slot count for
-                              each counter, is proved only at 2 counters (see the known
-                              issues)
+                              equal to the valid removal slots that name it, which the
+                              next three proofs give together at 2 counters
+f_filter_slots        exists  ``lk_dis_rm_count`` at 2 and at 512 counters, every removal
+                              input: each registered slot count (``rm_slot_count_q``)
+                              equals the number of valid slots of the cycle before that
+                              name the slot's counter, itself included, counted plainly in
+                              the harness, and is zero on an invalid slot. Mode prove
+                              (k-induction, depth 1)
+f_filter_count        exists  ``lk_dis_filter`` at 2 counters, every removal lane, with slot
+                              counts formed plainly in the harness from the same lanes: the
+                              decrement of each counter (``dec_sum``) equals the number of
+                              valid slots that name it. Mode prove, PDR after the miter is
+                              collapsed into BDDs. Not proved at 512 counters (see the
+                              known issues)
+f_filter_wiring       exists  ``lk_dis`` at 2 and at 512 counters, every input free: each
+                              thread's slot count takes exactly the valid removal lanes of
+                              its thread, and its filter sees one cycle later the same
+                              lanes (``rm_valid_q`` with ``rm_thread_q``, and ``rm_idx_q``)
+                              together with the counts formed from them
+                              (``rm_slot_count_q``). Mode prove (k-induction, depth 3)
 f_probe_progress      exists  every probe queue entry probes the filter within 8 cycles of
                               its event cycle and searches in the next: an arrival is
                               younger than every entry and the oldest waiting entry probes
