@@ -35,9 +35,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        every such entry of that thread and line. Two writes of one thread to
        one line must therefore never overlap. The store buffer checker asserts
        this (``writes_apart``) in every simulation, and ``f_sb_order`` shows it
-       for every trace of up to 13 cycles after reset, which can fill the
-       buffer but not reuse an entry after that. That is a bounded proof, not
-       a full one.
+       for every trace of up to 15 cycles after reset, which can fill the
+       buffer and then reuse an entry. That is a bounded proof, not a full
+       one.
    * - Filter proof, decrement count
      - ``f_filter_complete`` takes each counter's decrement to equal the number
        of valid removal slots that name the counter. Three proofs give that
@@ -58,16 +58,24 @@ the run. A listed test that passes is reported so that its row can be removed.
        (``a_dec_count``) only, so the assumption of ``f_filter_complete`` is
        proved in full at 2 counters only.
    * - Store buffer proof depth
-     - ``f_sb_order`` is a bounded proof of depth 13. It needs depth 15 to fill
-       the buffer and then reuse an entry (the arithmetic is in the test plan,
-       section Formal properties). Depth 15 passed in a run by hand in 449 s
-       with the load average falling from 24 to 8, which is over the five
-       minutes a proof may take in a loaded CI run, and depth 13 took 294 s
-       under a load average of 24 to 48. The ABC PDR engine, which needs no
-       depth, ran for 11 minutes without deciding any of its 360 outputs (load
-       average 60 to 75), and k-induction has no invariants for the buffer yet.
-       At depth 13 the proof finds a drain select that ignores the line
-       conditions (at cycle 11) and one that ignores the epoch (at cycle 12).
+     - ``f_sb_order`` is a bounded proof of depth 15, the depth that fills the
+       buffer and then reuses an entry (the arithmetic is in the test plan,
+       section Formal properties). It is not a full proof: the ABC PDR engine
+       ran for 11 minutes without deciding any of its 360 outputs (load
+       average 60 to 75), and k-induction has no invariants for the buffer
+       yet. It passes in 229 s (load average 40 to 56) only because the solver
+       skips its per-step check that the assumptions can still be met
+       (``--nopresat``). With that check, depth 15 took 449 s with bitwuzla
+       (load average falling from 24 to 8), 447 s with boolector (40 to 24)
+       and 1051 s with yices (31 to 60). Should a change to ``lk_sb`` or the
+       harness make the assumptions contradict each other, the proof would
+       pass without checking anything, so a run with the check is due after
+       every such change. ABC's bmc3 could not be run, because the model that
+       the proof tool writes for ABC keeps undefined constants after its
+       memory mapping. Tying off the store and line data changes nothing: the
+       tool already drops them, as they lie outside the property's cone. At
+       depth 15 the proof finds a drain select that ignores the epoch (at
+       cycle 13).
    * - Replay progress proof
      - ``f_replay_progress`` reads ``lk_rpl`` with the formal tool's own
        Verilog reader rather than the SystemVerilog one (``read_slang``), which
@@ -82,8 +90,14 @@ the run. A listed test that passes is reported so that its row can be removed.
        minutes in step 6, and the SMT solver was still in step 8 when it
        stopped at 30 minutes, after 25 minutes on that step (load average 8 to
        34). k-induction at depth 7 without invariants fails its induction step
-       (164 s). No invariants for the queue have been written yet, so the bound
-       stays at 7, where at most 12 loads have been inserted.
+       (164 s). Later runs at depth 11 with boolector, and with yices on
+       unrolled functions (``--unroll``), each spent 11 to 12 minutes in step 7
+       before we stopped them (load average 24 to 60). Tying off the address
+       and data inputs cannot help, because the tool already drops the entry
+       fields outside the property's cone before the solver sees them, and
+       every state bit of the harness feeds an assumption or the bound. No
+       invariants for the queue have been written yet, so the bound stays at
+       7, where at most 12 loads have been inserted.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.

@@ -468,8 +468,8 @@ f_sb_order            exists  two writes of one thread to one line are never out
                               the L1 together, and a write completes only when no older
                               entry of its thread from another epoch remains. ``lk_sb``,
                               with stores allowed past a pending fence but not a fence or
-                              an atomic. Mode bmc, depth 13, which fills the buffer but
-                              does not reuse an entry after that (see below)
+                              an atomic. Mode bmc, depth 15, which fills the buffer and
+                              then reuses an entry (see below)
 f_fence_progress      exists  a fence whose thread holds no store buffer entry is reported
                               on ``ord_performed_*`` within 3 cycles, and its ordered
                               completion follows within 3 cycles of the first cycle in
@@ -514,18 +514,20 @@ f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as
                               or a kill (k-induction, depth 2)
 ===================== ======= ============================================================
 
-Two of the bounded proofs fall short of the depth that fills their queue and then reuses
-an entry of it. We found the shortest such traces with cover runs of the two harnesses
-(reset in step 0, so depth d checks steps 0 to d - 1):
+We chose the depths of two bounded proofs from the shortest traces that fill their queue
+and then reuse an entry of it, found with cover runs of the two harnesses (reset in step 0,
+so depth d checks steps 0 to d - 1):
 
 - The store buffer holds 16 entries at every queue size and takes at most two a cycle, for
   a release across two lines. A release passes its register before it takes entries, and
   one thread holds at most 12, so both threads release. The cover run fills the buffer at
   step 11. The first entry that frees after that (its write taken, reported done and the
   entry released) is taken again at step 14 at the earliest, so fill and reuse need depth
-  15. ``f_sb_order`` at depth 15 passed in a run by hand (449 s, load average falling from
-  24 to 8), which is over the five minutes a proof may take in CI, so ``make formal`` runs
-  depth 13.
+  15, which ``f_sb_order`` runs. The solver skips its check that the assumptions can still
+  be met at each step (``--nopresat``), which brings the run from about 450 s to under
+  four minutes. Runs with that check passed at depth 15 with the same harness, so the
+  assumptions hold through step 14, but a later change that made them contradict each
+  other would pass unnoticed.
 - The replay queue holds 16 entries and takes two inserts a cycle. Inserts in steps 1 to 8
   fill it at step 9, a load leaves at step 9 and an insert takes its entry at step 10, so
   fill and reuse need depth 11. Depth 7 reaches at most 12 inserts. Depth 11 did not finish

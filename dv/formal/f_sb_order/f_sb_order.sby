@@ -1,9 +1,9 @@
 [options]
 mode bmc
-depth 13
+depth 15
 
 [engines]
-smtbmc bitwuzla
+smtbmc --nopresat bitwuzla
 
 [script]
 # The reader shares a static function's locals between call sites and shorts them, so every
