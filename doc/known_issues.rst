@@ -92,12 +92,17 @@ the run. A listed test that passes is reported so that its row can be removed.
        34). k-induction at depth 7 without invariants fails its induction step
        (164 s). Later runs at depth 11 with boolector, and with yices on
        unrolled functions (``--unroll``), each spent 11 to 12 minutes in step 7
-       before we stopped them (load average 24 to 60). Tying off the address
-       and data inputs cannot help, because the tool already drops the entry
-       fields outside the property's cone before the solver sees them, and
-       every state bit of the harness feeds an assumption or the bound. No
-       invariants for the queue have been written yet, so the bound stays at
-       7, where at most 12 loads have been inserted.
+       before we stopped them (load average 24 to 60). Without the per-step
+       check of the assumptions (``--nopresat``), which brings the store buffer
+       proof under four minutes, bitwuzla was still in step 8 and boolector in
+       step 7 when we stopped them after 11 minutes (load average 16 to 49).
+       Tying off the address and data inputs cannot help, because the tool
+       already drops the entry fields outside the property's cone before the
+       solver sees them, and every state bit of the harness feeds an
+       assumption or the bound. No invariants for the queue have been written
+       yet, so the bound stays at 7, where at most 12 loads have been
+       inserted. A full queue and the reuse of an entry are not covered by the
+       proof.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.
