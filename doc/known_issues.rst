@@ -33,36 +33,47 @@ the run. A listed test that passes is reported so that its row can be removed.
        every such entry of that thread and line. Two writes of one thread to
        one line must therefore never overlap. The store buffer checker asserts
        this (``writes_apart``) in every simulation, and ``f_sb_order`` shows it
-       for every trace of up to 13 cycles after reset, which can fill the
-       buffer but not reuse an entry after that. That is a bounded proof, not
-       a full one.
+       for every trace of up to 15 cycles after reset, which can fill the
+       buffer and then reuse an entry. That is a bounded proof, not a full
+       one.
    * - Filter proof, decrement count
-     - ``f_filter_complete`` takes the filter's per-counter decrement count to
-       equal the number of removal slots that name the counter.
-       ``f_filter_count`` proves that equality on its own at 2 counters, the
-       size of ``f_filter_complete``, as a miter of the unit's count logic
-       against a plain count in the harness. The PDR engine closes it in
-       seconds once ABC has collapsed the miter into BDDs, where SAT alone did
-       not finish. At the default 512 counters the BDDs did not finish in 15
-       minutes, so the count is proved there in part: ``f_filter_slots`` shows
-       that every slot's adder tree counts the valid slots with its index. The
-       step that gives each counter the count of a slot that names it closes
-       (tried at 32 counters) once every slot count is given as the plain count
-       of the counter it names, but neither the adder trees nor the harness's
-       own count of equal slots could be proved equal to that form in several
-       minutes, even at 32 counters. At 512 counters that step is therefore
-       covered by simulation (``a_dec_count``) only.
+     - ``f_filter_complete`` takes each counter's decrement to equal the number
+       of valid removal slots that name the counter. Three proofs give that
+       equality on the current RTL. ``f_filter_slots`` shows, at 2 and at 512
+       counters, that the registered counts of ``lk_dis_rm_count`` equal a
+       plain count of the valid slots of the cycle before with the same index.
+       ``f_filter_wiring`` shows, at both sizes, that ``lk_dis`` hands each
+       filter the lanes its counts were formed from, in the same cycle.
+       ``f_filter_count`` shows that the filter, given lanes and their plain
+       slot counts, decrements each counter by the number of valid slots that
+       name it, but at 2 counters only, the size of ``f_filter_complete``.
+       At 512 counters this last step is not proved. k-induction of every
+       counter with bitwuzla stopped after 10 minutes in its induction step,
+       and so did bitwuzla and yices on one free watched counter after 10
+       minutes (load average 40 to 60), while ABC's PDR on that counter left
+       its output undecided after 6 minutes. BDDs had not finished in 15
+       minutes before. At 512 counters the step is covered by simulation
+       (``a_dec_count``) only, so the assumption of ``f_filter_complete`` is
+       proved in full at 2 counters only.
    * - Store buffer proof depth
-     - ``f_sb_order`` is a bounded proof of depth 13. It needs depth 15 to fill
-       the buffer and then reuse an entry (the arithmetic is in the test plan,
-       section Formal properties). Depth 15 passed in a run by hand in 449 s
-       with the load average falling from 24 to 8, which is over the five
-       minutes a proof may take in a loaded CI run, and depth 13 took 294 s
-       under a load average of 24 to 48. The ABC PDR engine, which needs no
-       depth, ran for 11 minutes without deciding any of its 360 outputs (load
-       average 60 to 75), and k-induction has no invariants for the buffer yet.
-       At depth 13 the proof finds a drain select that ignores the line
-       conditions (at cycle 11) and one that ignores the epoch (at cycle 12).
+     - ``f_sb_order`` is a bounded proof of depth 15, the depth that fills the
+       buffer and then reuses an entry (the arithmetic is in the test plan,
+       section Formal properties). It is not a full proof: the ABC PDR engine
+       ran for 11 minutes without deciding any of its 360 outputs (load
+       average 60 to 75), and k-induction has no invariants for the buffer
+       yet. It passes in 229 s (load average 40 to 56) only because the solver
+       skips its per-step check that the assumptions can still be met
+       (``--nopresat``). With that check, depth 15 took 449 s with bitwuzla
+       (load average falling from 24 to 8), 447 s with boolector (40 to 24)
+       and 1051 s with yices (31 to 60). Should a change to ``lk_sb`` or the
+       harness make the assumptions contradict each other, the proof would
+       pass without checking anything, so a run with the check is due after
+       every such change. ABC's bmc3 could not be run, because the model that
+       the proof tool writes for ABC keeps undefined constants after its
+       memory mapping. Tying off the store and line data changes nothing: the
+       tool already drops them, as they lie outside the property's cone. At
+       depth 15 the proof finds a drain select that ignores the epoch (at
+       cycle 13).
    * - Replay progress proof
      - ``f_replay_progress`` reads ``lk_rpl`` with the formal tool's own
        Verilog reader rather than the SystemVerilog one (``read_slang``), which
@@ -77,8 +88,19 @@ the run. A listed test that passes is reported so that its row can be removed.
        minutes in step 6, and the SMT solver was still in step 8 when it
        stopped at 30 minutes, after 25 minutes on that step (load average 8 to
        34). k-induction at depth 7 without invariants fails its induction step
-       (164 s). No invariants for the queue have been written yet, so the bound
-       stays at 7, where at most 12 loads have been inserted.
+       (164 s). Later runs at depth 11 with boolector, and with yices on
+       unrolled functions (``--unroll``), each spent 11 to 12 minutes in step 7
+       before we stopped them (load average 24 to 60). Without the per-step
+       check of the assumptions (``--nopresat``), which brings the store buffer
+       proof under four minutes, bitwuzla was still in step 8 and boolector in
+       step 7 when we stopped them after 11 minutes (load average 16 to 49).
+       Tying off the address and data inputs cannot help, because the tool
+       already drops the entry fields outside the property's cone before the
+       solver sees them, and every state bit of the harness feeds an
+       assumption or the bound. No invariants for the queue have been written
+       yet, so the bound stays at 7, where at most 12 loads have been
+       inserted. A full queue and the reuse of an entry are not covered by the
+       proof.
    * - Mutant waivers
      - Both waivers of the mutant table are used (m02, m06), so every later
        survivor needs a test or an equivalence proof.

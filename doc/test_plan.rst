@@ -439,20 +439,26 @@ f_filter_complete     exists  the filter never gives a false negative: every loa
                               ``lk_dis_filter`` at 2 counters, one watched half among up to
                               16, through saturation, the sticky mode and its drain. Mode
                               prove, depth 1. The decrement count per counter is assumed
-                              equal to the removal slots that name it, which
-                              ``f_filter_count`` proves
-f_filter_count        exists  the filter's decrement for each counter (``dec_sum``) equals
-                              the number of valid removal slots that name the counter,
-                              counted plainly in the harness. ``lk_dis_filter`` at 2
-                              counters, every removal input (the logic has no state). Mode
-                              prove, PDR after the miter is collapsed into BDDs
-f_filter_slots        exists  the first step of the same count at the default 512
-                              counters: every removal slot's count (``slot_count``, an
-                              adder tree) equals the plain number of valid slots with its
-                              index, itself included, and is zero on an invalid slot. Mode
-                              prove, PDR. The second step, which picks a slot count for
-                              each counter, is proved only at 2 counters (see the known
-                              issues)
+                              equal to the valid removal slots that name it, which the
+                              next three proofs give together at 2 counters
+f_filter_slots        exists  ``lk_dis_rm_count`` at 2 and at 512 counters, every removal
+                              input: each registered slot count (``rm_slot_count_q``)
+                              equals the number of valid slots of the cycle before that
+                              name the slot's counter, itself included, counted plainly in
+                              the harness, and is zero on an invalid slot. Mode prove
+                              (k-induction, depth 1)
+f_filter_count        exists  ``lk_dis_filter`` at 2 counters, every removal lane, with slot
+                              counts formed plainly in the harness from the same lanes: the
+                              decrement of each counter (``dec_sum``) equals the number of
+                              valid slots that name it. Mode prove, PDR after the miter is
+                              collapsed into BDDs. Not proved at 512 counters (see the
+                              known issues)
+f_filter_wiring       exists  ``lk_dis`` at 2 and at 512 counters, every input free: each
+                              thread's slot count takes exactly the valid removal lanes of
+                              its thread, and its filter sees one cycle later the same
+                              lanes (``rm_valid_q`` with ``rm_thread_q``, and ``rm_idx_q``)
+                              together with the counts formed from them
+                              (``rm_slot_count_q``). Mode prove (k-induction, depth 3)
 f_probe_progress      exists  every probe queue entry probes the filter within 8 cycles of
                               its event cycle and searches in the next: an arrival is
                               younger than every entry and the oldest waiting entry probes
@@ -462,8 +468,8 @@ f_sb_order            exists  two writes of one thread to one line are never out
                               the L1 together, and a write completes only when no older
                               entry of its thread from another epoch remains. ``lk_sb``,
                               with stores allowed past a pending fence but not a fence or
-                              an atomic. Mode bmc, depth 13, which fills the buffer but
-                              does not reuse an entry after that (see below)
+                              an atomic. Mode bmc, depth 15, which fills the buffer and
+                              then reuses an entry (see below)
 f_fence_progress      exists  a fence whose thread holds no store buffer entry is reported
                               on ``ord_performed_*`` within 3 cycles, and its ordered
                               completion follows within 3 cycles of the first cycle in
@@ -510,18 +516,20 @@ f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as
                               or a kill (k-induction, depth 2)
 ===================== ======= ============================================================
 
-Two of the bounded proofs fall short of the depth that fills their queue and then reuses
-an entry of it. We found the shortest such traces with cover runs of the two harnesses
-(reset in step 0, so depth d checks steps 0 to d - 1):
+We chose the depths of two bounded proofs from the shortest traces that fill their queue
+and then reuse an entry of it, found with cover runs of the two harnesses (reset in step 0,
+so depth d checks steps 0 to d - 1):
 
 - The store buffer holds 16 entries at every queue size and takes at most two a cycle, for
   a release across two lines. A release passes its register before it takes entries, and
   one thread holds at most 12, so both threads release. The cover run fills the buffer at
   step 11. The first entry that frees after that (its write taken, reported done and the
   entry released) is taken again at step 14 at the earliest, so fill and reuse need depth
-  15. ``f_sb_order`` at depth 15 passed in a run by hand (449 s, load average falling from
-  24 to 8), which is over the five minutes a proof may take in CI, so ``make formal`` runs
-  depth 13.
+  15, which ``f_sb_order`` runs. The solver skips its check that the assumptions can still
+  be met at each step (``--nopresat``), which brings the run from about 450 s to under
+  four minutes. Runs with that check passed at depth 15 with the same harness, so the
+  assumptions hold through step 14, but a later change that made them contradict each
+  other would pass unnoticed.
 - The replay queue holds 16 entries and takes two inserts a cycle. Inserts in steps 1 to 8
   fill it at step 9, a load leaves at step 9 and an insert takes its entry at step 10, so
   fill and reuse need depth 11. Depth 7 reaches at most 12 inserts. Depth 11 did not finish
