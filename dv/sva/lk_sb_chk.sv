@@ -21,6 +21,11 @@ module lk_sb_chk #(
     input logic [16*3-1:0] ent_state,
     input logic [15:0] ent_atomic,
     input logic [15:0] ent_inflight,
+    input logic r1_valid,
+    input logic [33:0] line_a,
+    input logic [33:0] line_b,
+    input logic [15:0] early_hit_a,
+    input logic [15:0] early_hit_b,
     input logic [15:0] merge_a,
     input logic [15:0] merge_b,
     input logic [16*16-1:0] older,
@@ -94,6 +99,18 @@ module lk_sb_chk #(
   split_needs_pair :
   assert property (@(posedge clk) disable iff (!rst_n)
       sq_rel_valid && sq_rel_ready[sq_rel_thread] && two_lines |-> sq_rel_pair_ready[sq_rel_thread]);
+
+  // EARLY LINE COMPARES
+  // The release compares the incoming lines a cycle ahead. They must match a direct compare
+  // whenever the release register holds a store.
+  for (genvar e = 0; e < B; e++) begin : g_early
+    early_hit_a_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        r1_valid |-> early_hit_a[e] == (ent_valid[e] && line_of(e) == line_a));
+    early_hit_b_match :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        r1_valid |-> early_hit_b[e] == (ent_valid[e] && line_of(e) == line_b));
+  end
 
   // ONE OPEN ENTRY PER THREAD, LINE AND EPOCH
   for (genvar e = 0; e < B; e++) begin : g_pair
@@ -417,6 +434,11 @@ bind lk_sb lk_sb_chk #(
     .ent_state            (ent_state),
     .ent_atomic           (ent_atomic),
     .ent_inflight         (ent_inflight),
+    .r1_valid             (r1_valid),
+    .line_a               (line_a),
+    .line_b               (line_b),
+    .early_hit_a          (u_release.hit_a_q),
+    .early_hit_b          (u_release.hit_b_q),
     .merge_a              (merge_a),
     .merge_b              (merge_b),
     .older                (older),

@@ -221,8 +221,38 @@ module lk_sb_release #(
   endgenerate
 
   // LINE COMPARES
-  wire [B-1:0] hit_a;
-  wire [B-1:0] hit_b;
+  // The lines of the incoming store are compared a cycle early, with the entries as they
+  // will be when it sits in the release register. Only the allocation and the write done of
+  // this cycle change an entry's line or valid, so the compare needs no other term. This
+  // keeps the line compare off the merge, allocation and drain choice paths.
+  wire [LW-1:0] in_line_a = sq_rel_word0[WORD_W-1:LK_LINE_OFF_W-LK_WORD_OFF_W];
+  wire [LW-1:0] in_line_b = sq_rel_word1[WORD_W-1:LK_LINE_OFF_W-LK_WORD_OFF_W];
+  wire a_to_a = (line_a == in_line_a);
+  wire b_to_a = (line_b == in_line_a);
+  wire a_to_b = (line_a == in_line_b);
+  wire b_to_b = (line_b == in_line_b);
+  reg [B-1:0] hit_a_q;
+  reg [B-1:0] hit_b_q;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      hit_a_q <= {B{1'b0}};
+      hit_b_q <= {B{1'b0}};
+    end else begin
+      for (i = 0; i < B; i = i + 1) begin
+        if (alloc_a[i]) begin
+          hit_a_q[i] <= a_to_a;
+          hit_b_q[i] <= a_to_b;
+        end else if (alloc_b[i]) begin
+          hit_a_q[i] <= b_to_a;
+          hit_b_q[i] <= b_to_b;
+        end else begin
+          hit_a_q[i] <= ent_valid[i] && !done[i] && (ent_line[i*LW+:LW] == in_line_a);
+          hit_b_q[i] <= ent_valid[i] && !done[i] && (ent_line[i*LW+:LW] == in_line_b);
+        end
+      end
+    end
+  end
 
   generate
     for (e = 0; e < B; e = e + 1) begin : g_compare
@@ -231,16 +261,14 @@ module lk_sb_release #(
       wire [LK_BANKS-1:0] banks = ent_banks[e*LK_BANKS+:LK_BANKS];
       wire fits_a = !ent_locked[e] || !(|(unread_a & ~banks));
       wire fits_b = !ent_locked[e] || !(|(unread_b & ~banks));
-      assign hit_a[e] = ent_valid[e] && (ent_line[e*LW+:LW] == line_a);
-      assign hit_b[e] = ent_valid[e] && (ent_line[e*LW+:LW] == line_b);
-      assign merge_a[e] = update_a && hit_a[e] && mergeable && fits_a;
-      assign merge_b[e] = update_b && hit_b[e] && mergeable && fits_b;
-      assign close[e] = (update_a && hit_a[e] && mergeable && !fits_a) ||
-          (update_b && hit_b[e] && mergeable && !fits_b);
+      assign merge_a[e] = update_a && hit_a_q[e] && mergeable && fits_a;
+      assign merge_b[e] = update_b && hit_b_q[e] && mergeable && fits_b;
+      assign close[e] = (update_a && hit_a_q[e] && mergeable && !fits_a) ||
+          (update_b && hit_b_q[e] && mergeable && !fits_b);
     end
   endgenerate
 
-  assign r1_hit = ({B{update_a}} & hit_a) | ({B{update_b}} & hit_b);
+  assign r1_hit = ({B{update_a}} & hit_a_q) | ({B{update_b}} & hit_b_q);
 
   // FREE ENTRY PICKS
   // Line A takes the lowest free entry and line B the highest, so they never collide.
@@ -276,14 +304,14 @@ module lk_sb_release #(
       for (i = 0; i < B; i = i + 1) begin
         if (alloc_a[i]) begin
           older_q[i] <= ent_valid;
-          same_line_q[i] <= hit_a;
+          same_line_q[i] <= hit_a_q;
         end else if (alloc_b[i]) begin
           older_q[i] <= ent_valid | alloc_a;
-          same_line_q[i] <= hit_b;
+          same_line_q[i] <= hit_b_q;
         end else begin
           older_q[i] <= older_q[i] & ~alloc_we;
           same_line_q[i] <= (same_line_q[i] & ~alloc_we) |
-              (alloc_a & {B{hit_a[i]}}) | (alloc_b & {B{hit_b[i]}});
+              (alloc_a & {B{hit_a_q[i]}}) | (alloc_b & {B{hit_b_q[i]}});
         end
       end
     end
