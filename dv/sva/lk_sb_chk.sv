@@ -21,7 +21,8 @@ module lk_sb_chk #(
     input logic [16*3-1:0] ent_state,
     input logic [15:0] ent_atomic,
     input logic [15:0] ent_inflight,
-    input logic r1_valid,
+    input logic update_a,
+    input logic update_b,
     input logic [33:0] line_a,
     input logic [33:0] line_b,
     input logic [15:0] early_hit_a,
@@ -102,14 +103,15 @@ module lk_sb_chk #(
 
   // EARLY LINE COMPARES
   // The release compares the incoming lines a cycle ahead. They must match a direct compare
-  // whenever the release register holds a store.
+  // whenever the release register updates that line. The second line is only defined for a
+  // store across two lines.
   for (genvar e = 0; e < B; e++) begin : g_early
     early_hit_a_match :
     assert property (@(posedge clk) disable iff (!rst_n)
-        r1_valid |-> early_hit_a[e] == (ent_valid[e] && line_of(e) == line_a));
+        update_a |-> early_hit_a[e] == (ent_valid[e] && line_of(e) == line_a));
     early_hit_b_match :
     assert property (@(posedge clk) disable iff (!rst_n)
-        r1_valid |-> early_hit_b[e] == (ent_valid[e] && line_of(e) == line_b));
+        update_b |-> early_hit_b[e] == (ent_valid[e] && line_of(e) == line_b));
   end
 
   // ONE OPEN ENTRY PER THREAD, LINE AND EPOCH
@@ -434,7 +436,8 @@ bind lk_sb lk_sb_chk #(
     .ent_state            (ent_state),
     .ent_atomic           (ent_atomic),
     .ent_inflight         (ent_inflight),
-    .r1_valid             (r1_valid),
+    .update_a             (u_release.update_a),
+    .update_b             (u_release.update_b),
     .line_a               (line_a),
     .line_b               (line_b),
     .early_hit_a          (u_release.hit_a_q),
