@@ -161,7 +161,11 @@ module lk_sb_release #(
   reg [LK_WORD_BYTES-1:0] r1_mask1;
   reg [LK_XLEN-1:0] r1_data;
 
+  reg r1_two_lines;  // compared when taken, to keep it off the drain pick
+
   wire release_fire = sq_rel_valid && sq_rel_ready[sq_rel_thread];
+  wire in_split = (sq_rel_mask1 != {LK_WORD_BYTES{1'b0}}) &&
+      (sq_rel_word1[WORD_W-1:3] != sq_rel_word0[WORD_W-1:3]);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) r1_valid <= 1'b0;
@@ -181,6 +185,7 @@ module lk_sb_release #(
       r1_word1 <= sq_rel_word1;
       r1_mask1 <= sq_rel_mask1;
       r1_data <= sq_rel_data;
+      r1_two_lines <= in_split;
     end
   end
 
@@ -189,18 +194,16 @@ module lk_sb_release #(
   wire r1_atomic = !r1_fence && !r1_store;
   wire [2:0] word_a = r1_word0[2:0];
   wire [2:0] word_b = r1_word1[2:0];
-  wire half_b = (r1_mask1 != {LK_WORD_BYTES{1'b0}});
-  wire two_lines = half_b && (line_b != line_a);
   wire [LK_LINE_BYTES-1:0] half_mask_a = {{(LK_LINE_BYTES - 8) {1'b0}}, r1_mask0} << (8 * word_a);
   wire [LK_LINE_BYTES-1:0] half_mask_b = {{(LK_LINE_BYTES - 8) {1'b0}}, r1_mask1} << (8 * word_b);
   wire update_a = r1_valid && !r1_fence;
-  wire update_b = r1_valid && !r1_fence && two_lines;
+  wire update_b = r1_valid && !r1_fence && r1_two_lines;
 
   assign r1_fence = (r1_kind == LK_KIND_FENCE);
   assign r1_ordering = r1_fence || (r1_atomic && r1_aq);
   assign line_a = r1_word0[WORD_W-1:LK_LINE_OFF_W-LK_WORD_OFF_W];
   assign line_b = r1_word1[WORD_W-1:LK_LINE_OFF_W-LK_WORD_OFF_W];
-  assign mask_a = half_mask_a | (two_lines ? {LK_LINE_BYTES{1'b0}} : half_mask_b);
+  assign mask_a = half_mask_a | (r1_two_lines ? {LK_LINE_BYTES{1'b0}} : half_mask_b);
   assign mask_b = half_mask_b;
   assign r1_line_data = {LK_WORDS_PER_LINE{r1_data}};
   assign r1_epoch = epoch[r1_thread*SB_EPOCH_W+:SB_EPOCH_W];
@@ -348,8 +351,6 @@ module lk_sb_release #(
   end
 
   wire [1:0] r1_need = {1'b0, need_a} + {1'b0, need_b};
-  wire in_split = (sq_rel_mask1 != {LK_WORD_BYTES{1'b0}}) &&
-      (sq_rel_word1[WORD_W-1:3] != sq_rel_word0[WORD_W-1:3]);
   wire [1:0] in_need = (release_fire && sq_rel_kind != LK_KIND_FENCE) ?
       (in_split ? 2'd2 : 2'd1) : 2'd0;
 
