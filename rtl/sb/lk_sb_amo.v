@@ -29,49 +29,58 @@ module lk_sb_amo #(
   output wire [LK_XLEN-1:0] value;  // old value for the ordered completion
 
   localparam LEVELS = $clog2(LK_XLEN);
+  localparam TREES = 2;  // the add, and a minus b for the compares
+  localparam GEN_W = (LEVELS + 1) * LK_XLEN;
+  localparam PROP_W = LEVELS * LK_XLEN;
 
-  // ADDER INPUTS
-  // The compares of MIN and MAX subtract on the adder of ADD.
-  wire subtract = (op == LK_AMO_MIN) || (op == LK_AMO_MAX) || (op == LK_AMO_MINU) ||
-      (op == LK_AMO_MAXU);
-  wire [LK_XLEN-1:0] addend = subtract ? ~b : b;
-  wire [LK_XLEN-1:0] bit_propagate = a ^ addend;
-  wire [LK_XLEN-1:0] bit_generate = a & addend;
+  // PREFIX TREES
+  // Carries of every bit from Sklansky trees of generate and propagate pairs, written out
+  // so that synthesis does not build a ripple of full adders. The compares have their own
+  // tree, so that the op does not reach the adder inputs. A group that already reaches
+  // bit 0 needs no propagate, so those bits are left out.
+  wire [LK_XLEN-1:0] add_propagate;
+  wire [TREES*GEN_W-1:0] group_generate;
+  wire [TREES*PROP_W-1:0] group_propagate;
 
-  // PREFIX TREE
-  // Carries of every bit from a Sklansky tree of generate and propagate pairs, written out
-  // so that synthesis does not build the add as a ripple of full adders. A group that
-  // already reaches bit 0 needs no propagate, so those bits are left out.
-  wire [(LEVELS+1)*LK_XLEN-1:0] group_generate;
-  wire [LEVELS*LK_XLEN-1:0] group_propagate;
-
-  assign group_generate[LK_XLEN-1:0] = {
-    bit_generate[LK_XLEN-1:1], bit_generate[0] || (bit_propagate[0] && subtract)
-  };
-  assign group_propagate[LK_XLEN-1:1] = bit_propagate[LK_XLEN-1:1];
-
+  genvar tree;
   genvar level;
   genvar bit_index;
 
   generate
-    for (level = 0; level < LEVELS; level = level + 1) begin : g_level
-      wire [LK_XLEN-1:0] generate_in = group_generate[level*LK_XLEN+:LK_XLEN];
+    for (tree = 0; tree < TREES; tree = tree + 1) begin : g_tree
+      wire [LK_XLEN-1:0] addend = (tree == 1) ? ~b : b;
+      wire carry_in = (tree == 1);
+      wire [LK_XLEN-1:0] propagate_bit = a ^ addend;
+      wire [LK_XLEN-1:0] generate_bit = a & addend;
 
-      for (bit_index = 0; bit_index < LK_XLEN; bit_index = bit_index + 1) begin : g_bit
-        localparam LOW = ((bit_index >> level) << level) - 1;  // top bit of the group below
+      if (tree == 0) begin : g_sum
+        assign add_propagate = propagate_bit;
+      end
+      assign group_generate[tree*GEN_W+:LK_XLEN] = {
+        generate_bit[LK_XLEN-1:1], generate_bit[0] || (propagate_bit[0] && carry_in)
+      };
+      assign group_propagate[tree*PROP_W+1+:LK_XLEN-1] = propagate_bit[LK_XLEN-1:1];
 
-        if (((bit_index >> level) & 1) == 1) begin : g_merge
-          assign group_generate[(level+1)*LK_XLEN+bit_index] = generate_in[bit_index] ||
-              (group_propagate[level*LK_XLEN+bit_index] && generate_in[LOW]);
-          if (bit_index >= (2 << level)) begin : g_propagate
-            assign group_propagate[(level+1)*LK_XLEN+bit_index] =
-                group_propagate[level*LK_XLEN+bit_index] && group_propagate[level*LK_XLEN+LOW];
-          end
-        end else begin : g_pass
-          assign group_generate[(level+1)*LK_XLEN+bit_index] = generate_in[bit_index];
-          if (bit_index >= (2 << level)) begin : g_propagate
-            assign group_propagate[(level+1)*LK_XLEN+bit_index] =
-                group_propagate[level*LK_XLEN+bit_index];
+      for (level = 0; level < LEVELS; level = level + 1) begin : g_level
+        localparam GEN_IN = tree * GEN_W + level * LK_XLEN;
+        localparam PROP_IN = tree * PROP_W + level * LK_XLEN;
+
+        for (bit_index = 0; bit_index < LK_XLEN; bit_index = bit_index + 1) begin : g_bit
+          localparam LOW = ((bit_index >> level) << level) - 1;  // top bit of the group below
+
+          if (((bit_index >> level) & 1) == 1) begin : g_merge
+            assign group_generate[GEN_IN+LK_XLEN+bit_index] = group_generate[GEN_IN+bit_index] ||
+                (group_propagate[PROP_IN+bit_index] && group_generate[GEN_IN+LOW]);
+            if (bit_index >= (2 << level)) begin : g_propagate
+              assign group_propagate[PROP_IN+LK_XLEN+bit_index] =
+                  group_propagate[PROP_IN+bit_index] && group_propagate[PROP_IN+LOW];
+            end
+          end else begin : g_pass
+            assign group_generate[GEN_IN+LK_XLEN+bit_index] = group_generate[GEN_IN+bit_index];
+            if (bit_index >= (2 << level)) begin : g_propagate
+              assign group_propagate[PROP_IN+LK_XLEN+bit_index] =
+                  group_propagate[PROP_IN+bit_index];
+            end
           end
         end
       end
@@ -80,9 +89,9 @@ module lk_sb_amo #(
 
   // SUM AND COMPARES
   // The carry out of a minus b is set exactly when a is not below b, unsigned.
-  wire [LK_XLEN-1:0] carry_out = group_generate[LEVELS*LK_XLEN+:LK_XLEN];
-  wire [LK_XLEN-1:0] sum = bit_propagate ^ {carry_out[LK_XLEN-2:0], subtract};
-  wire less_unsigned = !carry_out[LK_XLEN-1];
+  wire [LK_XLEN-2:0] add_carry = group_generate[LEVELS*LK_XLEN+:LK_XLEN-1];
+  wire [LK_XLEN-1:0] sum = add_propagate ^ {add_carry, 1'b0};
+  wire less_unsigned = !group_generate[GEN_W+LEVELS*LK_XLEN+LK_XLEN-1];
   wire less_signed = (a[LK_XLEN-1] != b[LK_XLEN-1]) ? a[LK_XLEN-1] : less_unsigned;
 
   // OPERATION
