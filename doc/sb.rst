@@ -106,7 +106,7 @@ The readies of the two threads are independent. A thread at its cap, for
 example with every entry waiting for ownership, does not hold back the
 other thread's releases, which can be taken in every cycle while two or
 more entries are free. Note that a store being taken is counted as a new entry
-although it may merge, because the line compare runs only in the next
+although it may merge, because its line hits are only registered in that
 cycle. A thread that streams stores into lines whose entries are still
 draining can therefore see its ready drop for a cycle when a single entry
 is left.
@@ -290,8 +290,10 @@ registered in the first, and written into the entry in the second:
 
 WORD operations use the 32 bits at the access's address and leave the other
 half of the doubleword unchanged. MIN and MAX compare signed, MINU and MAXU
-unsigned. An atomic without a write sends a write request with no banks,
-which only ends the lock. The ordered completion is sent after the write is
+unsigned. The add and the compares (a minus b) each have a 64-bit Sklansky
+prefix tree, written out gate by gate, so the op only selects the result.
+An atomic without a write sends a write request with no banks, which only
+ends the lock. The ordered completion is sent after the write is
 done, and an acquire (aq) has performed at that point and waits for its line
 searches as a fence does. The entry is freed and reported on ``sb_drain_*``
 like a store.
@@ -549,12 +551,17 @@ Timing
 Every output is a register: the request registers, ``sq_rel_ready`` and
 ``sq_rel_pair_ready``, ``ord_*``, ``sb_drain_*``, ``sb_lev_*``,
 ``sb_order_busy``, the holds, and ``sb_fwd_*``, which are the entry
-registers and the age matrix themselves. The release applies in the cycle
-after it is taken: two 34-bit compares per entry, the free-entry picks and
-the byte merge. The doubleword check of a locked entry (the update's partly
-written doublewords against the entry's banks) is eight gates per entry
-beside the compare. The line hits of the release also hold back the write select, which adds
-one AND per entry. The drain conditions are one AND-OR over 16 bits per
+registers and the age matrix themselves. The two lines of a store are
+compared with every entry in the cycle it is taken, against the entries as
+they will stand in the next cycle (an entry taken or written out in this
+cycle is accounted for), and the hits are registered with whether the store
+spans two lines. The release then applies in the next cycle from registers:
+the merge decision, the free-entry picks and the byte merge. The doubleword
+check of a locked entry (the update's partly written doublewords against the
+entry's banks) is eight gates per entry beside the merge decision. The
+registered line hits of the release also hold back the write select and the
+drain pick, which adds one AND per entry, so no line compare reaches the
+registered drain choice. The drain conditions are one AND-OR over 16 bits per
 entry for each condition (age, line and epoch matrices) and an oldest pick
 over the same matrix, and they end in the registered choices. In the cycle
 of the pick only the line hits of the release against the two choices, the
@@ -584,16 +591,26 @@ by a shift, and the need of the store being taken comes from the SQ's offer,
 which arrives last, and picks by an index.
 
 Synthesis of the unit alone (``make synth SYNTH_TOP=lk_sb``) for the ASAP7
-RVT cells at the slow corner, with the block's SDC, gives 75,116 cells
-(12,523 registers, most of them line data) and misses the clock by 21.5 ps
-(2,085.5 ps in total). The failing paths run from the release register
-through the line compare, the merge and the free-entry pick into the data of
-an entry, within one cycle. Before the drain choice and the atomic operands
-were registered the unit missed by 136.6 ps over 78,067 cells. Synthesis of
-the whole block (``make synth``) does not show these paths, and its worst
-path that touches the store buffer, from the release register through the
-line hits and the next-cycle drain conditions into the registered choice,
-meets with 129.0 ps to spare.
+RVT cells at the slow corner, with the block's SDC, gives 74,872 cells
+(12,558 registers, most of them line data) and meets the clock with 41.0 ps
+to spare. The worst paths run from the write done entry number through the
+next-cycle drain conditions into the registered choice, and the atomic
+result meets with 64.9 ps. Before the line hits were registered the unit
+missed by 21.5 ps from the release register through the line compare, the
+merge and the free-entry pick into the data of an entry.
+
+Synthesis of the whole block (``make synth``) showed the drain choice
+failing by up to 103.3 ps in one run and meeting in the run before, because
+the line compare of the release register fed it through the pick. With the
+registered line hits the choice meets with 71.4 ps to spare. That run still
+had one tree for the add and the compares behind the op decode, and missed by
+5.0 ps (11.4 ps in total) from the op register into the atomic result. It was
+not repeated with the separate compare tree.
+
+Note that synthesis does not keep the prefix trees. Where a path has time to
+spare it rebuilds the add as a chain of full-adder and majority cells (65
+levels in the unit run above), so the atomic result's slack still depends on
+that choice.
 
 The drain, the atomic unit, and the entry and hold parts, whose ports
 changed with them, were placed and routed as parts by ``make pnr-unit``,
