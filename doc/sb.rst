@@ -617,7 +617,8 @@ changed with them, were placed and routed as parts by ``make pnr-unit``,
 each with its ports timed by the block's port budget (inputs at 40 % of the
 period, outputs due at 60 %, 50 ps of setup uncertainty). All four route
 with no DRC violation, are proved equal to their RTL, and meet setup and
-hold at both corners (slacks in ps):
+hold at both corners (slacks in ps). The atomic unit's row is from its
+layout with the prefix trees.
 
 .. list-table::
    :header-rows: 1
@@ -637,12 +638,12 @@ hold at both corners (slacks in ps):
      - 373.6
      - 30.6
    * - ``lk_sb_atomic``
-     - 3,191
-     - 6,504
-     - 215.4
-     - 79.3
-     - 400.9
-     - 31.7
+     - 3,350
+     - 6,627
+     - 230.5
+     - 71.4
+     - 403.3
+     - 27.3
    * - ``lk_sb_entry``
      - 2,924
      - 5,478
