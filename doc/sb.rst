@@ -618,7 +618,8 @@ each with its ports timed by the block's port budget (inputs at 40 % of the
 period, outputs due at 60 %, 50 ps of setup uncertainty). All four route
 with no DRC violation, are proved equal to their RTL, and meet setup and
 hold at both corners (slacks in ps). The atomic unit's row is from its
-layout with the prefix trees.
+layout with the prefix trees, and the release part with its registered line
+hits was laid out the same way and routes with no DRC violation.
 
 .. list-table::
    :header-rows: 1
@@ -644,6 +645,13 @@ layout with the prefix trees.
      - 71.4
      - 403.3
      - 27.3
+   * - ``lk_sb_release``
+     - 6,065
+     - 8,306
+     - 99.5
+     - 79.4
+     - 345.0
+     - 31.6
    * - ``lk_sb_entry``
      - 2,924
      - 5,478
