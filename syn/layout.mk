@@ -42,7 +42,6 @@ utilization.lk_sb_drain = 10
 utilization.lk_lq_reissue = 30
 utilization.lk_lq_scam = 30
 utilization.lk_lq_lcam = 30
-utilization.lk_mdp = 30
 export CORE_UTILIZATION = $(or $(utilization.$(DESIGN_NAME)),45)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
