@@ -11,17 +11,24 @@ the run. A listed test that passes is reported so that its row can be removed.
 
    * - Test or item
      - Reason
-   * - Timing margin at 320 MHz
-     - ``make synth`` of the whole block meets the clock at the slow corner,
-       with the SDC's 50 ps setup uncertainty, by +34.3 ps and no failing end
-       point. The synthesis tool's layout estimate of the same netlist meets by
-       only 2 ps. Runs of nearly the same RTL have given results up to 150 ps
-       apart, because synthesis picks structures by heuristics that a change
-       elsewhere can flip. The structures that moved most (the LQ removal lanes
-       behind ``cmt_valid``, the allocation lane decode, the LQ age matrix
-       update and the violation's thread) are now written out or decoded from
-       registers, but the margin is still smaller than that spread. The worst
-       path runs from the predictor's SSIT write row to ``pred_valid``.
+   * - Timing at 320 MHz with clock uncertainty
+     - ``make synth`` of the whole block on the final RTL misses the clock at
+       the slow corner, with the SDC's 50 ps setup uncertainty, by 18.2 ps at
+       one end point (total negative slack -18.2 ps, 695,683 cells). The path
+       runs from the predictor's registered SSIT write row (``wr_row_q``)
+       through the write bypass of the SSIT read to the output ``pred_valid``,
+       29 levels, which must arrive by 60 % of the period. The best figure
+       of the two rounds of RTL fixes was +34.3 ps with no failing end point,
+       on the RTL before the SQ re-issue fix and the store buffer's second
+       round; those changes did not touch the predictor, and the same path
+       measured +34.3, +16.4, +6.0 and -18.2 ps in four runs. Runs of nearly
+       the same RTL still differ by up to 150 ps, because synthesis picks
+       structures by heuristics that a change elsewhere can flip. The
+       structures that moved most (the LQ removal lanes behind ``cmt_valid``,
+       the allocation lane decode, the LQ age matrix update, the violation's
+       thread, the store buffer's line hits and its AMO adder) are now written
+       out or decoded from registers. Registering the bypass compare of the
+       SSIT read ahead of ``pred_valid`` would remove this path.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
@@ -120,8 +127,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        next slot, still ahead of core issue.
    * - ``top_isolation_s3``
      - With thread 1 running a stream of 75 % stores on L1 hits (``+STORE_SHARE=75``),
-       thread 0 keeps 50.9 % of its solo throughput (2.945 and 1.498 loads and
-       stores per cycle), against the 85 % that the isolation runs are held to.
+       thread 0 keeps 51.8 % of its solo throughput (2.886 and 1.495 ops per
+       cycle, solo and shared, in ``make perf``), against the 85 % that the
+       isolation runs are held to.
        Thread 0's solo stream already completes 0.98 stores per cycle, and both
        threads together complete 1.0 store per cycle in the shared window, the
        limit of the one store-kind alloc lane and the one store-address pipe that
@@ -178,11 +186,31 @@ the run. A listed test that passes is reported so that its row can be removed.
        ``lk_dis`` (104,627) and ``lk_lq`` (196,500) are laid out as their part
        tops by ``make pnr``, the filter of ``lk_dis`` at ``FLT_COUNTERS`` =
        256 and the LQ's entry array at ``LQ_ENTRIES`` = 8. No layout holds the
-       whole block, and no complete ``make pnr`` has been run on the current
-       RTL (doc/layout.rst says which units were). The logic of each
+       whole block. The logic of each
        unit top and the wires between its parts are not laid out, and each
        part's ports are timed with the block's port budget of the SDC, which
        is not their real budget.
+   * - Layout of ``lk_sq`` at 24 entries
+     - ``make pnr`` routes ``lk_sq.sq24`` with no DRC violation and proves it
+       equal to its RTL, but misses setup at the slow corner by 43.8 ps, from
+       the input ``sq_rel_pair_ready`` to the output ``sq_rel_data``. That
+       path runs from the store buffer's pair ready through the release
+       thread choice and the one-hot field select to the data output, and the
+       port budget leaves a path through a part 575 ps. The release RTL did not
+       change in this work, and the same part met with 12.5 ps earlier on the
+       same release RTL and SDC, so this is the spread between layout runs.
+       Taking the late ready off the field select (a select per thread, then
+       a two-way choice) would remove it. The other corners and hold meet.
+   * - Layout of ``lk_mdp``
+     - The detailed route of the predictor does not close in ``make pnr``. It
+       leaves M4 spacing faults in a band along the bottom edge of the core,
+       under the pins, and then stops on unrouted nets, so the unit has no
+       sign-off figures. It routed before its ports gained the violation kill
+       and id. Four layouts were tried, at 45 % utilization (317 faults left),
+       at 30 % with pins on two layers (1,028), at 30 % with a 6 um macro halo
+       (649) and at 45 % with a 5 um core margin (763), and the common settings
+       were kept. Pins on the other edges, or a floorplan that sets the SSIT
+       macros away from the pin edge, are the next things to try.
    * - Unit checkers in the gate-level run
      - ``make gls`` keeps only ``lk_sb`` and ``lk_dc`` as modules of their own,
        for the L1 write monitor. The other units are flattened, so their bound
@@ -201,6 +229,14 @@ the run. A listed test that passes is reported so that its row can be removed.
        cycle did one thread hold entries of two epochs. That is an argument
        from the specification and one traced run, not a proof. The drain's
        epoch check stays as a guard, as the store buffer note says.
+
+       ``lk_cov.c_probe_full_held`` is not hit either. ``dir_probe_full`` hit
+       it in one cycle on the RTL before the L1 service pipeline and the store
+       buffer's registered drain choice. The simulator's waveform of that case
+       on the current RTL shows at most 7 of the probe queue's 8 slots busy at
+       once, so the case no longer fills the queue. We have not traced which
+       change moved its events, and the case needs one more event in that
+       window to hit the cover again.
    * - Coverage run set
      - The coverage list holds the RAM wrapper benches, six short top-level
        runs and every case file. Under Verilator with the C++ compiled at -O0

@@ -31,7 +31,8 @@ Each unit goes through these steps:
 The config sets the slow and fast corners (``WC`` and ``BC``), the RAM
 macros that the L1 data banks, the L1 tag copies and the SSIT use, a halo of
 2 um around each macro and a core at 45 % utilization. The SDC has a 3,125 ps
-clock and separate minimum and maximum delays on every port. Its reset and
+clock with 50 ps of setup and 10 ps of hold uncertainty, and separate
+minimum and maximum delays on every port. Its reset and
 asynchronous pins are false paths, because the reset is only buffered when
 the clock tree is built, so only data pins are timed.
 
@@ -41,8 +42,8 @@ pins. Pins therefore take every track of the edge. The units with the most
 pins per cell also take a second pin layer at each edge and a larger core,
 ``lk_sb_drain`` and ``lk_sb_atomic`` at 10 % utilization, ``lk_fwd`` at
 20 %, and ``lk_sq``, ``lk_tlb_port``, ``lk_sb_entry``, ``lk_sb_release``,
-``lk_dc_arb``, ``lk_dc_drain``, ``lk_dc_lookup``, ``lk_dc_snoop`` and
-``lk_dc_wb`` at 30 %.
+``lk_dc_arb``, ``lk_dc_drain``, ``lk_dc_lookup``, ``lk_dc_snoop``,
+``lk_dc_wb``, ``lk_lq_reissue``, ``lk_lq_scam`` and ``lk_lq_lcam`` at 30 %.
 
 Pass rule
 ---------
@@ -106,8 +107,9 @@ LQ unit test and of the formal proofs, which ``make lint`` does not build.
 Where no size variant brings a unit under the limit, we lay out its sub-module
 tops: the twelve parts of ``lk_dc`` (``lk_dc_banks`` to ``lk_dc_l2``), the four
 of ``lk_tlb`` (one of its 48 entries, one lookup port, the walk control and
-the replacement) and the four of ``lk_dis`` (the filter of one thread, the
-probe queue, the store probe and the violation choice), and the six of
+the replacement) and the five of ``lk_dis`` (the filter of one thread, its
+removal slot counts, the probe queue, the store probe and the violation
+choice), and the six of
 ``lk_sb`` (one of its 16 entries, the release, the drain, the atomic unit,
 the hold and the order), and the seven of ``lk_lq`` (the age matrix, one
 thread's ring, the re-issue pick, the retire and removal walk, the store and
@@ -121,22 +123,28 @@ out.
 Results
 -------
 
-These figures come from ``make pnr-unit`` on each unit of ``PNR_UNITS``.
-The LQ parts, ``lk_sb_atomic``, and the units whose RTL changed in the last
-timing round (``lk_regs``, ``lk_agu``, ``lk_sq``, ``lk_dis_queue``,
-``lk_dc_state`` and ``lk_dc_svc``) were laid out on the current RTL. The
-other units were laid out on the RTL before that round, whose sources for
-them are unchanged except for a shared include that gained a function. A
-complete ``make pnr`` on the current RTL has not been run. Every layout is
-routed with no unrouted net and no DRC violation, and every routed netlist
-was proved equal to its RTL. 36 of the 40 units and parts pass. The four
-timing misses (``lk_dc_svc``, ``lk_sb_drain``, ``lk_sb_atomic`` and
-``lk_lq_retire``) are paths from a part's inputs to its outputs, which the
-block's port budget leaves a fifth of the period. The known issues list
-gives them.
+These figures come from one ``make pnr`` over every unit of ``PNR_UNITS``,
+started on the RTL of this release with the SDC's clock uncertainty. The
+run was stopped once and started again with four layouts side by side for
+the units it had not finished, and three units were laid out again with
+``make pnr-unit`` after their RTL or settings changed in the same work: the
+store buffer's atomic unit and release part (a prefix adder and registered
+line hits) and the predictor. Every figure below is of the RTL and config now
+in the repository.
+
+The predictor's detailed route did not close. It left M4 spacing faults in
+a band along the bottom edge, under the pins, and so has no sign-off figures.
+We tried it at 45 % utilization (317 faults left), at 30 % with pins on two
+layers (1,028), at 30 % with a 6 um macro halo (649) and at 45 % with a 5 um
+core margin (763), and kept the common settings. Every other layout routes
+with no unrouted net and no DRC violation, and every routed netlist was
+proved equal to its RTL. The four parts that missed setup before
+(``lk_dc_svc``, ``lk_sb_drain``, ``lk_sb_atomic`` and ``lk_lq_retire``) now
+pass. ``lk_sq.sq24`` misses setup at the slow corner on a path from a part
+input to a part output. The known issues list gives both.
 Cells are those of the netlist from synthesis and of the routed netlist,
 slacks are the worst of each corner in ps, and the time is that of the flow
-alone, on four cores of a machine shared with other runs.
+alone, on two or four cores of a machine shared with other runs.
 
 .. list-table::
    :header-rows: 1
@@ -154,484 +162,496 @@ alone, on four cores of a machine shared with other runs.
      - Flow time
      - Result
    * - ``lk_alloc``
-     - 5,905
-     - 6,630
+     - 6,099
+     - 6,858
      - 0
      - 0
-     - 183.8
-     - 84.9
-     - 425.4
-     - 37.8
+     - 205.7
+     - 69.7
+     - 397.5
+     - 27.2
      - pass
-     - 1 min 59 s
+     - 6 min 05 s
      - pass
    * - ``lk_regs``
-     - 5,957
-     - 6,565
+     - 5,924
+     - 6,539
      - 0
      - 0
-     - 1206.4
-     - 74.6
-     - 1566.4
-     - 40.3
+     - 1170.1
+     - 66.4
+     - 1512.9
+     - 28.9
      - pass
-     - 1 min 26 s
+     - 5 min 18 s
      - pass
    * - ``lk_agu``
-     - 9,042
-     - 12,786
+     - 9,202
+     - 12,969
      - 0
      - 0
-     - 44.4
-     - 47.8
-     - 340.9
-     - 17.9
+     - 18.1
+     - 37.5
+     - 302.6
+     - 10.4
      - pass
-     - 1 min 30 s
+     - 12 min 18 s
      - pass
    * - ``lk_rpl``
-     - 11,668
-     - 13,093
+     - 11,672
+     - 13,100
      - 0
      - 0
-     - 58.4
-     - 59.7
-     - 349.5
-     - 25.5
+     - 30.0
+     - 48.0
+     - 308.3
+     - 17.0
      - pass
-     - 4 min 30 s
+     - 15 min 09 s
      - pass
    * - ``lk_mdp``
-     - 13,011
-     - 14,615
-     - 0
-     - 0
-     - 121.3
-     - 72.4
-     - 509.3
-     - 16.5
-     - pass
-     - 8 min 12 s
-     - pass
+     - 13,779
+     - none
+     - route not closed
+     - 317 after 7 rounds
+     - none
+     - none
+     - none
+     - none
+     - not run
+     - 9 min 57 s
+     - route fails
    * - ``lk_fwd.sq24``
-     - 26,158
-     - 44,040
+     - 25,701
+     - 44,428
      - 0
      - 0
-     - 454.4
-     - 62.3
-     - 1178.8
-     - 28.0
+     - 359.9
+     - 51.1
+     - 1110.2
+     - 18.6
      - pass
-     - 8 min 30 s
+     - 19 min 07 s
      - pass
    * - ``lk_sq.sq24``
-     - 28,013
-     - 35,943
+     - 27,482
+     - 35,598
      - 0
      - 0
-     - 43.0
-     - 38.8
-     - 333.8
-     - 39.7
+     - -43.8
+     - 25.6
+     - 257.0
+     - 28.3
      - pass
-     - 2 min 48 s
-     - pass
-   * - ``lk_lq_age``
-     - 20,967
-     - 28,883
-     - 0
-     - 0
-     - 1323.5
-     - 96.9
-     - 1620.7
-     - 45.7
-     - pass
-     - 2 min 44 s
-     - pass
-   * - ``lk_lq_ring``
-     - 2,887
-     - 3,108
-     - 0
-     - 0
-     - 195.7
-     - 104.8
-     - 419.3
-     - 51.0
-     - pass
-     - 1 min 31 s
-     - pass
-   * - ``lk_lq_reissue.lq32``
-     - 1,742
-     - 5,023
-     - 0
-     - 0
-     - 209.2
-     - 77.4
-     - 425.0
-     - 36.0
-     - pass
-     - 1 min 30 s
-     - pass
-   * - ``lk_lq_retire.lq32``
-     - 7,394
-     - 11,083
-     - 0
-     - 0
-     - -105.7
-     - 146.6
-     - 260.9
-     - 103.7
-     - fail
-     - 3 min 13 s
+     - 15 min 10 s
      - setup miss
-   * - ``lk_lq_scam.lq32``
-     - 12,088
-     - 19,345
-     - 0
-     - 0
-     - 549.5
-     - 167.9
-     - 1244.6
-     - 87.5
-     - pass
-     - 3 min 4 s
-     - pass
-   * - ``lk_lq_lcam.lq32``
-     - 13,176
-     - 19,862
-     - 0
-     - 0
-     - 474.3
-     - 82.9
-     - 1204.8
-     - 38.4
-     - pass
-     - 2 min 24 s
-     - pass
-   * - ``lk_lq_entries.lq8``
-     - 17,509
-     - 21,225
-     - 0
-     - 0
-     - 238.0
-     - 74.6
-     - 442.7
-     - 39.7
-     - pass
-     - 2 min 25 s
-     - pass
    * - ``lk_tlb_entry``
-     - 672
-     - 1,022
+     - 664
+     - 1,014
      - 0
      - 0
-     - 174.2
-     - 88.5
-     - 415.4
-     - 41.1
+     - 149.4
+     - 78.4
+     - 377.5
+     - 31.1
      - pass
-     - 1 min 08 s
+     - 7 min 53 s
      - pass
    * - ``lk_tlb_port``
-     - 1,019
-     - 3,120
+     - 1,037
+     - 3,115
      - 0
      - 0
-     - 70.0
-     - 168.8
-     - 357.1
-     - 162.3
+     - 64.0
+     - 158.9
+     - 327.3
+     - 152.3
      - pass
-     - 1 min 45 s
+     - 9 min 36 s
      - pass
    * - ``lk_tlb_walk``
-     - 3,696
-     - 4,434
+     - 3,697
+     - 4,413
      - 0
      - 0
-     - 450.4
-     - 67.0
-     - 540.8
-     - 38.0
+     - 357.6
+     - 65.3
+     - 469.2
+     - 28.2
      - pass
-     - 1 min 35 s
+     - 5 min 12 s
      - pass
    * - ``lk_tlb_repl``
-     - 1,919
-     - 2,261
+     - 1,992
+     - 2,326
      - 0
      - 0
-     - 49.3
-     - 173.2
-     - 339.5
-     - 93.0
+     - 32.0
+     - 166.5
+     - 304.5
+     - 85.7
      - pass
-     - 1 min 34 s
+     - 3 min 46 s
      - pass
    * - ``lk_dis_filter.flt256``
-     - 27,634
-     - 31,717
+     - 24,758
+     - 28,963
      - 0
      - 0
-     - 53.9
-     - 93.9
-     - 347.8
-     - 48.4
+     - 30.1
+     - 88.2
+     - 308.7
+     - 38.3
      - pass
-     - 6 min 18 s
+     - 6 min 25 s
+     - pass
+   * - ``lk_dis_rm_count``
+     - 3,220
+     - 3,722
+     - 0
+     - 0
+     - 839.4
+     - 155.1
+     - 1359.2
+     - 75.4
+     - pass
+     - 1 min 37 s
      - pass
    * - ``lk_dis_queue``
-     - 3,583
-     - 4,112
+     - 3,569
+     - 4,125
      - 0
      - 0
-     - 132.2
-     - 73.0
-     - 387.0
-     - 33.7
+     - 75.4
+     - 61.2
+     - 337.7
+     - 22.9
      - pass
-     - 1 min 23 s
+     - 2 min 06 s
      - pass
    * - ``lk_dis_store``
-     - 474
-     - 698
+     - 502
+     - 725
      - 0
      - 0
-     - 202.0
-     - 58.5
-     - 420.7
-     - 26.6
+     - 158.0
+     - 51.3
+     - 374.1
+     - 17.0
      - pass
-     - 2 min 49 s
+     - 1 min 03 s
      - pass
    * - ``lk_dis_viol``
-     - 762
-     - 1,002
+     - 720
+     - 970
      - 0
      - 0
      - 34.9
-     - 70.6
-     - 335.1
-     - 32.2
+     - 78.6
+     - 308.1
+     - 30.8
      - pass
-     - 3 min 49 s
+     - 1 min 05 s
      - pass
    * - ``lk_sb_hold``
-     - 1,199
-     - 1,577
+     - 1,207
+     - 1,589
      - 0
      - 0
-     - 1317.6
-     - 99.6
-     - 1611.6
-     - 45.0
+     - 141.4
+     - 78.8
+     - 362.2
+     - 31.4
      - pass
-     - 3 min 30 s
+     - 1 min 06 s
      - pass
    * - ``lk_sb_order``
-     - 555
-     - 849
+     - 561
+     - 845
      - 0
      - 0
-     - 168.3
-     - 88.7
-     - 409.0
-     - 41.2
+     - 118.8
+     - 78.3
+     - 355.1
+     - 31.1
      - pass
-     - 3 min 16 s
+     - 1 min 08 s
      - pass
    * - ``lk_sb_release``
-     - 5,972
-     - 8,219
+     - 6,065
+     - 8,306
      - 0
      - 0
-     - 67.1
-     - 89.0
-     - 355.6
-     - 41.3
+     - 99.5
+     - 79.4
+     - 345.0
+     - 31.6
      - pass
-     - 2 min 32 s
+     - 4 min 26 s
      - pass
    * - ``lk_sb_entry``
-     - 2,789
-     - 5,812
+     - 2,924
+     - 5,478
      - 0
      - 0
-     - 1466.7
-     - 89.5
-     - 1687.8
-     - 41.4
+     - 1429.8
+     - 71.5
+     - 1638.0
+     - 28.1
      - pass
-     - 1 min 18 s
+     - 2 min 02 s
      - pass
    * - ``lk_sb_drain``
-     - 14,351
-     - 27,102
+     - 13,833
+     - 26,717
      - 0
      - 0
-     - -117.4
-     - 96.3
-     - 255.7
-     - 44.8
-     - exit 0;
-     - 4 min 13 s
-     - setup miss
+     - 156.0
+     - 81.8
+     - 373.6
+     - 30.6
+     - pass
+     - 5 min 01 s
+     - pass
    * - ``lk_sb_atomic``
-     - 8,377
-     - 20,040
+     - 3,350
+     - 6,627
      - 0
      - 0
-     - -429.5
-     - 100.1
-     - 97.0
-     - 46.6
-     - fail
-     - 2 min 10 s
-     - setup miss
+     - 230.5
+     - 71.4
+     - 403.3
+     - 27.3
+     - pass
+     - 4 min 29 s
+     - pass
+   * - ``lk_lq_age``
+     - 21,037
+     - 29,419
+     - 0
+     - 0
+     - 1424.2
+     - 55.1
+     - 1622.6
+     - 34.1
+     - pass
+     - 3 min 38 s
+     - pass
+   * - ``lk_lq_ring``
+     - 2,872
+     - 3,097
+     - 0
+     - 0
+     - 169.2
+     - 92.7
+     - 378.0
+     - 41.0
+     - pass
+     - 1 min 36 s
+     - pass
+   * - ``lk_lq_reissue.lq32``
+     - 1,717
+     - 5,015
+     - 0
+     - 0
+     - 153.4
+     - 69.4
+     - 374.9
+     - 26.6
+     - pass
+     - 2 min 02 s
+     - pass
+   * - ``lk_lq_retire.lq32``
+     - 12,393
+     - 15,060
+     - 0
+     - 0
+     - 6.9
+     - 96.0
+     - 292.3
+     - 54.1
+     - pass
+     - 3 min 02 s
+     - pass
+   * - ``lk_lq_scam.lq32``
+     - 12,111
+     - 19,341
+     - 0
+     - 0
+     - 511.0
+     - 153.6
+     - 1201.9
+     - 75.5
+     - pass
+     - 2 min 38 s
+     - pass
+   * - ``lk_lq_lcam.lq32``
+     - 13,219
+     - 19,961
+     - 0
+     - 0
+     - 450.6
+     - 72.7
+     - 1166.8
+     - 28.4
+     - pass
+     - 2 min 06 s
+     - pass
+   * - ``lk_lq_entries.lq8``
+     - 17,482
+     - 21,248
+     - 0
+     - 0
+     - 212.3
+     - 51.7
+     - 396.5
+     - 29.1
+     - pass
+     - 2 min 12 s
+     - pass
    * - ``lk_dc_banks``
      - 32
-     - 6,502
+     - 6,899
      - 0
      - 0
-     - 1348.0
-     - 45.2
-     - 1477.2
-     - 52.3
-     - pass
-     - 5 min 32 s
-     - pass
-   * - ``lk_dc_tags``
-     - 22
-     - 4,086
-     - 0
-     - 0
-     - 1378.6
-     - 40.3
-     - 1510.1
-     - 67.3
-     - pass
-     - 2 min 14 s
-     - pass
-   * - ``lk_dc_state``
-     - 21,125
-     - 23,275
-     - 0
-     - 0
-     - 90.1
-     - 78.0
-     - 359.8
-     - 36.6
-     - pass
-     - 2 min 11 s
-     - pass
-   * - ``lk_dc_svc``
-     - 7,327
-     - 10,152
-     - 0
-     - 0
-     - -277.6
-     - 78.1
-     - 183.6
-     - 35.9
-     - fail
-     - 1 min 32 s
-     - setup miss
-   * - ``lk_dc_mshr``
-     - 29,121
-     - 32,897
-     - 0
-     - 0
-     - 10.8
-     - 47.0
-     - 321.8
-     - 36.0
-     - pass
-     - 5 min 28 s
-     - pass
-   * - ``lk_dc_lookup``
-     - 1,666
-     - 4,483
-     - 0
-     - 0
-     - 538.2
-     - 88.7
-     - 583.9
-     - 41.2
-     - pass
-     - 1 min 49 s
-     - pass
-   * - ``lk_dc_arb``
-     - 1,259
-     - 3,126
-     - 0
-     - 0
-     - 76.2
-     - 89.5
-     - 359.9
-     - 42.6
+     - 1284.0
+     - 15.5
+     - 1422.9
+     - 38.7
      - pass
      - 1 min 30 s
      - pass
+   * - ``lk_dc_tags``
+     - 22
+     - 4,363
+     - 0
+     - 0
+     - 1329.4
+     - 51.6
+     - 1460.5
+     - 67.1
+     - pass
+     - 1 min 27 s
+     - pass
+   * - ``lk_dc_state``
+     - 22,948
+     - 25,060
+     - 0
+     - 0
+     - 62.0
+     - 49.8
+     - 329.7
+     - 15.3
+     - pass
+     - 7 min 13 s
+     - pass
+   * - ``lk_dc_svc``
+     - 7,068
+     - 9,949
+     - 0
+     - 0
+     - 203.1
+     - 49.3
+     - 401.2
+     - 17.6
+     - pass
+     - 1 min 58 s
+     - pass
+   * - ``lk_dc_mshr``
+     - 29,808
+     - 33,936
+     - 0
+     - 0
+     - 46.7
+     - 51.9
+     - 312.8
+     - 27.9
+     - pass
+     - 11 min 17 s
+     - pass
+   * - ``lk_dc_lookup``
+     - 1,666
+     - 4,494
+     - 0
+     - 0
+     - 489.1
+     - 79.6
+     - 531.8
+     - 31.5
+     - pass
+     - 1 min 46 s
+     - pass
+   * - ``lk_dc_arb``
+     - 1,239
+     - 3,118
+     - 0
+     - 0
+     - 50.6
+     - 91.5
+     - 321.3
+     - 35.6
+     - pass
+     - 6 min 10 s
+     - pass
    * - ``lk_dc_fill``
-     - 1,106
+     - 1,115
      - 1,707
      - 0
      - 0
-     - 82.7
-     - 88.6
-     - 366.6
-     - 41.2
+     - 77.5
+     - 61.5
+     - 337.5
+     - 22.7
      - pass
-     - 1 min 29 s
+     - 6 min 02 s
      - pass
    * - ``lk_dc_wb``
-     - 5,160
-     - 9,194
+     - 5,164
+     - 9,205
      - 0
      - 0
-     - 1284.2
-     - 93.6
-     - 1577.9
-     - 43.4
+     - 1208.4
+     - 83.2
+     - 1520.1
+     - 33.5
      - pass
-     - 2 min 20 s
+     - 9 min 27 s
      - pass
    * - ``lk_dc_snoop``
-     - 6,820
-     - 10,913
+     - 6,728
+     - 10,867
      - 0
      - 0
-     - 262.9
-     - 84.1
-     - 453.9
-     - 37.5
+     - 245.2
+     - 59.8
+     - 419.9
+     - 22.3
      - pass
-     - 3 min 04 s
+     - 11 min 20 s
      - pass
    * - ``lk_dc_drain``
-     - 15,444
-     - 20,336
+     - 15,497
+     - 20,428
      - 0
      - 0
-     - 79.4
-     - 40.8
-     - 355.5
-     - 36.8
+     - 37.2
+     - 33.7
+     - 309.2
+     - 25.6
      - pass
-     - 3 min 01 s
+     - 13 min 10 s
      - pass
    * - ``lk_dc_l2``
-     - 1,823
-     - 2,840
+     - 1,829
+     - 2,857
      - 0
      - 0
-     - 445.6
-     - 88.9
-     - 537.6
-     - 41.0
+     - 398.3
+     - 76.6
+     - 489.6
+     - 30.9
      - pass
-     - 1 min 32 s
+     - 6 min 21 s
      - pass
 
 Gate-level simulation
@@ -658,11 +678,11 @@ testbench, the same run flagged 6 of its loads and the missing writes, in RTL
 and on this netlist alike. The unit checkers are still left out.
 
 Because nothing is optimized across the two kept borders, this netlist times
-differently from the flat one. Its ``summary.txt`` gives a worst setup slack
-of -155.0 ps (703,630 cells, from ``u_sb/u_atomic`` to the store buffer's
-entry data), and the estimate of the layout meets the clock with 27 ps to
-spare. With only ``lk_dc`` kept the figures were -73.0 ps and 32 ps. The
-timing figures of the block remain those of the flat ``make synth``.
+differently from the flat one. On the final RTL its ``summary.txt`` gives a
+worst setup slack of -53.3 ps (698,234 cells, from the store buffer's release
+register to its entry data), and the estimate of the layout meets the clock
+with 8 ps to spare. The timing figures of the block remain those of the flat
+``make synth``.
 
 ``make gls-reset`` runs the same test with two more resets in mid-run. The
 checker ``dv/gls/lk_reset_x_chk.sv`` is bound to the top in both runs and
@@ -679,15 +699,15 @@ found no unknown bit.
      - Result
      - Time
    * - ``make gls``
-     - smoke test, seed 1, 474 cycles, 42 loads checked by the reference
+     - smoke test, seed 1, 472 cycles, 42 loads checked by the reference
        model, 29 L1 writes seen by the monitor
      - pass
-     - 78 s
+     - 30 s
    * - ``make gls-reset``
      - the same test with two resets, seed 1, 407 cycles, 27 loads checked,
-       4 L1 writes seen, 132 cycles checked after the releases
+       3 L1 writes seen, 132 cycles checked after the releases
      - pass, no unknown control output
-     - 91 s
+     - 14 s
 
 The reset check can fail. With one bit of ``pred_valid`` driven to X in a
 copy of the wrapper, it flagged all 132 cycles.

@@ -462,7 +462,7 @@ module lk_cov #(
     snoop_on_wbuf = 1'b0;
     snoop_on_putm = 1'b0;
     for (int w = 0; w < LK_WBUFS; w++)
-    if (wbuf_busy[w] && wbuf_line[w*LK_LINE_W+:LK_LINE_W] == snp_line) begin
+    if ((wbuf_busy[w] || wbuf_held[w]) && wbuf_line[w*LK_LINE_W+:LK_LINE_W] == snp_line) begin
       snoop_on_wbuf = 1'b1;
       if (wbuf_held[w]) snoop_on_putm = 1'b1;
     end

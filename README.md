@@ -63,24 +63,24 @@ Each figure comes from the make target named beside it, on the default build. Th
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
-| Both threads, random L1 hits free of bank conflicts, 20,000 cycles | at least 1.85 loads and 0.9 stores per cycle | 1.963 loads and 0.981 stores per cycle | `make perf` (`top_perf`) |
+| Both threads, random L1 hits free of bank conflicts, 20,000 cycles | at least 1.85 loads and 0.9 stores per cycle | 1.957 loads and 0.978 stores per cycle | `make perf` (`top_perf`) |
 | Load-to-use latency on an idle pipe | 4 cycles | 4 cycles | `make perf` (`top_perf`) |
-| Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 90.6 % and 91.0 % | `make perf` (`top_isolation`) |
-| Thread 0 while thread 1 runs L1 hits of which 75 % are stores | no figure stated; held to the 85 % of the miss-heavy run | 50.9 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
+| Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 92.5 % and 92.4 % | `make perf` (`top_isolation`) |
+| Thread 0 while thread 1 runs L1 hits of which 75 % are stores | no figure stated; held to the 85 % of the miss-heavy run | 51.8 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
 | Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
-| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | +34.3 ps, no failing end point (695,518 cells; the synthesis tool's layout estimate meets with 2 ps to spare) | `make synth` |
-| Layout of every unit, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | laid out unit by unit (see below): 36 of 40 units and parts pass, and 4 parts miss setup at the slow corner on paths through the part, by up to 429.5 ps (listed in doc/known_issues.rst) | `make pnr` |
-| Routed netlists equal to their RTL | every unit | all 40 units and parts | `make pnr` (`equiv`) |
+| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | -18.2 ps at one end point, the predictor's SSIT bypass to `pred_valid` (695,683 cells; missed, see doc/known_issues.rst); +34.3 ps on the RTL before the last two fixes | `make synth` |
+| Layout of every unit, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | laid out unit by unit and by parts (see below), with the SDC's clock uncertainty: 39 of 41 units and parts pass; `lk_sq.sq24` misses setup at the slow corner by 43.8 ps on a path through the part, and the detailed route of `lk_mdp` does not close (both listed in doc/known_issues.rst) | `make pnr` |
+| Routed netlists equal to their RTL | every unit | 40 of 41 units and parts (`lk_mdp` has no routed netlist) | `make pnr` (`equiv`) |
 | Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` (hot lines, 40 ops per thread) passes with 42 loads checked and 29 L1 writes seen, and 132 cycles after resets show no unknown control output (netlist with `lk_sb` and `lk_dc` kept, see doc/layout.rst) | `make gls`, `make gls-reset` |
 | Line and branch coverage of rtl/ | 90 % each | 99.6 % of lines and 98.1 % of branches, with no exclusion, and 102 of the 103 cover points hit (the other, held unreachable, is listed in doc/known_issues.rst) | `make coverage` |
-| Formal proofs at LQ 8 and SQ 6 | every listed property | 11 proofs pass, 7 of them bounded (depths in doc/test_plan.rst) | `make formal` |
+| Formal proofs at LQ 8 and SQ 6 | every listed property | 15 proofs pass, 9 of them unbounded and 6 bounded (depths in doc/test_plan.rst, the shortfalls in doc/known_issues.rst) | `make formal` |
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
-The whole-block slack comes from one synthesis run, and runs of nearly the same RTL have differed by up to 150 ps, so the margin is thin.
+The whole-block slack comes from one synthesis run, and runs of nearly the same RTL have differed by up to 150 ps.
 The block is far past the 40,000 cells that one layout may take, so `make pnr` lays out each unit top, at a smaller size variant where one brings it under the limit and by its sub-module tops where none does, from one flow config and the SDC of `make synth`.
-Each part's ports are then timed with the whole block's port budget, and the part-level misses are paths between parts. doc/layout.rst gives each unit's figures.
+Each part's ports are then timed with the whole block's port budget. The figures come from one `make pnr` over every unit on the final RTL, and doc/layout.rst gives each unit's figures and names the three units laid out again within that work.
 Every failing test, missed target and known weakness is listed in doc/known_issues.rst.
 
 ## Documents
