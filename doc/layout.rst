@@ -219,7 +219,7 @@ alone, on two or four cores of a machine shared with other runs.
      - none
      - none
      - not run
-     - 9 min 57 s
+     - 2 min 04 s
      - route fails
    * - ``lk_fwd.sq24``
      - 25,701
