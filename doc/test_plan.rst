@@ -663,32 +663,28 @@ The figures of ``make coverage`` on the current RTL, with no exclusions, are:
 ============ ================ ==================
 Folder       Lines            Branches
 ============ ================ ==================
-rtl/ (all)   99.6 % of 4,294  98.1 % of 1,338
+rtl/ (all)   99.6 % of 4,490  98.6 % of 1,388
 agu          100.0 % of 396   100.0 % of 62
-alloc        100.0 % of 172   100.0 % of 44
+alloc        100.0 % of 173   100.0 % of 44
 common       100.0 % of 20    100.0 % of 16
-dc           99.0 % of 1,173  97.7 % of 394
-dis          100.0 % of 350   98.9 % of 90
+dc           99.3 % of 1,265  98.8 % of 406
+dis          100.0 % of 348   99.0 % of 96
 fwd          100.0 % of 117   100.0 % of 20
-lq           100.0 % of 485   97.7 % of 132
-mdp          99.4 % of 176    98.4 % of 64
+lq           100.0 % of 528   98.1 % of 160
+mdp          99.5 % of 191    98.4 % of 64
 rpl          99.4 % of 351    97.9 % of 96
 rtl (top)    100.0 % of 77    96.4 % of 28
-sb           99.8 % of 405    97.1 % of 210
-sq           100.0 % of 304   100.0 % of 114
+sb           99.8 % of 452    97.7 % of 216
+sq           100.0 % of 304   100.0 % of 112
 tlb          98.8 % of 255    97.1 % of 68
 ============ ================ ==================
 
-102 of the 103 cover points are hit, and the one that is not is listed in the
-known issues. Verilator counts a line only inside procedural code, so eleven
-RTL files of continuous assignments and instances alone carry no point. From
-an empty coverage build folder, the whole target took 21 min 45 s at
-``make -j8`` with 77 runs in the list, and 22.5 CPU minutes. The machine was
-shared, with a load average between 52 and 77 (62 on average), so most of
-that wall time was spent waiting for a core. The top-level bench took about
-15 min to build, of which Verilator itself used 54 s of CPU, and the runs
-the remaining 6 min 22 s. An earlier run of nearly the same list, at a load
-average of 63, took 26 min 39 s.
+101 of the 103 cover points are hit, and the two that are not are listed in
+the known issues. Verilator counts a line only inside procedural code, so
+eleven RTL files of continuous assignments and instances alone carry no
+point. From an empty coverage build folder, the whole target took 4 min 9 s
+at ``make -j6`` with 77 runs in the list and 18 CPU minutes, on a machine
+whose load average fell from 12 to 1 during the run.
 
 ``make mutants`` (exists) runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.

@@ -73,7 +73,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Layout of every unit, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | laid out unit by unit and by parts (see below), with the SDC's clock uncertainty: 39 of 41 units and parts pass; `lk_sq.sq24` misses setup at the slow corner by 43.8 ps on a path through the part, and the detailed route of `lk_mdp` does not close (both listed in doc/known_issues.rst) | `make pnr` |
 | Routed netlists equal to their RTL | every unit | 40 of 41 units and parts (`lk_mdp` has no routed netlist) | `make pnr` (`equiv`) |
 | Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` (hot lines, 40 ops per thread) passes with 42 loads checked and 29 L1 writes seen, and 132 cycles after resets show no unknown control output (netlist with `lk_sb` and `lk_dc` kept, see doc/layout.rst) | `make gls`, `make gls-reset` |
-| Line and branch coverage of rtl/ | 90 % each | 99.6 % of lines and 98.1 % of branches, with no exclusion, and 102 of the 103 cover points hit (the other, held unreachable, is listed in doc/known_issues.rst) | `make coverage` |
+| Line and branch coverage of rtl/ | 90 % each | 99.6 % of lines and 98.6 % of branches, with no exclusion, and 101 of the 103 cover points hit (the other two are listed in doc/known_issues.rst) | `make coverage` |
 | Formal proofs at LQ 8 and SQ 6 | every listed property | 15 proofs pass, 9 of them unbounded and 6 bounded (depths in doc/test_plan.rst, the shortfalls in doc/known_issues.rst) | `make formal` |
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
