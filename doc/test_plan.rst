@@ -684,7 +684,7 @@ the known issues. Verilator counts a line only inside procedural code, so
 eleven RTL files of continuous assignments and instances alone carry no
 point. From an empty coverage build folder, the whole target took 4 min 9 s
 at ``make -j6`` with 77 runs in the list and 18 CPU minutes, on a machine
-whose load average fell from 12 to 1 during the run.
+whose load average fell from about 5 to under 1 during the run.
 
 ``make mutants`` (exists) runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.
