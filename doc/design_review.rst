@@ -7,9 +7,10 @@ failing case, and every fix is part of the plan and of the interface
 specification. A second reading of the fixed plan found six more cases,
 which are settled the same way.
 
-Names in the last column are tests of the test plan, which also lists the
-ones that replay a protocol model counterexample. Tests marked planned do
-not exist yet. The two protocol models exist and run under ``make model``.
+The last column names the tests and runs that cover each case. A name
+``dir_x`` is a case file of the top-level testbench, run by ``make test`` as
+``top_case_dir_x``. The other names are lines of the test list, except the
+pipeline model and the L1 protocol model, which run under ``make model``.
 
 Plan review
 -----------
@@ -31,8 +32,8 @@ Plan review
      - high
      - The SQ takes the PA at the end of S2, and the race rules are
        restated for that.
-     - ``fwd_directed`` unit test (exists), ``dir_sta_ld_race`` and
-       ``dir_sta_ld_race_offsets`` at offsets -3 to +3 (exist), pipeline model
+     - ``fwd_directed`` unit test, ``dir_sta_ld_race`` at offset 0,
+       ``dir_sta_ld_race_offsets`` at offsets -3 to +3, pipeline model
    * - R2
      - A line search judged at search time. A younger load read 0, a
        sibling drain wrote 1 while the probe waited, the older load then read
@@ -41,10 +42,9 @@ Plan review
      - high
      - The probe entry captures, in the event cycle, the loads that had read
        their data, those not yet performed and those ordered by a fence.
-     - ``lq`` unit test with the snapshot cases at the LQ ports (exists),
-       ``dir_probe_commit_backward`` and ``dir_probe_stage2`` (exist),
-       ``dir_line_snapshot`` with the probe queue held busy, both cases
-       (exists),
+     - ``lq`` unit test with the snapshot cases at the LQ ports,
+       ``dir_probe_commit_backward``, ``dir_probe_stage2``,
+       ``dir_line_snapshot`` (both cases with the probe queue held busy),
        pipeline model
    * - R3
      - Split accesses lost their second half: a page-crossing load put only
@@ -54,9 +54,9 @@ Plan review
      - high
      - LQ and SQ entries keep the second half's line and mask, both lines go
        into the filter, and each half has its own executed bit.
-     - ``fwd_directed``, ``sq`` and ``sb`` unit tests (exist),
+     - ``fwd_directed``, ``sq`` and ``sb`` unit tests,
        ``dir_page_cross_fwd``, ``dir_page_cross_store``,
-       ``dir_split_between_halves`` (exist)
+       ``dir_split_between_halves``
    * - R4
      - A fill evicted a line that had an UPGRADE pending. The L2 still
        counted a sharer and answered UPGRADEACK without data, so the drain
@@ -64,8 +64,7 @@ Plan review
      - high
      - Ways with a pending UPGRADE, an LR hold or a read-modify-write lock
        are never victims. The protocol model includes local evictions.
-     - L1 protocol model and ``dc`` unit test (exist),
-       ``dir_fill_pinned_set`` at the top level (exists)
+     - L1 protocol model, ``dc`` unit test, ``dir_fill_pinned_set``
    * - R5
      - The isolation budget counted two load slots per miss where the rules
        gave three, leaving thread 0 about 80 % of its solo rate, and fill
@@ -74,7 +73,7 @@ Plan review
      - Issue is held at the MSHR quota while the sibling is active, a thread
        holds at most 8 replay entries, and fill waiters park in the LQ. The
        margin stays thin (87 % predicted against 85 %).
-     - ``top_isolation`` under ``make perf`` (exists, 90.7 %)
+     - ``top_isolation`` under ``make perf``, which fails below 85 %
    * - R6
      - Twelve younger loads waiting for a store's data filled the thread's
        replay entries, the issue ready dropped, and the load producing that
@@ -82,8 +81,8 @@ Plan review
      - high
      - Waits on store data, partial overlap and atomics hold at most 4 of a
        thread's replay entries. Further ones park in the LQ.
-     - ``rpl`` unit test at LQ 32 and the default (exists),
-       ``dir_replay_credit`` at the top level (exists)
+     - ``rpl`` unit test and ``dir_replay_credit``, each at LQ 32 and at
+       the default size
    * - R7
      - A fence committed at once, so a younger load could commit and escape a
        later snoop. Alloc carried no aq bit, so loads after an acquire AMO
@@ -93,7 +92,7 @@ Plan review
        have drained, and the core retires it only then. Alloc carries aq and
        rl, and an acquire orders younger loads until it completes.
      - ``dir_fence_litmus`` with a sibling writer and an outside writer,
-       ``dir_acquire_amo`` (exist)
+       ``dir_acquire_amo``
    * - R8
      - A walk that read an old PTE returned after SFENCE.VMA and installed
        the revoked translation. A held fault outlived the fence, and a late
@@ -102,8 +101,7 @@ Plan review
      - A translation generation per thread, advanced by SFENCE.VMA and by
        any change of satp or privilege. Stale walks install and raise
        nothing, and their waiters walk again.
-     - ``tlb_directed`` and ``tlb_ref`` unit tests (exist),
-       ``dir_sfence_walk`` (exists)
+     - ``tlb_directed`` and ``tlb_ref`` unit tests, ``dir_sfence_walk``
    * - R9
      - A load forwarded from a store in SQ entry 3, that store committed and
        entry 3 went to a younger store, then an older store resolved onto the
@@ -111,8 +109,8 @@ Plan review
        raised no violation.
      - high
      - Forwarded-from names the store by ROB id, never by SQ index.
-     - ``lq`` unit test (exists), ``dir_fwd_reuse`` at the default and at
-       SQ 24 (exists)
+     - ``lq`` unit test, ``dir_fwd_reuse`` at the default size and at
+       SQ 24
    * - R10
      - Three allocation lanes of at most 2 loads and 1 store pack two
        random streams at 1.80 loads and 0.88 stores per cycle, below the
@@ -120,8 +118,7 @@ Plan review
      - high
      - Four alloc and commit lanes of at most 3 loads and 1 store-kind op,
        and an SSIT that serves four lookups per cycle.
-     - ``top_perf`` under ``make perf`` (exists, 1.949 loads and 0.974
-       stores per cycle)
+     - ``top_perf`` under ``make perf``, ``dir_alloc_lanes``
    * - R11
      - The filter update after the TLB in stage 2 needs about 3.5 ns against
        the 3.125 ns cycle.
@@ -129,9 +126,9 @@ Plan review
      - Hash and update from the registered PA in stage 3. The race rules
        still hold, because a store resolving at the end of cycle t probes in
        t+1.
-     - synthesis timing of the filter path under ``make synth`` (run: the
-       filter-mode registers miss by 87 ps, see the known issues),
-       pipeline model
+     - timing of the whole block under ``make synth``, pipeline model. The
+       filter path meets the clock, and the one end point that misses is in
+       the predictor (see the known issues).
 
 Second reading
 --------------
@@ -152,9 +149,9 @@ Second reading
      - high
      - The L1 marks the line leaving before the first copy read, and drains
        and atomics treat a leaving line as not owned.
-     - L1 protocol model, ``sb`` and ``dc`` unit tests (exist),
-       ``dir_drain_leaving`` and ``dir_drain_leaving_snoop`` at the top
-       level (exist)
+     - L1 protocol model, ``sb`` and ``dc`` unit tests (the ``dc`` test
+       places the drain at 16 offsets around each copy, for both snoop
+       kinds), ``dir_drain_leaving``, ``dir_drain_leaving_snoop``
    * - S2
      - A load in stage 2 while an older store was in S2 did not see the
        store, whose PA arrived at the end of that cycle, and its own filter
@@ -163,8 +160,8 @@ Second reading
      - The SQ takes the page offset and mask at the end of S1 and the PA at
        the end of S2. Stage 2 selects by offset, stage 3 compares the PA and
        ignores a pending one.
-     - ``fwd_directed`` unit test (exists), ``dir_sta_ld_race`` at offset 0
-       (exists), pipeline model
+     - ``fwd_directed`` unit test, ``dir_sta_ld_race`` at offset 0,
+       pipeline model
    * - S3
      - A load that forwarded from the store buffer recorded the store's ROB
        id, which had left the 128-op window and could be reused, so a later
@@ -173,8 +170,8 @@ Second reading
      - Such a load records a store-buffer flag and counts as having
        forwarded from a store older than every store in the SQ.
      - ``lq`` unit test with flagged loads in the store CAM, ``sq`` and
-       ``fwd_ref`` with committed stores whose ROB id was reused (exist),
-       ``dir_fwd_sb_age`` (exists), pipeline model
+       ``fwd_ref`` with committed stores whose ROB id was reused,
+       ``dir_fwd_sb_age``, pipeline model
    * - S4
      - A line search queued behind others reported its violation after the
        core had committed the stale load.
@@ -184,22 +181,20 @@ Second reading
        completions wait for the thread's pending searches. Only an older
        load on the same line makes a load stale, so a load held back on
        another line cannot let the stale one commit.
-     - ``lq`` unit test with both cases at the LQ ports (exists),
-       ``dir_probe_commit`` and ``dir_probe_other_line`` (exist), pipeline
-       model
+     - ``lq`` unit test with both cases at the LQ ports,
+       ``dir_probe_commit``, ``dir_probe_other_line``, pipeline model
    * - S5
      - A core spinning on LR restarted the LR hold on every pass, and a
        snoop to the line waited for ever.
      - high
      - A repeated LR never restarts a running hold, and a snoop waiting at
        its expiry is answered before any new LR to the line.
-     - L1 protocol model, ``sb`` and ``dc`` unit tests (exist),
-       ``dir_lr_spin_snoop`` at the top level (exists)
+     - L1 protocol model, ``sb`` and ``dc`` unit tests,
+       ``dir_lr_spin_snoop``
    * - S6
      - The asynchronous reset was released straight into the flops, so its
        release could violate recovery time.
      - medium
      - A two-flop synchronizer at the top with asynchronous assertion and
        release two edges after ``rst_n`` rises. Every flop uses its output.
-     - ``reset_sync`` unit test (exists), ``top_reset`` and ``dir_reset``
-       (exist)
+     - ``reset_sync`` unit test, ``top_reset``, ``dir_reset``
