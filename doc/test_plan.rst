@@ -10,79 +10,81 @@ models cover what simulation reaches least easily. Expected values always
 come from a reference model or an independent instruction-set simulator,
 never from the design.
 
-Each entry below is marked **exists** (in the repository and listed for
-its make target) or **planned**. Every test prints ``TEST PASSED`` as its last
-line, calls ``$error`` on a mismatch, and has a cycle watchdog. Runs are
-listed in ``dv/unit/tests.list`` with their seeds and size variants, and
-``make test`` runs them all with assertions on.
+Every test, proof and cover point below is in the repository and runs under
+the make target given for it. Runs are listed in ``dv/unit/tests.list`` with
+their seeds and size variants, and ``make test`` runs them all with
+assertions on. A run passes only if the simulator exits with 0, the log
+ends its checks with ``TEST PASSED`` and holds no error line, and it ends
+within the flow's time limit. A failing test is listed in the known issues.
 
 Unit tests
 ----------
 
-============== ======= ============================================================
-Test           Status  Checks
-============== ======= ============================================================
-alloc          exists  indices, readies, counts, caps and reservations against a
-                       reference model, at the default sizes, LQ 32 and 96, SQ 24
-                       and 64, and LQ 8 with SQ 6
-ram_sp         exists  single-port RAM wrapper and macro model at every shape the
-                       design uses
-ram_1r1w       exists  1R1W RAM wrapper and macro model at every shape the design
-                       uses
-reset_sync     exists  assertion, release two edges after ``rst_n`` rises
-h3_hash        exists  hash table at 256, 512 and 2048 counters
-regs           exists  register block fields, reset values, counters
-lq             exists  rings, age matrix, store CAM, line CAM against snapshots,
-                       the forwarded-from reuse case (R9), flush of one thread,
-                       removal walk, and all eight snapshot slots held at once
-                       for both threads, each searched and compared with the
-                       load it must name
-sq             exists  S1 and S2 writes, misses and faults, re-issue after a walk,
-                       store data, commit, release order, flush, at 56, 24, 64 and
-                       6 entries
-fwd_ref        exists  the forwarding reference model itself
-fwd_directed   exists  forwarding select, extraction and sign extension, partial
-                       cover, missing data, atomics, store buffer fallback, a
-                       page-crossing load forwarded on one half, store S2 from
-                       three cycles before to three after the load's stage 2
-sb             exists  write combining, drain order by fence epoch, sub-word
-                       read-modify-write, leaving lines, ordered completions, LR/SC
-                       reservation and hold, AMO results
-tlb_ref        exists  random lookups, walks, SFENCE.VMA and generations against a
-                       TLB reference model
-tlb_directed   exists  every page size and permission rule, access faults, stale
-                       walks after SFENCE.VMA, ASID and privilege changes (R8),
-                       held faults, the 40-entry limit
-rpl            exists  each replay reason and its wake, caps and the wait limit
-                       (R6), oldest-first re-issue, core flush and violation in one
-                       cycle, reset in mid-traffic
-agu            exists  splits and page crossings, sign extension, writeback cycle,
-                       arbitration, readies under credit and MSHR-quota pressure,
-                       kills, exceptions and tval per half, against models of the
-                       TLB, L1 load port, forwarding and replay queue
-dis            exists  filter counts, saturation and drain, probe queue, snapshot
-                       capture, needless-search count
-dc             exists  independent class-based bench: both load ports, the drain
-                       port and the L2 channels against an L2 directory model with
-                       snoops and outside writes, every byte checked against a
-                       memory model, pinned ways (R4), leaving lines (S1), LR spin
-                       (S5), GRANTACK channel, reset in mid-traffic, and every
-                       victim of 160 random rounds on one set against its own PLRU
-                       model (hits on one or both pipes, fills by loads and stores,
-                       invalid ways after SNPINV, the PLRU way held by an LR hold or
-                       a drain lock)
-dc_smoke       exists  directed miss, hit, dirty eviction and snoop
-mdp            exists  predictions checked every cycle against a reference model,
-                       training, flush of one thread, same-cycle same-set lanes,
-                       the SSIT sweep after reset
-lsu_smoke      exists  bring-up of the wired top with a simple L2 responder: misses,
-                       hits, forwarding, drains, splits, flushes, counters
-============== ======= ============================================================
+============== ============================================================
+Test           Checks
+============== ============================================================
+alloc          indices, readies, counts, caps and reservations against a
+               reference model, at the default sizes, LQ 32 and 96, SQ 24
+               and 64, and LQ 8 with SQ 6
+ram_sp         single-port RAM wrapper and macro model at every shape the
+               design uses
+ram_1r1w       1R1W RAM wrapper and macro model at every shape the design
+               uses
+reset_sync     assertion, release two edges after ``rst_n`` rises
+h3_hash        hash table at 256, 512 and 2048 counters
+regs           register block fields, reset values, counters
+lq             rings, age matrix, store CAM, line CAM against snapshots,
+               the forwarded-from reuse case (R9), flush of one thread,
+               removal walk, and all eight snapshot slots held at once
+               for both threads, each searched and compared with the
+               load it must name
+sq             S1 and S2 writes, misses and faults, re-issue after a walk,
+               store data, commit, release order, flush, at 56, 24, 64 and
+               6 entries
+fwd_ref        the forwarding reference model itself
+fwd_directed   forwarding select, extraction and sign extension, partial
+               cover, missing data, atomics, store buffer fallback, a
+               page-crossing load forwarded on one half, store S2 from
+               three cycles before to three after the load's stage 2
+sb             write combining, drain order by fence epoch, sub-word
+               read-modify-write, leaving lines, ordered completions, LR/SC
+               reservation and hold, AMO results
+tlb_ref        random lookups, walks, SFENCE.VMA and generations against a
+               TLB reference model
+tlb_directed   every page size and permission rule, access faults, stale
+               walks after SFENCE.VMA, ASID and privilege changes (R8),
+               held faults, the 40-entry limit
+rpl            each replay reason and its wake, caps and the wait limit
+               (R6), oldest-first re-issue, core flush and violation in one
+               cycle, reset in mid-traffic
+agu            splits and page crossings, sign extension, writeback cycle,
+               arbitration, readies under credit and MSHR-quota pressure,
+               kills, exceptions and tval per half, against models of the
+               TLB, L1 load port, forwarding and replay queue
+dis            filter counts, saturation and drain, probe queue, snapshot
+               capture, needless-search count
+dis_hold       a store buffer write's probe queue entry held until the write
+               is reported complete, loads of the line replaying PROBE until
+               then, and no end on a report of another line or thread
+dc             independent class-based bench: both load ports, the drain
+               port and the L2 channels against an L2 directory model with
+               snoops and outside writes, every byte checked against a
+               memory model, pinned ways (R4), leaving lines (S1), LR spin
+               (S5), GRANTACK channel, reset in mid-traffic, and every
+               victim of 160 random rounds on one set against its own PLRU
+               model (hits on one or both pipes, fills by loads and stores,
+               invalid ways after SNPINV, the PLRU way held by an LR hold or
+               a drain lock)
+dc_smoke       directed miss, hit, dirty eviction and snoop
+mdp            predictions checked every cycle against a reference model,
+               training, flush of one thread, same-cycle same-set lanes,
+               the SSIT sweep after reset
+lsu_smoke      bring-up of the wired top with a simple L2 responder: misses,
+               hits, forwarding, drains, splits, flushes, counters
+============== ============================================================
 
-The MDP has its own test (``mdp``) against a reference model, and its
-training is exercised at the top by every violation. A unit test listed
-as existing is in ``dv/unit/tests.list``. ``make test`` reports whether it
-passes, and a failing one is listed in the known issues.
+The MDP is also trained at the top by every violation, and ``top_mdp_train``
+checks its training there (see Other top-level runs).
 
 Top-level testbench
 -------------------
@@ -103,7 +105,12 @@ The testbench (dv/top) contains:
 
 Transactions use the language of the interface specification and can be
 read from files in ``dv/tests/cases/``, so a directed test is a case file
-plus the generic testbench. A case file can also reset the block (``reset
+plus the generic testbench. A case file holds one transaction per line, led
+by the cycle in which the testbench drives it. An ``expect`` line with a cycle
+is checked in that cycle, and one led by ``any`` or ``none`` over the whole
+run. An ``expect`` line without either is a note for the reader and is not
+checked. Every case is also judged by the reference model and the checkers,
+and runs once as written. A case file can also reset the block (``reset
 cycles=N``, with ``rst_n`` low from its own cycle) and check ``alloc_ready``
 of a thread in one cycle (``expect C ready t0 low``). With
 ``+VIOL_TRANSFERS=1`` the core model keeps driving a thread in the cycle of
@@ -123,104 +130,112 @@ open, answered it with ACK, and got the DATA after that.
 
 In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
 ``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the
-known issues). ``rnd_mix`` runs as ``top_random``, ``rnd_isa`` as
-``top_trace``, ``rnd_reset`` as ``top_reset``, and the measurements as
-``top_perf``, ``top_isolation`` and ``top_filter``. Besides these, the case
-files ``dir_sta_ld_race_offsets`` (R1 at every offset), ``dir_alloc_lanes``
-(R10) and ``dir_probe_forward_event`` are run the same way.
+known issues). The random, trace and reset runs are ``top_random``,
+``top_trace`` and ``top_reset``, and the measurements ``top_perf``,
+``top_isolation`` and ``top_filter``. Besides the cases in the tables below,
+the case files ``dir_sta_ld_race_offsets`` (R1 at every offset) and
+``dir_alloc_lanes`` (R10, three loads and a store over both threads in each
+of ten cycles) are run the same way.
 
 Directed tests
 --------------
 
 The corner cases of the requirements:
 
-===================== ======= ============================================================
-Test                  Status  Case
-===================== ======= ============================================================
-dir_sta_ld_race       exists  a store resolves while a younger load to the same line is in
-                              the other pipe, at load offsets -3 to +3 from the store's
-                              S2, for overlapping and disjoint bytes and for both halves
-                              of a split store. Violation exactly three cycles after S2
-                              for offsets -1 and below, forwarding or the stated replay
-                              for 0 and above (R1, S2)
-dir_flt_saturate      exists  a counter passes 7, every probe then searches, results are
-                              unchanged, and the mode ends when the thread's
-                              filter-resident loads have left
-dir_page_cross_fwd    exists  a page-crossing load with one half forwarded from the SQ or
-                              store buffer and the other from the L1, both ways round (R3)
-dir_lr_sibling        exists  the sibling's store to a reserved line makes the SC fail. A
-                              sibling store to another line and the thread's own store to
-                              the line leave it
-dir_flush_on_fill     exists  a flush lands on a missing load at fill return offsets -2 to
-                              +2, and its LQ entry is reused at once
-===================== ======= ============================================================
+===================== ============================================================
+Test                  Case
+===================== ============================================================
+dir_sta_ld_race       a store resolves while a younger load to the same doubleword
+                      is in stage 2 of the other pipe, and the load forwards
+                      (offset 0, R1, S2). ``dir_sta_ld_race_offsets`` runs load
+                      offsets -3 to +3 from the store's S2 on one doubleword,
+                      with a violation exactly three cycles after S2 for offsets
+                      -1 and below and forwarding for 0 and above. Disjoint bytes
+                      and the upper half of a split store have no case of their
+                      own. The random runs reach the upper half at every offset
+                      (``c_race_upper_m3`` to ``c_race_upper_p3``), and no cover
+                      point tells disjoint bytes apart
+dir_flt_saturate      a counter passes 7, every probe then searches, results are
+                      unchanged, and the mode ends when the thread's
+                      filter-resident loads have left
+dir_page_cross_fwd    a page-crossing load with one half forwarded from the SQ or
+                      store buffer and the other from the L1, both ways round (R3)
+dir_lr_sibling        the sibling's store to a reserved line makes the SC fail. A
+                      sibling store to another line and the thread's own store to
+                      the line leave it
+dir_flush_on_fill     a flush lands on a missing load at fill return offsets -2 to
+                      +2, and its LQ entry is reused at once
+===================== ============================================================
 
 The design review findings and the second reading:
 
-======================== ======= ============================================================
-Test                     Status  Case
-======================== ======= ============================================================
-dir_line_snapshot        exists  both R2 cases with the probe queue held busy by snoops of
-                                 three other lines, and a sibling drain that writes every
-                                 word of a line while loads hold bank 7, so that a younger
-                                 load issued after the search replays PROBE until the
-                                 whole write is reported
-dir_page_cross_store     exists  a page-crossing store drains to two frames (R3)
-dir_split_between_halves exists  a store resolves between the halves of a split load (R3)
-dir_fill_pinned_set      exists  a fill into a set whose other ways have an UPGRADE pending,
-                                 an LR hold and a read-modify-write lock (R4)
-dir_replay_credit        exists  the R6 sequence at LQ 32 and the default
-dir_fence_litmus         exists  fenced store buffering with a sibling writer, first with one
-                                 side's store written long before the other's and then with
-                                 both in two cycles, and with an outside writer before and after
-                                 the FENCE performs (R7)
-dir_acquire_amo          exists  loads after ``amoswap.w.aq`` that ran ahead, named by a sibling
-                                 or an outside write before the AMO executes, and not named
-                                 without aq or once the AMO has completed (R7)
-dir_sfence_walk          exists  walker response delayed past SFENCE.VMA of each form and
-                                 past a change of SUM and of satp, with the page remapped
-                                 during the walk, so that only a second walk gives the
-                                 expected frame (R8)
-dir_sfence_other         exists  the sibling's SFENCE.VMA leaves the thread's open walk and
-                                 its entries alone
-dir_sfence_global        exists  the entries each SFENCE.VMA form removes, global pages kept
-                                 by an ASID fence with or without a VA
-dir_fwd_reuse            exists  the R9 sequence at SQ 24 and the default
-dir_drain_leaving        exists  a drain meets an eviction copy and a dirty snoop copy of its
-                                 line (S1)
-dir_fwd_sb_age           exists  a load forwarded from the store buffer, the window moves
-                                 past 128 ids, an older store resolves (S3). Also a committed
-                                 store waiting in the SQ whose ROB id the core has reused
-dir_probe_commit         exists  a delayed line search with an older same-line load replaying
-                                 PROBE and a fence waiting (S4)
-dir_lr_spin_snoop        exists  the core spins on LR and the snoop is answered within 64
-                                 cycles of the first hold (S5)
-dir_reset                exists  reset alone, and in mid-traffic with the LQ, SQ, store buffer,
-                                 replay and probe queues, MSHRs, a writeback buffer, an open walk
-                                 and an LR hold busy. The first cycle after each reset carries all
-                                 four alloc lanes, a snoop, an SFENCE.VMA and a register read, and
-                                 the next one the issue ports. The L1 and TLB miss again, a lost
-                                 committed store reads the old value, an SC finds no reservation
-                                 and a snoop of the held line is answered at once (S6)
-======================== ======= ============================================================
+======================== ============================================================
+Test                     Case
+======================== ============================================================
+dir_line_snapshot        both R2 cases with the probe queue held busy by snoops of
+                         three other lines, and a sibling drain that writes every
+                         word of a line while loads hold bank 7, so that a younger
+                         load issued after the search replays PROBE until the
+                         whole write is reported
+dir_page_cross_store     a page-crossing store drains to two frames (R3)
+dir_split_between_halves a store resolves between the halves of a split load (R3)
+dir_fill_pinned_set      a fill into a set whose four ways all have an UPGRADE
+                         pending (R4). Ways pinned by an LR hold and a
+                         read-modify-write lock are in the ``dc`` unit test
+dir_replay_credit        the R6 sequence at LQ 32 and the default
+dir_fence_litmus         fenced store buffering with a sibling writer, first with one
+                         side's store written long before the other's and then with
+                         both in two cycles, and with an outside writer before and after
+                         the FENCE performs (R7)
+dir_acquire_amo          loads after ``amoswap.w.aq`` that ran ahead, named by a sibling
+                         or an outside write before the AMO executes, and not named
+                         without aq or once the AMO has completed (R7)
+dir_sfence_walk          walker response delayed past SFENCE.VMA of each form and
+                         past a change of SUM and of satp, with the page remapped
+                         during the walk, so that only a second walk gives the
+                         expected frame (R8)
+dir_sfence_other         the sibling's SFENCE.VMA leaves the thread's open walk and
+                         its entries alone
+dir_sfence_global        the entries each SFENCE.VMA form removes, global pages kept
+                         by an ASID fence with or without a VA
+dir_fwd_reuse            the R9 sequence at SQ 24 and the default
+dir_drain_leaving        a drain into a dirty line that a fill evicts, at one timing
+                         (S1). The ``dc`` unit test places the drain at 16 offsets
+                         around the copy
+dir_fwd_sb_age           a load forwarded from the store buffer, the window moves
+                         past 128 ids, an older store resolves (S3). A committed
+                         store in the SQ whose ROB id the core has reused is in the
+                         ``sq`` and ``fwd_ref`` unit tests
+dir_probe_commit         a delayed line search with an older same-line load replaying
+                         PROBE (S4)
+dir_lr_spin_snoop        the core spins on LR and the snoop is answered within 64
+                         cycles of the first hold (S5)
+dir_reset                reset alone, and in mid-traffic with the LQ, SQ, store buffer,
+                         replay and probe queues, MSHRs, a writeback buffer, an open walk
+                         and an LR hold busy. The first cycle after each reset carries all
+                         four alloc lanes, a snoop, an SFENCE.VMA and a register read, and
+                         the next one the issue ports. The L1 and TLB miss again, a lost
+                         committed store reads the old value, an SC finds no reservation
+                         and a snoop of the held line is answered at once (S6)
+======================== ============================================================
 
 Line searches against loads that replay in the event cycle, and ordered
 completions under a stream of line events:
 
-================= ======= ============================================================
-Test              Status  Case
-================= ======= ============================================================
-dir_snap_bank     exists  an older load in stage 4 of a bank conflict replay when a
-                          sibling write lands, after a younger same-address load has
-                          read the old value. The search must name the younger load
-dir_snap_partial  exists  the same with the older load replaying PARTIAL behind an
-                          older byte store of its thread
-dir_snap_miss     exists  the same with the older load split across two lines, its
-                          upper half on the written line and its lower half missing
-dir_fence_stream  exists  a FENCE completes within the bound while the sibling writes
-                          into one of 16 lines every cycle
-dir_fence_acquire exists  the same for an AMO with aq
-================= ======= ============================================================
+================= ============================================================
+Test              Case
+================= ============================================================
+dir_snap_bank     an older load in stage 4 of a bank conflict replay when a
+                  sibling write lands, after a younger same-address load has
+                  read the old value. The search must name the younger load
+dir_snap_partial  the same with the older load replaying PARTIAL behind an
+                  older byte store of its thread
+dir_snap_miss     the same with the older load split across two lines, its
+                  upper half on the written line and its lower half missing
+dir_fence_stream  a FENCE completes within the bound while the sibling writes
+                  into one of 16 lines every cycle
+dir_fence_acquire the same for an AMO with aq
+================= ============================================================
 
 The bound on ordered completions (``+FENCE_BOUND=1``) is checked by the
 reference model from the cycle a FENCE has its older stores written, or an
@@ -230,157 +245,196 @@ the probe queue depth and three cycles per search, which gives 27 cycles at
 
 The remaining cases of the interface specification:
 
-================= ======= ============================================================
-Test              Status  Case
-================= ======= ============================================================
-dir_bank          exists  two loads in one bank on the same row (also two lines of one set)
-                          and on different rows, a split load's upper half against the
-                          other pipe with the split in either pipe, and a store buffer write
-                          that takes its bank after waiting 8 cycles, replaying both loads
-dir_fwd_rules     exists  partial and data-less older stores, the youngest store deciding
-                          over an older one, sub-word extraction, an AMO in the SQ, a fence
-                          in the SQ, the sibling's store and a younger store ignored, store
-                          buffer forwarding, partial overlap and an AMO in the store buffer,
-                          store data in the load's stage 2, 3 or 4
-dir_flush_rules   exists  commit and flush of different threads in one cycle, a core
-                          flush in the cycle of a violation with an older, equal and
-                          younger ROB id, a flush of the other thread in that cycle,
-                          transfers in the violation cycle, a flush before the store's
-                          check, responses in the cycle of their flush, and violations of
-                          both threads from one snoop
-dir_alloc_limits  exists  cap, full SQ, miss cap, the reservation held against a sibling
-                          that has used the shared pool, and the ready after a flush
-dir_snoop         exists  a snoop meets an UPGRADE in flight, a writeback buffer, a
-                          read-modify-write and an LR hold. Both snoop kinds on every
-                          line state. A second snoop taken behind the one held by the
-                          LR hold is answered after it
-dir_atomics       exists  LR, SC and every AMO operation at both sizes, aq and rl, SC without
-                          a reservation and to another line
-================= ======= ============================================================
+===================== ============================================================
+Test                  Case
+===================== ============================================================
+dir_bank              two loads in one bank on the same row (also two lines of one set)
+                      and on different rows, a split load's upper half against the
+                      other pipe with the split in either pipe, and a store buffer write
+                      that takes its bank after waiting 8 cycles, replaying both loads
+dir_fwd_rules         partial and data-less older stores, the youngest store deciding
+                      over an older one, sub-word extraction, an AMO in the SQ, a fence
+                      in the SQ, the sibling's store and a younger store ignored, store
+                      buffer forwarding, partial overlap and an AMO in the store buffer,
+                      store data in the load's stage 2, 3 or 4
+dir_flush_rules       commit and flush of different threads in one cycle, a core
+                      flush in the cycle of a violation with an older, equal and
+                      younger ROB id, a flush of the other thread in that cycle,
+                      transfers in the violation cycle, a flush before the store's
+                      check, responses in the cycle of their flush, and violations of
+                      both threads from one snoop
+dir_alloc_limits      cap, full SQ, miss cap, the reservation held against a sibling
+                      that has used the shared pool, and the ready after a flush
+dir_snoop             a snoop meets an UPGRADE in flight, a writeback buffer, a
+                      read-modify-write and an LR hold. Both snoop kinds on every
+                      line state. A second snoop taken behind the one held by the
+                      LR hold is answered after it
+dir_atomics           LR, SC and every AMO operation at both sizes, aq and rl, SC without
+                      a reservation and to another line
+dir_sc_no_reservation an SC without an LR, a second SC after a successful one and an SC
+                      to another line fail, the last clearing the reservation. An SC of
+                      thread 1 fails on the line thread 0 has reserved and leaves that
+                      reservation
+dir_lr_snoop_inv      a SNPINV of a reserved line makes the next SC fail, and a
+                      SNPSHARED leaves the reservation
+dir_lr_outside_write  an outside write of a reserved line makes the next SC fail, and one
+                      to another line leaves the reservation
+===================== ============================================================
 
 The exception paths of the TLB, each cause and tval worked out by hand from the
 exception table and its priority rules:
 
-==================== ======= =========================================================
-Test                 Status  Case
-==================== ======= =========================================================
-dir_xcpt_perm        exists  causes 13 and 15 from A clear, W clear and D clear, on a
-                             walk and on a TLB hit in the first pass
-dir_xcpt_access      exists  causes 5 and 7 from a walker access fault and a PPN
-                             above the PA, 13 and 15 from a walker page fault, under
-                             Sv48
-dir_xcpt_atomic      exists  every cause of LR, SC and AMO on the store complete, and
-                             a misaligned op over a page fault and over W clear
-dir_xcpt_priv        exists  U page from S with and without SUM, S page from U, MXR
-                             with execute-only S and U pages
-dir_xcpt_leaf        exists  2 MiB and 1 GiB leaves with a misaligned PPN, reserved
-                             PTE bits and W without R, checked by the LSU. A PPN
-                             above the PA against a failed permission check
-dir_xcpt_canonical   exists  non-canonical VAs under Sv39 and Sv48 that alias mapped
-                             pages, and VA[40] set without translation
-dir_xcpt_split       exists  plain splits without a fault, tval of a faulting lower
-                             or upper half, both halves faulting with either cause
-                             first, split stores on TLB hits
-dir_page_cross_fault exists  a page-crossing load whose other page faults, with the
-                             lower or upper half forwarded from an older store
-dir_page_cross_walk  exists  a page-crossing load whose other page walks while the
-                             first half hits or forwards
-dir_fault_held       exists  a walker fault held for two loads and a store that shared
-                             the walk and for later ops of the page, not for the
-                             sibling, and dropped by an SFENCE.VMA and by a level
-                             change, after which a new walk decides
-dir_walk_flushed     exists  walks answered after their loads were flushed, one with a
-                             leaf and one with a fault, while a load of another page
-                             waits behind them
-==================== ======= =========================================================
+==================== =========================================================
+Test                 Case
+==================== =========================================================
+dir_xcpt_perm        causes 13 and 15 from A clear, W clear and D clear, on a
+                     walk and on a TLB hit in the first pass
+dir_xcpt_access      causes 5 and 7 from a walker access fault and a PPN
+                     above the PA, 13 and 15 from a walker page fault, under
+                     Sv48
+dir_xcpt_atomic      every cause of LR, SC and AMO on the store complete, and
+                     a misaligned op over a page fault and over W clear
+dir_xcpt_priv        U page from S with and without SUM, S page from U, MXR
+                     with execute-only S and U pages
+dir_xcpt_leaf        2 MiB and 1 GiB leaves with a misaligned PPN, reserved
+                     PTE bits and W without R, checked by the LSU. A PPN
+                     above the PA against a failed permission check
+dir_xcpt_canonical   non-canonical VAs under Sv39 and Sv48 that alias mapped
+                     pages, and VA[40] set without translation
+dir_xcpt_split       plain splits without a fault, tval of a faulting lower
+                     or upper half, both halves faulting with either cause
+                     first, split stores on TLB hits
+dir_page_cross_fault a page-crossing load whose other page faults, with the
+                     lower or upper half forwarded from an older store
+dir_page_cross_walk  a page-crossing load whose other page walks while the
+                     first half hits or forwards
+dir_fault_held       a walker fault held for two loads and a store that shared
+                     the walk and for later ops of the page, not for the
+                     sibling, and dropped by an SFENCE.VMA and by a level
+                     change, after which a new walk decides
+dir_walk_flushed     walks answered after their loads were flushed, one with a
+                     leaf and one with a fault, while a load of another page
+                     waits behind them
+==================== =========================================================
 
 Each counterexample of the protocol models is a case file in
-``dv/tests/cases/`` (these exist), replayed by the directed test of the same
-name: ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
-``dir_fill_pinned_set``, ``dir_fwd_sb_age``, ``dir_grantack_channel``,
-``dir_lr_spin_snoop``, ``dir_probe_commit``, ``dir_probe_commit_backward``,
-``dir_probe_other_line``, ``dir_probe_stage2`` and ``dir_sta_ld_race``. The
-multi-word write case is the first part of ``dir_line_snapshot`` and the snoop
-overlap case the LR hold part of ``dir_snoop``. A
-case file holds one transaction per line, led by the cycle in which the
-testbench drives it, and ``expect`` lines with the outcomes the test checks,
-given a cycle where the outcome is exact. A directed test may add cycles and
-variants around its case file, as ``dir_sta_ld_race`` does for the offsets.
+``dv/tests/cases/``, replayed by the directed test of the same name:
+``dir_drain_leaving``, ``dir_drain_leaving_snoop``, ``dir_fill_pinned_set``,
+``dir_fwd_sb_age``, ``dir_grantack_channel``, ``dir_lr_spin_snoop``,
+``dir_probe_commit``, ``dir_probe_commit_backward``,
+``dir_probe_forward_event``, ``dir_probe_other_line``, ``dir_probe_stage2`` and
+``dir_sta_ld_race``. The multi-word write case is the first part of
+``dir_line_snapshot`` and the snoop overlap case the LR hold part of
+``dir_snoop``.
 
 Those of these tests not listed above:
 
-========================= ======= ====================================================
-Test                      Status  Case
-========================= ======= ====================================================
-dir_drain_leaving_snoop   exists  a drain meets a dirty snoop copy of its line, both
-                                  snoop kinds (S1)
-dir_grantack_channel      exists  a GRANTACK behind a request to a line that the L2
-                                  holds busy
-dir_probe_commit_backward exists  a sibling drain between two same-line loads, the
-                                  older one replaying PROBE (R2, S4)
-dir_probe_other_line      exists  an older load on another line does not make a
-                                  younger one stale (S4)
-dir_probe_stage2          exists  a load in stage 2 at a sibling write counts as not
-                                  yet read (R2)
-========================= ======= ====================================================
+========================= ====================================================
+Test                      Case
+========================= ====================================================
+dir_drain_leaving_snoop   a drain into a dirty line that a SNPINV copies out,
+                          at one timing (S1). The ``dc`` unit test runs 16
+                          offsets and both snoop kinds
+dir_grantack_channel      a GRANTACK behind a request to a line that the L2
+                          holds busy
+dir_probe_commit_backward a sibling drain between two same-line loads, the
+                          older one replaying PROBE (R2, S4)
+dir_probe_forward_event   a load that forwards from the SQ in stage 3 in the
+                          cycle of a sibling write to its line has read, so
+                          the search names no load
+dir_probe_other_line      an older load on another line does not make a
+                          younger one stale (S4)
+dir_probe_stage2          a load in stage 2 at a sibling write counts as not
+                          yet read (R2)
+========================= ====================================================
 
-Random tests
-------------
+Other top-level runs
+--------------------
 
-============ ======= ============================================================
-Test         Status  Stimulus
-============ ======= ============================================================
-rnd_mix      exists  constrained-random transactions of both threads with every
-                     kind of op, run on fixed seeds at the default sizes and at
-                     LQ 32 and 96, SQ 24 and 64, and filters of 256 and 2048
-                     counters
-rnd_isa      exists  per-thread programs over disjoint data, compiled with the
-                     RISC-V GCC, traced by the instruction-set simulator and
-                     replayed out of order with random delays, checked against
-                     the traced values
-rnd_reset    exists  ``rnd_mix`` with resets at random points
-rnd_xlat     exists  ``rnd_mix`` under Sv39 and Sv48 with superpages, every
-                     fault cause, walker faults and back-pressure, remaps,
-                     SFENCE.VMA and level changes (``+XLAT=2``)
-============ ======= ============================================================
+============= ============================================================
+Test          Stimulus
+============= ============================================================
+top_smoke     16 ops per thread, no sharing, short delays
+top_random    constrained-random transactions of both threads with every
+              kind of op, on fixed seeds at the default sizes, at LQ 32
+              with SQ 24 and at LQ 96 with SQ 64. Its lines add the knobs
+              below, among them translation under Sv39 and Sv48 with
+              superpages, every fault cause, walker faults and
+              back-pressure, remaps, SFENCE.VMA and level changes
+              (``+XLAT=2``)
+top_reset     the stimulus of ``top_random`` with three resets at random
+              points, and an SFENCE.VMA, a register read and a snoop
+              offered in the first cycle after each
+top_trace     per-thread programs over disjoint data (``trace_chase``,
+              ``trace_ring``, ``trace_mix``), compiled with the RISC-V GCC,
+              run in user-mode emulation to record their memory streams,
+              and replayed out of order with random delays, checked against
+              the recorded values
+top_mdp_train a store and a younger load to its address, repeated, where
+              only the first pass may violate and every later one must be
+              predicted, and with the predictor off (``+MDP=0``) every pass
+              violates
+============= ============================================================
 
-Knobs of ``rnd_mix``:
+The filter at 256 and 2048 counters is run in the ``dis``, ``regs`` and
+``h3_hash`` unit tests only. No top-level line changes ``FLT_COUNTERS``.
 
-=================== ============================================================
-Knob                Meaning
-=================== ============================================================
-threads             one or both threads active
-mix                 weights of loads, stores, fences, LR/SC pairs and AMOs
-lines               size of the address pool in lines, small for collisions
-misaligned          share of accesses crossing 8 bytes, and of those crossing a
-                    page
-issue_delay         range of the random delay between alloc and issue
-follow_prediction   whether the core model holds loads behind predicted stores
-flush_rate          core flushes per thousand cycles
-l2_latency          cycles from request to first DATA beat
-l2_backpressure     share of cycles with ``l2_req_ready`` or ``snp_rsp_ready``
-                    low
-snoop_rate          SNPINV and SNPSHARED and outside writes per thousand cycles
-walk_latency        walker latency range, and walker fault share
-pages               pages in the pool, to press the TLB
-xlat_changes        per thousand cycles, level changes and remaps made while the
-                    thread has no access in flight, and switches between two
-                    satp values of the same mappings and SFENCE.VMA at any time
-xlat_live           level changes per thousand cycles made with accesses in
-                    flight (``+XLAT_LIVE``). Half of them flush the thread's
-                    uncommitted ops in the cycle of the change, while its
-                    committed stores drain and its walks are open. The others
-                    keep translation on, and each half of an access in flight
-                    may then take its outcome under the old or the new levels
-registers           predictor enable, forced full search, SSIT clear interval
-random_start        random initial state of the design
-hot_lines           share of accesses to two lines of the shared pool, on their
-                    first two doublewords (``+HOT``)
-repeat_loads        share of loads that repeat the thread's previous load
-                    address (``+REPEAT``)
-fence_bound         check every FENCE and acquire completion against the bound
-                    (``+FENCE_BOUND``)
-=================== ============================================================
+The knobs of the random runs are plusargs. The defaults of ``top_random``
+are given in parentheses.
+
+==================== ============================================================
+Knob                 Meaning
+==================== ============================================================
+``THREADS``          1 for thread 0 alone, 2 for both (2)
+``OPS``              ops per thread (2000)
+``ATOMICS``          percent of ops that are an AMO or an LR and SC pair (0)
+``FENCES``           percent of ops that are FENCEs (0)
+``MISALIGN``         percent of accesses crossing 8 bytes (10)
+``PAGE_CROSS``       percent of those that cross a page (30)
+``SHARED``           percent of accesses to the pool shared with the other
+                     thread and the outside cores (20)
+``HOT``              percent of accesses to two lines of the shared pool, on
+                     their first two doublewords (0)
+``REPEAT``           percent of loads that repeat the thread's previous load
+                     address (0)
+``DELAY``            largest random delay between alloc and issue (8)
+``PRED``             0 makes the core model ignore the dependence prediction (1)
+``DIS``              0 makes the core model hold each load until older ops of
+                     its thread on the line and older acquires have completed,
+                     so that no load runs ahead (1)
+``FLUSH``            core flushes per thousand cycles (3)
+``RESETS``           resets at random points (0)
+``L2_LAT``           cycles from request to first DATA beat (20)
+``L2_STALL``         percent of cycles with ``l2_req_ready`` low (20)
+``SNP_STALL``        percent of cycles with ``snp_rsp_ready`` low (20)
+``SNOOP``            SNPINV and SNPSHARED per thousand cycles (5)
+``OUTSIDE``          outside writes per thousand cycles (5)
+``REGS``             register block accesses per thousand cycles, among them
+                     the predictor enable, forced full search and SSIT clear
+                     (0)
+``XLAT``             1 translates through fixed page tables, 2 through random
+                     Sv39 and Sv48 tables with superpages that change during
+                     the run (0)
+``XLAT_CHANGES``     per thousand cycles, level changes and remaps made while
+                     the thread has no access in flight, with ``XLAT_SATP``
+                     and ``XLAT_SFENCE`` for switches between two satp values
+                     of the same mappings and for SFENCE.VMA at any time
+``XLAT_LIVE``        level changes per thousand cycles made with accesses in
+                     flight. Half of them flush the thread's uncommitted ops in
+                     the cycle of the change, while its committed stores drain
+                     and its walks are open. The others keep translation on,
+                     and each half of an access in flight may then take its
+                     outcome under the old or the new levels
+``EXTRA_PAGES``      percent of accesses to pages outside the pools, to press
+                     the TLB (25 under ``+XLAT=2``)
+``PTW_STALL``        percent of cycles with the walker request ready low (10)
+``PTW_ERR``          percent of walks that end in a walker fault (0)
+``PTW_FLUSH``        percent of walks held until their loads have been flushed
+                     (0)
+``WALK_DELAY``       largest random delay added to each walk (30)
+``FENCE_BOUND``      1 checks every FENCE and acquire completion against the
+                     bound (0)
+==================== ============================================================
 
 The alloc port carries no predecessor or successor set for a FENCE, and
 none is needed, because the specification treats every FENCE as rw,rw and a
@@ -396,125 +450,126 @@ perf`` runs them and prints the measured values.
 ==================== ======================================================== ============
 Test                 Target                                                   Make target
 ==================== ======================================================== ============
-perf_throughput      both threads, random L1 hits without bank conflicts,     ``make perf``
-                     20,000 cycles: at least 1.85 loads and 0.9 stores per
-                     cycle
-perf_isolation       thread 1 misses on every load at 40-cycle L2 latency:    ``make perf``
-                     thread 0 keeps at least 85 % of its solo throughput
-perf_isolation_store thread 1 runs L1 hits of which 75 % are stores           ``make perf``
-                     (``+STORE_SHARE=75``): thread 0 keeps at least 85 % of
-                     its solo throughput
-perf_filter          36 random-line loads per thread in flight: at most 4 %   ``make perf``
-                     of filter probes trigger a needless search, read from
-                     the register block counters
-perf_violation       a violation reaches ``viol_valid`` within 3 cycles of    ``make perf``
-                     the store's address resolving
-perf_latency         a load accepted in c writes back in c+3, and a           ``make perf``
-                     dependant issued in c+4 receives the value
+``top_perf``         both threads run random L1 hits without bank conflicts   ``make perf``
+                     for 20,000 cycles at 1.85 loads and 0.9 stores per
+                     cycle or more. A load accepted in c writes back in c+3,
+                     and a dependant issued in c+4 receives the value
+``top_isolation``    thread 1 misses on every load at 40-cycle L2 latency,    ``make perf``
+                     and thread 0 keeps at least 85 % of its solo
+                     throughput, on seeds 1 and 2
+``top_isolation``    with ``+STORE_SHARE=75`` on seed 3, thread 1 runs L1      ``make perf``
+                     hits of which 75 % are stores, and thread 0 is held to
+                     the same 85 % (missed, see the known issues)
+``top_filter``       with 36 random-line loads per thread resident, at most   ``make perf``
+                     4 % of filter probes trigger a needless search, read
+                     from the register block counters. A violation reaches
+                     ``viol_valid`` within 3 cycles of the store's address
+                     resolving
 ==================== ======================================================== ============
 
 Formal properties
 -----------------
 
-``make formal`` proves these at LQ 8 and SQ 6 with SymbiYosys. Each
-is also written as concurrent SVA in the bound checkers and runs in every
-simulation. A bounded proof states its depth in its log.
+``make formal`` proves these at LQ 8 and SQ 6 with SymbiYosys. Nine of the
+15 proofs are unbounded (mode prove) and six are bounded (mode bmc), and the
+target prints each proof's mode and depth with its result. Each property is
+also written as concurrent SVA in the bound checkers and runs in every
+simulation.
 
-===================== ======= ============================================================
-Property              Status  Statement
-===================== ======= ============================================================
-f_alloc_entries       exists  ``lk_alloc`` alone, with free lanes (also past the lane limits),
-                              any MSHR counts, resets at any time and frees of held entries
-                              only. The free vectors, owner bits and per-thread counts match
-                              the entries held as seen at the ports, no entry is handed out
-                              while held or twice in a cycle, shared use stays within the
-                              pool (reservation 1 LQ and 1 SQ entry per thread at this
-                              size), every count stays within its cap, and every group
-                              within the cap that its ready was set under. Mode prove
-                              (k-induction, depth 2), with the registered picks and the
-                              readies as invariants
-f_filter_complete     exists  the filter never gives a false negative: every load that has
-                              inserted a line and not left the filter has both of its
-                              counters above zero, or its thread is in full-search mode.
-                              ``lk_dis_filter`` at 2 counters, one watched half among up to
-                              16, through saturation, the sticky mode and its drain. Mode
-                              prove, depth 1. The decrement count per counter is assumed
-                              equal to the valid removal slots that name it, which the
-                              next three proofs give together at 2 counters
-f_filter_slots        exists  ``lk_dis_rm_count`` at 2 and at 512 counters, every removal
-                              input: each registered slot count (``rm_slot_count_q``)
-                              equals the number of valid slots of the cycle before that
-                              name the slot's counter, itself included, counted plainly in
-                              the harness, and is zero on an invalid slot. Mode prove
-                              (k-induction, depth 1)
-f_filter_count        exists  ``lk_dis_filter`` at 2 counters, every removal lane, with slot
-                              counts formed plainly in the harness from the same lanes: the
-                              decrement of each counter (``dec_sum``) equals the number of
-                              valid slots that name it. Mode prove, PDR after the miter is
-                              collapsed into BDDs. Not proved at 512 counters (see the
-                              known issues)
-f_filter_wiring       exists  ``lk_dis`` at 2 and at 512 counters, every input free: each
-                              thread's slot count takes exactly the valid removal lanes of
-                              its thread, and its filter sees one cycle later the same
-                              lanes (``rm_valid_q`` with ``rm_thread_q``, and ``rm_idx_q``)
-                              together with the counts formed from them
-                              (``rm_slot_count_q``). Mode prove (k-induction, depth 3)
-f_probe_progress      exists  every probe queue entry probes the filter within 8 cycles of
-                              its event cycle and searches in the next: an arrival is
-                              younger than every entry and the oldest waiting entry probes
-                              in every cycle, so at most 7 go first. ``lk_dis_queue`` with
-                              no rule on its inputs. Mode prove, depth 2
-f_sb_order            exists  two writes of one thread to one line are never outstanding at
-                              the L1 together, and a write completes only when no older
-                              entry of its thread from another epoch remains. ``lk_sb``,
-                              with stores allowed past a pending fence but not a fence or
-                              an atomic. Mode bmc, depth 15, which fills the buffer and
-                              then reuses an entry (see below)
-f_fence_progress      exists  a fence whose thread holds no store buffer entry is reported
-                              on ``ord_performed_*`` within 3 cycles, and its ordered
-                              completion follows within 3 cycles of the first cycle in
-                              which every probe queue slot busy at its report has reported
-                              done. Both bounds are the smallest that the proof accepts.
-                              ``lk_sb_order``, with the atomic unit's rules (busy from pick
-                              to send, result held until sent). Mode prove, depth 8
-f_replay_progress     exists  a woken replay entry is re-issued within 2 cycles plus one per
-                              older entry of its thread (17 at most), while the pipes take
-                              every register and no flush, epoch change or older insert of
-                              its thread comes. ``lk_rpl``, watching a load inserted woken,
-                              with the loads of a thread within one ROB window and room for
-                              every insert. Mode bmc, depth 7, short of a full queue (see
-                              below)
-f_flush_isolation_agu exists  ``lk_agu_ld_pipe``, two copies that see the same inputs except
-                              one kill: every stage holding a load of the other thread, and
-                              that thread's stage counts, match in the next cycle (bounded,
-                              depth 10, past the four stages of the pipe)
-f_flush_isolation_lq  exists  ``lk_lq``, two copies as above, which share the violation
-                              kill: the other thread's entries (every field once written),
-                              ring, age order, ordering list, re-issue register, removal
-                              lanes and frees match in the next cycle (bounded, depth 4,
-                              see the known issues)
-f_flush_isolation_rpl exists  ``lk_rpl``, two copies of which only one takes the core flush:
-                              the other thread's kill and violation report match in the flush
-                              cycle, and its replay entries and re-issue registers in the next
-                              (bounded, depth 5, see the known issues). The credits are left
-                              out, because they count the sibling's entries against the
-                              shared cap
-f_flush_isolation_sq  exists  ``lk_sq``, two copies as above, which share the violation
-                              kill: the other thread's entries, ring, re-issue register,
-                              release offer, data wake and readies match in the next cycle
-                              (k-induction, depth 2, unbounded). The store buffer has no
-                              flush input, and the release offer is its only path from a
-                              flush
-f_lq_conserved        exists  ``lk_lq`` with the allocation unit's port rules as assumptions,
-                              and core flushes and violations that kill the young end of a
-                              thread: every entry is exactly once free, live in exactly one
-                              slot of its own thread's ring window, removing, or on
-                              ``lq_free`` (bounded, depth 4, see the known issues)
-f_sq_conserved        exists  ``lk_sq`` with the allocation unit's port rules as assumptions:
-                              every entry is exactly once free, valid in exactly one slot of
-                              its own thread's ring window, or on ``sq_free`` after a release
-                              or a kill (k-induction, depth 2)
-===================== ======= ============================================================
+===================== ============================================================
+Property              Statement
+===================== ============================================================
+f_alloc_entries       ``lk_alloc`` alone, with free lanes (also past the lane limits),
+                      any MSHR counts, resets at any time and frees of held entries
+                      only. The free vectors, owner bits and per-thread counts match
+                      the entries held as seen at the ports, no entry is handed out
+                      while held or twice in a cycle, shared use stays within the
+                      pool (reservation 1 LQ and 1 SQ entry per thread at this
+                      size), every count stays within its cap, and every group
+                      within the cap that its ready was set under. Mode prove
+                      (k-induction, depth 2), with the registered picks and the
+                      readies as invariants
+f_filter_complete     the filter never gives a false negative. Every load that has
+                      inserted a line and not left the filter has both of its
+                      counters above zero, or its thread is in full-search mode.
+                      ``lk_dis_filter`` at 2 counters, one watched half among up to
+                      16, through saturation, the sticky mode and its drain. Mode
+                      prove, depth 1. The decrement count per counter is assumed
+                      equal to the valid removal slots that name it, which the
+                      next three proofs give together at 2 counters
+f_filter_slots        ``lk_dis_rm_count`` at 2 and at 512 counters, every removal
+                      input. Each registered slot count (``rm_slot_count_q``)
+                      equals the number of valid slots of the cycle before that
+                      name the slot's counter, itself included, counted plainly in
+                      the harness, and is zero on an invalid slot. Mode prove
+                      (k-induction, depth 1)
+f_filter_count        ``lk_dis_filter`` at 2 counters, every removal lane, with slot
+                      counts formed plainly in the harness from the same lanes. The
+                      decrement of each counter (``dec_sum``) equals the number of
+                      valid slots that name it. Mode prove, PDR after the miter is
+                      collapsed into BDDs. Not proved at 512 counters (see the
+                      known issues)
+f_filter_wiring       ``lk_dis`` at 2 and at 512 counters, every input free. Each
+                      thread's slot count takes exactly the valid removal lanes of
+                      its thread, and its filter sees one cycle later the same
+                      lanes (``rm_valid_q`` with ``rm_thread_q``, and ``rm_idx_q``)
+                      together with the counts formed from them
+                      (``rm_slot_count_q``). Mode prove (k-induction, depth 3)
+f_probe_progress      every probe queue entry probes the filter within 8 cycles of
+                      its event cycle and searches in the next. An arrival is
+                      younger than every entry and the oldest waiting entry probes
+                      in every cycle, so at most 7 go first. ``lk_dis_queue`` with
+                      no rule on its inputs. Mode prove, depth 2
+f_sb_order            two writes of one thread to one line are never outstanding at
+                      the L1 together, and a write completes only when no older
+                      entry of its thread from another epoch remains. ``lk_sb``,
+                      with stores allowed past a pending fence but not a fence or
+                      an atomic. Mode bmc, depth 15, which fills the buffer and
+                      then reuses an entry (see below)
+f_fence_progress      a fence whose thread holds no store buffer entry is reported
+                      on ``ord_performed_*`` within 3 cycles, and its ordered
+                      completion follows within 3 cycles of the first cycle in
+                      which every probe queue slot busy at its report has reported
+                      done. Both bounds are the smallest that the proof accepts.
+                      ``lk_sb_order``, with the atomic unit's rules (busy from pick
+                      to send, result held until sent). Mode prove, depth 8
+f_replay_progress     a woken replay entry is re-issued within 2 cycles plus one per
+                      older entry of its thread (17 at most), while the pipes take
+                      every register and no flush, epoch change or older insert of
+                      its thread comes. ``lk_rpl``, watching a load inserted woken,
+                      with the loads of a thread within one ROB window and room for
+                      every insert. Mode bmc, depth 7, short of a full queue (see
+                      below)
+f_flush_isolation_agu ``lk_agu_ld_pipe``, two copies that see the same inputs except
+                      one kill. Every stage holding a load of the other thread, and
+                      that thread's stage counts, match in the next cycle. Mode
+                      bmc, depth 10, past the four stages of the pipe
+f_flush_isolation_lq  ``lk_lq``, two copies as above, which share the violation
+                      kill. The other thread's entries (every field once written),
+                      ring, age order, ordering list, re-issue register, removal
+                      lanes and frees match in the next cycle. Mode bmc, depth 4
+                      (see the known issues)
+f_flush_isolation_rpl ``lk_rpl``, two copies of which only one takes the core flush.
+                      The other thread's kill and violation report match in the flush
+                      cycle, and its replay entries and re-issue registers in the
+                      next. The credits are left out, because they count the
+                      sibling's entries against the shared cap. Mode bmc, depth 5
+                      (see the known issues)
+f_flush_isolation_sq  ``lk_sq``, two copies as above, which share the violation
+                      kill. The other thread's entries, ring, re-issue register,
+                      release offer, data wake and readies match in the next cycle.
+                      The store buffer has no flush input, and the release offer is
+                      its only path from a flush. Mode prove (k-induction, depth 2)
+f_lq_conserved        ``lk_lq`` with the allocation unit's port rules as assumptions,
+                      and core flushes and violations that kill the young end of a
+                      thread. Every entry is exactly once free, live in exactly one
+                      slot of its own thread's ring window, removing, or on
+                      ``lq_free``. Mode bmc, depth 4 (see the known issues)
+f_sq_conserved        ``lk_sq`` with the allocation unit's port rules as assumptions.
+                      Every entry is exactly once free, valid in exactly one slot of
+                      its own thread's ring window, or on ``sq_free`` after a release
+                      or a kill. Mode prove (k-induction, depth 2)
+===================== ============================================================
 
 We chose the depths of two bounded proofs from the shortest traces that fill their queue
 and then reuse an entry of it, found with cover runs of the two harnesses (reset in step 0,
@@ -542,21 +597,21 @@ The twins of our proofs in the bound checkers are ``a_no_false_negative``,
 ``a_port_counts``, ``a_handed_once``, ``a_lq_reserved``, ``a_sq_reserved``, the cap and
 group cap assertions, the pick assertions and ``a_ready_fits`` (``lk_alloc_chk``), and
 ``a_reissued_in_bound`` (``lk_rpl_chk``) for the replay bound, counting only the cycles in
-which both pipes take their registers. The same checkers also bound the clear of a store
-buffer write entry of the probe queue by its own write-complete report to 128 cycles
-(``a_write_reported``: seven more banks of at most nine cycles each once urgent, doubled
-for the other write queue entry, and two cycles to the report) and hold every thread to 40
-TLB entries (``a_thread_max``).
+which both pipes take their registers. The same checkers also hold every thread to 40 TLB
+entries (``a_thread_max``) and bound the clear of a store buffer write entry of the probe
+queue by its own write-complete report to 128 cycles (``a_write_reported``). That bound
+allows seven more banks of at most nine cycles each once the write is urgent, doubled for
+the other write queue entry, and two cycles to the report.
 
-The conservation proofs replace the allocation unit by its port rules: picks are distinct
+The conservation proofs replace the allocation unit by its port rules. Picks are distinct
 free entries taken in ordinal order, and no thread holds more than its cap.
-``f_alloc_entries`` proves those rules on the unit itself. The LQ proof
-holds the stage writes, parks, wakes and searches idle, because none of them writes an
-entry's live, removing, thread or slot state, and gives each thread's loads consecutive ROB
-ids from a count that starts anywhere at reset, since the ids of other ops between them do
-not change which loads a kill takes. Program order
-and the 128-op window are stated as their consequence at the queue, that a kill takes the
-youngest entries of its thread's ring and the thread's later alloc lanes. The harnesses
+``f_alloc_entries`` proves those rules on the unit itself. The LQ proof holds the stage
+writes, parks, wakes and searches idle, because none of them writes an entry's live,
+removing, thread or slot state. It gives each thread's loads consecutive ROB ids from a
+count that starts anywhere at reset, since the ids of other ops between them do not change
+which loads a kill takes. Program order and the 128-op window are stated as their
+consequence at the queue, that a kill takes the youngest entries of its thread's ring and
+the thread's later alloc lanes. The harnesses
 also assert the invariants for induction (ring pointers, each live entry and the window slot
 that names it, and the age matrix against ring order in the LQ, the committed prefix, the
 pending rollback and the registered head in the SQ). We first ran the LQ with ``lk_alloc``
@@ -565,8 +620,8 @@ minutes, so the allocation unit is proved alone.
 
 The isolation proofs run two copies of the unit from reset. The replay queue's inserts
 keep each thread's ROB ids within 128 of a base fixed at reset, and no load is inserted
-while it is in the queue, because the age matrix orders a thread's entries by ROB id. A field that no write has
-reached since allocation is left out of the compare. Every register, with or without reset,
+while it is in the queue, because the age matrix orders a thread's entries by ROB id. A
+field that no write has reached since allocation is left out of the compare. Every register, with or without reset,
 starts with the same content in both copies, because they are one piece of hardware. With
 only the memories alike, the LQ proof failed at depth 5 on a load parked before its address
 write, whose stale sign bit differed between the copies when it was re-issued. Data fields
@@ -574,12 +629,13 @@ write, whose stale sign bit differed between the copies when it was re-issued. D
 
 The SQ proof runs by induction, and the replay harness is written for it too. Both harnesses
 assert that the two copies hold the same state in every cycle up to the flush, so the check
-is one step from any such cycle, and they hold the first copy to the invariants that keep it
-consistent: the SQ harness those of its conservation proof, with the same rule that a kill
-takes the young end of a thread, and the replay harness that a thread's entries have distinct ROB ids in its window, ordered by
-the age matrix (``a_age_by_rob``), and that each re-issue register names a valid, issuing
-entry of its own thread that the other register does not name (``a_rei_live``,
-``a_rei_issuing``, ``a_rei_apart``). A slot read past the end of a ring is free in each copy,
+is one step from any such cycle. They also hold the first copy to the invariants that keep
+it consistent. The SQ harness takes those of its conservation proof, with the same rule
+that a kill takes the young end of a thread. The replay harness asserts that a thread's
+entries have distinct ROB ids in its window, ordered by the age matrix, and that each
+re-issue register names a valid, issuing entry of its own thread that the other register
+does not name, the rules that ``lk_rpl_chk`` checks in simulation as ``a_age_by_rob``,
+``a_rei_live``, ``a_rei_issuing`` and ``a_rei_apart``. A slot read past the end of a ring is free in each copy,
 so without these invariants the copies part before the flush. Each proof runs from the
 repository root through ``make formal``.
 
@@ -591,12 +647,12 @@ queue takes three loads a cycle, each thread's ring has ``LK_LQ_CAP`` = 7 slots,
 committed entry is on ``lq_free`` in the next cycle and free in the one after. The shortest
 way to fill the queue and wrap a ring is:
 
-- cycle 1: three loads of thread 0 take ring slots 0 to 2;
-- cycle 2: three more take slots 3 to 5, and the loads of cycle 1 commit;
-- cycle 3: a load of thread 0 takes slot 6 and a load of thread 1 the last unused entry,
-  while the committed entries sit on ``lq_free`` and still count against thread 0's cap;
-- cycle 4: the committed entries are free again, and three loads of thread 0 take them into
-  slots 0 to 2, which wraps the ring.
+- In cycle 1, three loads of thread 0 take ring slots 0 to 2.
+- In cycle 2, three more take slots 3 to 5, and the loads of cycle 1 commit.
+- In cycle 3, a load of thread 0 takes slot 6 and a load of thread 1 the last unused entry,
+  while the committed entries sit on ``lq_free`` and still count against thread 0's cap.
+- In cycle 4, the committed entries are free again, and three loads of thread 0 take them
+  into slots 0 to 2, which wraps the ring.
 
 In cycle 5 all eight entries are live and ring 0 has wrapped. ``f_lq_conserved`` would check
 that cycle at depth 6, and ``f_flush_isolation_lq``, which flushes in it and checks cycle 6,
@@ -614,22 +670,23 @@ Protocol models
 ---------------
 
 ``make model`` runs the two Murphi models in Rumur, outside CI. The L1
-message model (``model/l1_mesi.m``, exists) checks single writer, data
-values, drain ownership, SC atomicity, the LR hold bound, the answer order of
-two overlapping snoops and that every transaction completes. The pipeline model (``model/lsu_pipe.m``, exists)
-checks the store and load pipes, SQ, LQ, filter and line events cycle by
-cycle against the values RVWMO allows, and that no violation names a
-committed load. The notes *L1 protocol model* and *Pipeline ordering model*
-give what each model leaves out and the choices it settled. What they leave
-out is covered here by directed tests: fences and acquires against pending
-searches (``dir_probe_commit``, ``dir_line_snapshot``, ``dir_fence_litmus``),
-the sibling's write to a reserved line (``dir_lr_sibling``) and reset
-(``dir_reset``).
+message model (``model/l1_mesi.m``) checks single writer, data values, drain
+ownership, SC atomicity, the LR hold bound, the answer order of two
+overlapping snoops and that every transaction completes. The pipeline model
+(``model/lsu_pipe.m``) checks the store and load pipes, SQ, LQ, filter and
+line events cycle by cycle against the values RVWMO allows, and that no
+violation names a committed load. The notes *L1 protocol model* and
+*Pipeline ordering model* give what each model leaves out and the choices it
+settled. What they leave out is covered here by directed tests: fences and
+acquires against pending searches (``dir_line_snapshot``,
+``dir_fence_litmus``, ``dir_fence_stream``, ``dir_fence_acquire``,
+``dir_acquire_amo``), the sibling's write to a reserved line
+(``dir_lr_sibling``) and reset (``dir_reset``).
 
 Coverage and mutants
 --------------------
 
-``make coverage`` (exists, in ``make ci``) builds the benches of the
+``make coverage`` (part of ``make ci``) builds the benches of the
 runs listed in ``dv/coverage/tests.list`` in Verilator with line, branch and
 cover-point coverage, runs them, merges their data with
 ``verilator_coverage`` and prints the line and branch figures of rtl/ as a
@@ -641,11 +698,13 @@ with fences), every case file, and the RAM wrapper benches at every shape,
 because the default build elaborates none of the wrappers' procedural code.
 The longer random runs, the size variants, the trace runs and the
 measurements are left out for time (see the known issues). Six case files
-reach cover points that the short runs miss: ``dir_rpl_fill`` (the replay
-queue at 16 loads of one thread, and at 8 while the sibling is active),
-``dir_probe_full``, ``dir_wbuf_pair``, ``dir_viol_eviction``,
-``dir_split_both_fault`` and ``dir_tlb_many`` (40 TLB entries of one thread,
-and hits on 1 GiB and 512 GiB leaves).
+were written for cover points that the short runs miss. They are
+``dir_rpl_fill`` (the replay queue at 16 loads of one thread, and at 8 while
+the sibling is active), ``dir_probe_full`` (the probe queue full with its
+source held, which it no longer reaches, see the known issues),
+``dir_wbuf_pair``, ``dir_viol_eviction``, ``dir_split_both_fault`` and
+``dir_tlb_many`` (40 TLB entries of one thread, and hits on 1 GiB and 512 GiB
+leaves).
 
 Only points whose source file is under rtl/ are counted, a branch once over
 every instance of its module. The testbench, the checkers and the macro
@@ -686,7 +745,7 @@ point. From an empty coverage build folder, the whole target took 4 min 9 s
 at ``make -j6`` with 77 runs in the list and 18 CPU minutes, on a machine
 whose load average fell from about 5 to under 1 during the run.
 
-``make mutants`` (exists) runs the one-line mutants of
+``make mutants`` runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.
 
 Cover points
