@@ -126,9 +126,9 @@ Plan review
      - Hash and update from the registered PA in stage 3. The race rules
        still hold, because a store resolving at the end of cycle t probes in
        t+1.
-     - timing of the whole block under ``make synth``, pipeline model. The
-       filter path meets the clock, and the one end point that misses is in
-       the predictor (see the known issues).
+     - timing of the whole block under ``make synth`` (the filter path
+       meets the clock, and the one end point that misses is in the
+       predictor, see the known issues), pipeline model
 
 Second reading
 --------------
