@@ -44,7 +44,7 @@ Stage 1 does no address work besides the add. Only the low 12 bits are
 added, and the upper 52 bits are the base, the base plus one or the base
 minus one, picked by the low carry and the offset's sign (see `Registers and
 timing`_). Split detect uses only the low three sum bits and the size.
-The upper half of a split computes its VA in its own stage 1 slot, from the
+The upper half of a split computes its VA in its stage 1 slot, from the
 lower half's stage 2 register, as ``(VA & ~7) + 8``. That is a 61-bit
 increment with no add in front of it.
 
@@ -69,8 +69,8 @@ takes the misaligned cause (4 for LR, 6 for SC and AMO) at S2 without a TLB
 lookup. LR sends no store probe, because it writes nothing.
 
 The store-data pipe is one cycle. A ``std`` transfer goes straight to the
-SQ's data write, and ``std_ready`` is the SQ's own per-thread ready
-register.
+data write of the SQ, and ``std_ready`` is the per-thread ready register of
+the SQ.
 
 Issue arbitration
 -----------------
@@ -139,14 +139,16 @@ Within one half the first of these decides:
 #. L1 data (HIT).
 
 Forwarded data wins over an L1 replay, because the load needs no L1 byte.
-Each half writes its own executed and forwarded-from state into the LQ at its
-own stage 4. A half is executed when its outcome is data. The upper half of a
+Each half writes its executed and forwarded-from state into the LQ in its
+stage 4. A half is executed when its outcome is data. The upper half of a
 split load is written as executed only when the lower half took its data as
-well, because the load is issued again whole when either half replays, and
-the LQ must not keep the upper half as read across that replay. A half that forwarded
-from an SQ store that had already committed (``fwd_committed_s4``) is written
-as forwarded from the store buffer, because the core may have reused that
-store's ROB id. The writeback still reports FWD_SQ with the entry.
+well. The load is issued again whole when either half replays, and the LQ
+must not keep the upper half as read across that replay. A half that
+forwarded from an SQ store that had already committed (``fwd_committed_s4``)
+is written as forwarded from the store buffer, because the core may have
+reused the ROB id of that store. The writeback still reports FWD_SQ with the
+entry.
+
 
 A split store reports one store complete, in the upper half's S5. A lower
 half that faulted wins. When the lower half missed, an upper-half fault is
@@ -221,7 +223,7 @@ ROB id when its thread is killed, and an access with ``(rob - kill_rob) mod
 
 Because a violation does not drop the readies, the core can issue a load or
 store of the discarded range in the violation cycle. That stage 1 access is
-killed in the same cycle: it writes nothing into the SQ at S1 and does not
+killed in the same cycle. It writes nothing into the SQ at S1 and does not
 enter stage 2. A re-issue taken in a kill cycle is killed the same way.
 
 Outputs of a stage in the kill cycle are still presented (the writeback in
@@ -366,9 +368,9 @@ Load queue
      - halves in stage 3 (lanes 0, 1) and stage 4 (lanes 2, 3) after a
        stage 2 hit, for the line snapshot
 
-The core's issue port carries no ROB id, so the unit reads it from the
-entry (``lq_rob``), as it reads the epoch. The entry reads are an AND-OR over the entries, so an index beyond
-the queue reads zero.
+The load issue port of the core carries no ROB id. The unit reads it from
+the entry (``lq_rob``), as it reads the epoch. The entry reads are an AND-OR
+over the entries, and an index beyond the queue reads zero.
 
 Store queue
 ~~~~~~~~~~~
@@ -571,8 +573,9 @@ kill compare runs in every stage in parallel with the stage work, and only
 gates the valid bit of the next stage.
 
 The base of a core load or store arrives at 40 % of the cycle, so the
-64-bit add is kept short. Each load pipe and the store-address pipe has its
-own address adder (``lk_agu_va_add``). Only the 12 bits under the offset go
+64-bit add is kept short. Each load pipe and the store-address pipe has an
+address adder (``lk_agu_va_add``). Only the 12 bits under the offset go
+
 through an adder. The bits above take the increment for a carry out of a
 non-negative offset, the decrement for no carry with a negative one, and the
 base bits otherwise. We form them without a carry chain:
@@ -588,8 +591,9 @@ base bits otherwise. We form them without a carry chain:
 
 The trees are written out gate by gate on purpose. Synthesis folded the
 earlier form (base plus one, base minus one and a select) into one ripple
-adder behind the low carry, and that chain left the stage 2 VA registers
-14 ps short in the whole block.
+adder behind the low carry, and the block then missed the clock at the
+stage 2 VA registers (see `Verification`_).
+
 
 The ``ld_ready`` registers take their budget and MSHR quota room from
 registers only: the replay credits, the stage 2 to 4 counts and the L1's
