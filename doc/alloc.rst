@@ -24,7 +24,7 @@ load lanes, counted from lane 0 whether or not the lane's thread is ready:
 
 The store-kind op takes the lowest free SQ entry. The three LQ picks are
 distinct whenever three LQ entries are free, which a high ready guarantees
-(see Readiness). The picks are made one cycle ahead and registered, both as
+(see `Readiness`_). The picks are made one cycle ahead and registered, both as
 one-hot vectors and as indices, so in the alloc cycle a lane's index is a
 mux of flops. The next picks are those of the next free vector (after the
 cycle's allocations and frees), but that vector is not searched as a whole.
@@ -35,14 +35,14 @@ that search, and the next highest among the untaken current picks and the
 highest of the search. Their order is settled by index compares before the
 lanes arrive, so the take bits only select among the candidates. The SQ pick
 stays unless it is taken or a freed entry lies below it, and then the lowest
-entry of its own search replaces it. Because the ordinals do not depend on
+entry of its search replaces it. Because the ordinals do not depend on
 the readies, that mux is selected by the valids and kinds alone. A lane's
 ``alloc_lq`` is the pick of its rank whatever the lane holds, ready or not,
 so it waits only for the lanes below it, and it is free on a lane that
-receives no LQ entry. Each lane's ordinal is kept as a one-hot rank, shifted once
-for every valid load lane below it, so the index mux, the write enables and
-the take bits are each a flat AND-OR over the four lanes, and the first
-store-kind lane is found the same way.
+receives no LQ entry. The ordinal of each lane is kept as a one-hot rank,
+shifted once for every valid load lane below it. The index mux, the write
+enables and the take bits are therefore each a flat AND-OR over the four
+lanes, and the first store-kind lane is found the same way.
 
 The LQ's age matrix receives the three registered LQ picks as one-hot
 vectors (``alloc_lq_pick``, first, second and last) and a take bit per pick
@@ -120,8 +120,8 @@ entries when both hold:
 - ``n + k`` does not pass its cap,
 - ``max(0, k - max(0, R - n))`` does not pass the free shared count.
 
-Because a thread only ever goes past ``R`` by taking shared entries, the
-sibling can never take a thread's reserved entries. The cap drops to the
+A thread goes past ``R`` only by taking shared entries, and the sibling
+therefore cannot take the reserved entries of a thread. The cap drops to the
 miss cap while the thread's MSHR count (``dc_mshr_count``) is above three.
 The cap only limits new allocations. A thread already above the miss cap
 keeps its entries and gets no more until it falls below it.
@@ -149,8 +149,7 @@ writes no queue and changes no count, and it still takes its place in the
 load ordinals. The lane limits (three loads and one store-kind op) are
 counted over every valid lane of the cycle, ready or not, and a cycle past
 them is a protocol breach. The bound checker fails on such a cycle, and the
-unit drops the lanes past the limits so that its own state stays
-consistent.
+unit drops the lanes past the limits to keep its state consistent.
 
 The readies are registers that reset low. They stay low while ``rst_n`` is
 low and rise at the first rising edge at which ``rst_n`` is sampled high,
@@ -316,16 +315,22 @@ the rules above. Threads that are not ready also present lanes, and the
 model expects them to take part in the ordinals and to transfer nothing. It
 runs at the default sizes, at LQ 32 and 96, SQ 24 and 64, and at LQ 8 with
 SQ 6, and it also checks that the taken picks, in pick order, are the
-entries written in lane order. The bound checker
-(``lk_alloc_chk``) asserts the lane limits over valid lanes, that a lane
-writes exactly when it is valid and its thread is ready, distinct and free
-indices, that the registered picks equal a fresh search of the free vector,
-that the port's picks are those registers and the taken picks match the
-written lanes, that the counts match
-the owner bits, caps and reservations, and that the readies are low in
-reset and rise at the first edge after it. The testbench also resets the
-unit in mid-traffic and allocates in the first cycle after reset, and it
-fails unless the run reached each edge it counts (a thread blocked by its
+entries written in lane order.
+
+The bound checker (``lk_alloc_chk``) asserts:
+
+- the lane limits over valid lanes,
+- that a lane writes if and only if it is valid and its thread is ready,
+- distinct and free indices,
+- that the registered picks equal a fresh search of the free vector,
+- that the picks at the port are those registers and the taken picks match
+  the written lanes,
+- that the counts match the owner bits, caps and reservations,
+- that the readies are low in reset and rise at the first edge after it.
+
+The testbench also resets the unit in mid-traffic and allocates in the
+first cycle after reset. It fails unless the run reached each corner case
+it counts (a thread blocked by its
 cap, by the shared pool and by the miss cap, a thread allocating from its
 reservation while the sibling is at its cap, both threads in one cycle, full
 groups, bursts of frees, lanes of a thread that is not ready, and picks
