@@ -149,7 +149,6 @@ is written as forwarded from the store buffer, because the core may have
 reused the ROB id of that store. The writeback still reports FWD_SQ with the
 entry.
 
-
 A split store reports one store complete, in the upper half's S5. A lower
 half that faulted wins. When the lower half missed, an upper-half fault is
 reported to the SQ as a miss, so that the store re-enters after the walk and
@@ -575,7 +574,6 @@ gates the valid bit of the next stage.
 The base of a core load or store arrives at 40 % of the cycle, so the
 64-bit add is kept short. Each load pipe and the store-address pipe has an
 address adder (``lk_agu_va_add``). Only the 12 bits under the offset go
-
 through an adder. The bits above take the increment for a carry out of a
 non-negative offset, the decrement for no carry with a negative one, and the
 base bits otherwise. We form them without a carry chain:
@@ -593,7 +591,6 @@ The trees are written out gate by gate on purpose. Synthesis folded the
 earlier form (base plus one, base minus one and a select) into one ripple
 adder behind the low carry, and the block then missed the clock at the
 stage 2 VA registers (see `Verification`_).
-
 
 The ``ld_ready`` registers take their budget and MSHR quota room from
 registers only: the replay credits, the stage 2 to 4 counts and the L1's
