@@ -80,9 +80,10 @@ dc_ld_thread_s4         P      out thread of the stage 4 access, register
 ======================= ====== === ===============================================
 
 The stage 4 outputs refer to the access that was in stage 2 with
-``dc_ld_valid_s2`` two cycles before. ``dc_ld_valid_s2`` does not include a
-kill of the same cycle, so a killed access still takes its bank. They are don't care for an access
-without a translation. A miss of an access whose stage 2 had
+``dc_ld_valid_s2`` two cycles before, and they are don't care for an access
+without a translation. ``dc_ld_valid_s2`` does not include a kill of the
+same cycle, so a killed access still takes its bank. A miss of an access
+whose stage 2 had
 ``dc_ld_xlat_s2`` takes or merges into an MSHR whatever the pipe later
 decides (forwarding, a kill or another replay), so an MSHR can be spent on
 a load that no longer needs the line. Its fill then completes into the
@@ -152,8 +153,8 @@ L2 channels
 ~~~~~~~~~~~
 
 ``l2_req_*``, ``l2_rsp_*``, ``snp_*`` and ``snp_rsp_*`` (with
-``snp_rsp_id``) exactly as in the interface specification, section *L2
-channels*. ``l2_req_*``, ``snp_ready`` and ``snp_rsp_*`` are registers.
+``snp_rsp_id``) are the ports of the interface specification (section *L2
+channels*). ``l2_req_*``, ``snp_ready`` and ``snp_rsp_*`` are registers.
 
 The request channel carries PUTM beats first (the second beat right after
 the first) and then GETS, GETM and UPGRADE of the MSHRs, lowest index
@@ -273,8 +274,8 @@ ACK       line installed with its state, GRANTACK waits for the snoop
 Ownership requests
 ------------------
 
-Each thread has its own request register and its own ready, so a thread
-whose requests wait never holds back the other's. ``sb_own_*`` is taken
+Each thread has a request register and a ready of its own, and a thread
+whose requests wait does not hold back the other thread. ``sb_own_*`` is taken
 into the register of ``sb_own_thread`` and looked up on the service port,
 the two threads in turn when both wait:
 
@@ -337,21 +338,21 @@ so the two slots always work on different sets. A set that waits for a free
 way therefore holds one slot, and fills of other sets go on through the
 other. Each slot runs these steps:
 
-1. On the service port it reads the set and picks the victim: an invalid
+1. On the service port it reads the set and picks as victim an invalid
    way if there is one, else the PLRU way, else the first way after it in
-   way order. A way is never picked while it is pinned: by a pending
+   way order. A pinned way is not picked. A way is pinned by a pending
    UPGRADE on a valid line, an installed line whose GRANTACK has not been
    taken, an LR hold (``sb_dc_hold_line``), a drain lock, an eviction or
-   snoop copy, or another install. With every way pinned the
-   fill stays in its buffer, no GRANTACK is sent, and the slot tries
-   again four cycles later.
+   snoop copy, or another install. With every way pinned the fill stays in
+   its buffer, no GRANTACK is sent, and the slot tries again four cycles
+   later.
 2. A clean or invalid victim is made invalid and the new tag is written in
    the same cycle. A dirty victim needs a free writeback buffer, none
    holding the same line, and no other eviction copy under way, because the
    buffers copy one line at a time (else the slot tries again later). The
-   way is marked leaving, then copied into the buffer (eight reads in the bank
-   cycles that loads leave), and only then made invalid, with the new tag
-   written in the same cycle.
+   way is marked leaving, then copied into the buffer (eight reads in the
+   bank cycles that loads leave), and only then made invalid, with the new
+   tag written in the same cycle.
 3. The slot hands the fill to the writer when it is free, slot 0 first,
    and the eight doublewords are written from the fill buffer as
    banks allow. The slot is then free for the next fill.
@@ -400,8 +401,9 @@ S, I or absent                              NOTOWN
 
 A GRANT reads the doublewords of ``sb_dc_lock_rd_banks`` as background bank
 reads and answers with them. The slot is held until the answer, which comes
-four or more cycles after the lock is taken. Answers can come in another order than the requests. The
-other words of ``dc_sb_lock_rsp_data`` are undefined.
+four or more cycles after the lock is taken. Answers can come in another
+order than the requests. The other words of ``dc_sb_lock_rsp_data`` are
+undefined.
 
 Writes enter a two-entry queue (``dc_sb_wr_ready`` while it will have
 room), and each entry writes its ``sb_dc_wr_banks`` into the locked way.
@@ -452,18 +454,20 @@ A dirty line (M) is marked leaving, copied into the slot's buffer with eight
 background reads, then set to S (SNPSHARED) or I (SNPINV), and ACKDATA is
 sent from the buffer. The slots share the copy reads, so a dirty snoop that
 finds the other slot copying waits and looks up again four cycles later.
-Other states change at the end of the lookup's stage 2, and ACK is sent. A line that is absent but in a writeback buffer after its copy gets
-ACKDATA from that buffer, for every snoop until the PUTACK, also after an
-earlier snoop took the data. The L2 then drops the data of an L1 that is no
-longer owner, as it does for a PUTM. A snoop that finds an S line with a pending
+Other states change at the end of the lookup's stage 2, and ACK is sent.
+
+A line that is absent but in a writeback buffer after its copy gets ACKDATA
+from that buffer, for every snoop until the PUTACK, also after an earlier
+snoop took the data. The L2 then drops the data of an L1 that is no longer
+owner, as it does for a PUTM. A snoop that finds an S line with a pending
 UPGRADE invalidates it like any S line.
 
 ``dc_sb_hold_snoop`` of a thread is high in every cycle in which a slot of
 the snoop engine holds a snoop that is not yet answered or copying, the
 thread's hold is valid, and its hold line is the snoop's line. It is the
-one store buffer output that is not a register: it compares the snoop line with the hold
-registers of the store buffer in the same cycle, so it falls in the cycle in
-which the hold ends or moves to another line.
+one store buffer output that is not a register. It compares the snoop line
+with the hold registers of the store buffer in the same cycle, and so falls
+in the cycle in which the hold ends or moves to another line.
 
 Every answered snoop gives a line event in the cycle after its state
 change, with ``inv`` high for SNPINV. A snoop never waits for the request
@@ -471,8 +475,8 @@ channel or for an L2 response.
 
 Line events keep the order of the state changes behind them. The event of
 a snoop comes in the cycle after its state change, two cycles after its
-lookup decision (or after its copy), and so can
-come before its response. When a dirty eviction and a snoop of one line
+lookup decision (or after its copy), and can come before its response.
+When a dirty eviction and a snoop of one line
 overlap, the eviction event comes at the end of the copy and the snoop,
 which waited for the copy, gives its event after it.
 
@@ -495,8 +499,8 @@ its request until it is taken.
 The decision is registered at the end of stage 1. Every answer to a
 source, every request to another part of the unit and every change of
 MESI state, pins and tags comes from these stage 2 registers, and the
-changes take effect at the end of stage 2. So no path runs from the tag
-read through the decision to another part in one cycle.
+changes take effect at the end of stage 2. No path therefore runs from the
+tag read through the decision to another part in one cycle.
 
 A request whose tag row (PA[11:6]) is the row of the request in stage 1 is
 not taken in that cycle, and neither is any request behind it. The next
@@ -524,9 +528,7 @@ A decision that needs a line event with ``inv`` high (a snoop
 invalidation, the eviction of a valid line, the finish of a dirty
 eviction) is taken as if the probe queue had room. If ``dis_lev_ready`` is
 low in stage 2, the snoop waits or the install retries, with no state or
-tag change and no event. An event with ``inv`` high is therefore still
-decided only in a cycle in which ``dis_lev_ready`` is high, and appears in
-the next cycle.
+tag change and no event. The event rule of `Snoops`_ therefore still holds.
 
 An ownership lookup is checked again in stage 2, and is repeated four
 cycles later if:
@@ -557,7 +559,7 @@ Verification
 ------------
 
 The smoke test (``dv/unit/dc_smoke``) drives the load port, the drain port
-and the L2 channels against its own L2 directory model and a reference
+and the L2 channels against an L2 directory model and a reference
 memory written from this note and the interface specification. Its directed
 phases are:
 
@@ -583,11 +585,11 @@ phases are:
   ownership miss must send the PUTM of the PLRU way of the tree above, so
   every way is the victim once,
 - both pipes reading one bank in every cycle while a lock read and a drain
-  write need that bank in another row: both become urgent, finish within 20
-  cycles, and loads replay with ``LK_RPL_BANK``,
+  write need that bank in another row, where both become urgent and finish
+  within 20 cycles and loads replay with ``LK_RPL_BANK``,
 - a fill into a set whose four ways are pinned by two LR holds and two drain
-  locks: no GRANTACK for 80 cycles, then the install and its GRANTACK once a
-  lock ends, with the held lines still present.
+  locks, with no GRANTACK for 80 cycles, then the install and its GRANTACK
+  once a lock ends, with the held lines still present.
 
 A random phase of 8,000 cycles follows on sixteen lines of two sets: loads
 on both pipes with and without a translation, drains with full lock reads
@@ -597,26 +599,28 @@ SNPINV, random grants of S or E, backpressure on ``l2_req_ready`` and
 changes of ``thread_active``. Every load hit on a line that no write
 touched during the load is compared, as are every lock answer and every
 ACKDATA. Every load that gets ``LK_RPL_MISS`` after a translation must see
-``dc_fill_done`` of its MSHR in its stage 3 cycle or later.
-Seed 1 checked 1,759 hits, 149 drains and 243 snoops, with 53
-UPGRADE (1 of them answered with DATA after a SNPINV) and 7 LEAVING
-answers. The test ends with a reset in the middle of misses and a snoop,
-and a load in the first cycle after it. The test list runs seeds 1 to 3,
-about 2 s each in the simulator. The same testbench also runs in Verilator,
-where seeds 1 to 3 together reach 98 % of the lines of the unit (1,677 of
-1,708 coverage points, testbench and checker included). In the RTL only the
-default arms of two state machines and the retry of an ownership lookup
-that finds its line leaving are not reached. Three runs from a random register
-state of the unit (seeds 1 to 3) passed as well.
+``dc_fill_done`` of its MSHR in its stage 3 cycle or later. Seed 1 checked
+1,759 hits, 149 drains and 243 snoops, with 53 UPGRADE (1 of them answered
+with DATA after a SNPINV) and 7 LEAVING answers. The test ends with a reset
+in the middle of misses and a snoop, and a load in the first cycle after
+it.
+
+The test list runs seeds 1 to 3, about 2 s each in the simulator. The same
+testbench also runs in Verilator, where seeds 1 to 3 together reach 98 % of
+the lines of the unit (1,677 of 1,708 coverage points, testbench and
+checker included). In the RTL only the default arms of two state machines
+and the retry of an ownership lookup that finds its line leaving are not
+reached. Three runs from a random register state of the unit (seeds 1 to 3)
+passed as well.
 
 Nine single-line faults were each caught at seed 1: the PUTM beat order,
 the way select of load data, the state after SNPINV, the fill beat
 placement, a lock answer that ignores the leaving mark, a victim choice that
 ignores drain locks or LR holds, a snoop that ignores drain locks, and an
-arbiter without urgent grants. The replacement phase also catches an inverted update
-of PLRU bit 2, which no other phase observed. A fault that lets
-loads merge into an MSHR after its ``dc_fill_done`` was not caught, because
-the smoke test does not park loads.
+arbiter without urgent grants. The replacement phase also catches an
+inverted update of PLRU bit 2, which no other phase observed. A fault that
+lets loads merge into an MSHR after its ``dc_fill_done`` was not caught,
+because the smoke test does not park loads.
 
 The class-based bench (``dv/unit/dc``) has two phases for ownership
 requests. In the race phase both threads ask for one line in the same
@@ -629,8 +633,8 @@ UPGRADE for a line in S. The stored words are read back after each round.
 With the join of a waiting allocation register removed from the lookup,
 seed 1 sent two GETMs in the first round.
 
-The other phase is for the ownership quota.
-Its L2 model holds back the GETMs of eight absent lines stored by thread 0.
+The other phase is for the ownership quota. Its L2 model holds back the
+GETMs of eight absent lines stored by thread 0.
 Exactly four ownership requests of thread 0 must be taken and four GETMs
 held at the L2, with the ready of thread 0 low in each of the next 540
 cycles, while four stores of thread 1 to absent lines get their ownership
@@ -699,29 +703,38 @@ isolation run ``dis_lev_ready`` was low in 951 cycles while a fill was
 being installed, which the event rule of the probe queue makes the evicting
 fill wait for.
 
-The bound checker (``lk_dc_chk``) asserts one way per line at every service
-lookup, drain writes only into a locked way in M, one open request per line
-among the MSHRs, no line in an allocation register that is also in an MSHR
-or in the other register, the quota at every allocation, no MISS or MSHR
-outcome after a stage 3 hit and no data without one, the ownership quota of the
-cycle before at every ownership request taken, GRANTACK only for a granted
-id whose line is installed, no snoop answer that starts while an eviction
-copy of its line is under way, stable requests and snoop responses until
-taken, PUTM and ACKDATA beats in pairs, one lock answer per lock and one
-write done per write, one snoop response per snoop and at most two snoops
-open, the two fill slots on different sets, the two snoop slots on different
-lines, no snoop taken for a line that has an open snoop (the L2's rule
-of the snoop port, ``a_snoop_line_once``), quiet outputs in reset and readies high
-after it. At the end of a run it prints two ``DC_OCC`` lines with the
+The bound checker (``lk_dc_chk``) asserts:
+
+- one way per line at every service lookup,
+- drain writes only into a locked way in M,
+- one open request per line among the MSHRs, and no line in an allocation
+  register that is also in an MSHR or in the other register,
+- the quota at every allocation, and the ownership quota of the cycle
+  before at every ownership request taken,
+- no MISS or MSHR outcome after a stage 3 hit and no data without one,
+- GRANTACK only for a granted id whose line is installed,
+- no snoop answer that starts while an eviction copy of its line is under
+  way,
+- stable requests and snoop responses until taken, and PUTM and ACKDATA
+  beats in pairs,
+- one lock answer per lock and one write done per write,
+- one snoop response per snoop and at most two snoops open,
+- the two fill slots on different sets and the two snoop slots on different
+  lines,
+- no snoop taken for a line that has an open snoop (the rule of the L2 at
+  the snoop port, ``a_snoop_line_once``),
+- quiet outputs in reset and readies high after it.
+
+At the end of a run it prints two ``DC_OCC`` lines with the
 snoops taken, the cycles in which a snoop waited for ``snp_ready``, the
 cycles with one and with two snoops open, the fills, the cycles that filled
 MSHRs spent waiting for the installer (summed over MSHRs) and in it, and
 the service port retries of snoops and fills.
 
-``a_snoop_line_once`` was seen to fail in a manual run, not in the test
-list, of the smoke test as it was before its reset phase dropped its snoop
-once taken. That phase held ``snp_valid`` for two cycles, so the same
-snoop was taken twice, and the assertion failed at the second take.
+``a_snoop_line_once`` failed in a manual run, outside the test list, of an
+earlier smoke test whose reset phase held ``snp_valid`` for two cycles. The
+same snoop was taken twice, and the assertion failed at the second take.
+The reset phase now drops its snoop once taken.
 
 The unit is clean under Verilator ``-Wall`` and slang, and under the
 elaboration check, when the macro models of ``dv/macros`` are given with
@@ -766,10 +779,9 @@ uncertainty). The MSHR part had 10.8 ps to spare before the uncertainty,
 and its latest paths in synthesis ran from ``s3_line`` to the miss outcome
 and from ``wb_busy_line`` to ``req_line``. With the third service stage,
 the early writeback compare of the MSHRs and a flatter stage 3 match,
-``make pnr-unit`` gave these figures
-(slacks in ps, slow corner WC and fast corner BC). Both routed with no
-unrouted net and no DRC violation, and each routed netlist was proved equal
-to its RTL.
+``make pnr-unit`` gave these figures (slacks in ps, slow corner WC and fast
+corner BC). Both routed with no unrouted net and no DRC violation, and each
+routed netlist was proved equal to its RTL.
 
 =============== ============ ============= ======== ======= ======== =======
 Part            Cells synth. Cells routed  WC setup WC hold BC setup BC hold
