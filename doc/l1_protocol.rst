@@ -12,8 +12,9 @@ We check the protocol at the smallest size at which requests collide. The
 L1 has one set with one way and two lines that compete for it, so a fill
 of one line must first evict the other if it is resident. A peer cache
 shares line 0 with the L1, an outside core writes line 1, and the L2 is a
-blocking directory for both lines. Data values are one bit, and every write stores the inverse of the
-latest value, so a lost write always shows up as a wrong value.
+blocking directory for both lines. Data values are one bit, and every write
+stores the inverse of the latest value, so a lost write shows up as a wrong
+value.
 
 Agents
 ------
@@ -58,9 +59,9 @@ Channels are FIFOs per agent and direction. The L1 takes every response and
 every snoop response is taken by the L2 at once. A snoop for the L1 goes
 straight into a slot of its engine, which always has room, because the L2
 has at most one snoop open per line. Snoop answers carry no line, and the L2
-takes each one as the answer of its oldest open snoop to that cache. A cache sends a new request
-only while its request channel has room, and a dirty eviction takes the room
-for its PutM before the copy starts.
+takes each one as the answer of its oldest open snoop to that cache. A cache
+sends a new request only while its request channel has room, and a dirty
+eviction takes the room for its PutM before the copy starts.
 
 Checks
 ------
@@ -101,10 +102,13 @@ Checks
 Channel rules
 -------------
 
+The model checks these rules of the interface specification (section *L2
+channels*).
+
 .. list-table::
    :header-rows: 1
 
-   * - Rule of the architecture plan
+   * - Channel rule
      - Result
    * - No snoop for a line between its grant and GrantAck
      - Confirmed, and needed. It holds only if GrantAck leaves after the
@@ -191,16 +195,16 @@ as a case file in ``dv/tests/cases/``.
        as in the RTL, so a younger snoop that is done waits.
      - the LR hold part of ``dir_snoop``
 
-We also removed the pending Upgrade from the pinned ways (design review
-R4) to check that the model catches that fault. A local eviction drops the
+We also removed the pending Upgrade from the pinned ways (*Design review*,
+finding R4) to check that the model catches that fault. A local eviction drops the
 S line, the L2 answers the Upgrade with UpgradeAck, and the L1 fails on an
 UpgradeAck without an S copy.
 
 Decisions
 ---------
 
-These are choices that the architecture plan left open and the model had
-to make. The RTL and the L2 model of the testbench must keep them.
+These are choices that the channel rules left open and the model had to
+settle. The RTL and the L2 model of the testbench must keep them.
 
 - The L1 sends GrantAck only after the fill has installed the line and set
   its state.
