@@ -9,18 +9,17 @@ a violation never names a committed load. One rule firing chooses the
 cycle's issue and a second one clocks every stage at once from the values
 registered at the end of the previous cycle.
 
-Contents
---------
+Model
+-----
 
 The thread runs a program of three ops, each a load or a store to one of
 two lines. The model tries every program with op 0 on line 0, except those
 whose ops 1 and 2 are both stores, which have no load younger than a store
-or another load. A store may
-be followed by a gap of 5 ROB ids instead of 1, because only a store stays
-in the LSU (in the store buffer) after its commit. ROB ids are 3 bits with
-a window of 4 ops in flight, which wraps the way the 8-bit ids with their
-128-op window do. An op is allocated only when every op at least 4 ids
-older has committed.
+or another load. A store may be followed by a gap of 5 ROB ids instead of
+1, because only a store stays in the LSU (in the store buffer) after its
+commit. ROB ids are 3 bits with a window of 4 ops in flight, which wraps the
+way the 8-bit ids with their 128-op window do. An op is allocated only when
+every op at least 4 ids older has committed.
 
 .. list-table::
    :header-rows: 1
@@ -98,10 +97,13 @@ check runs too.
 Race rules
 ----------
 
+The model checks these rules of the interface specification (section
+*Requests that meet*).
+
 .. list-table::
    :header-rows: 1
 
-   * - Rule of the architecture plan
+   * - Race rule
      - Result
    * - A load whose stage 2 is in cycle t or later sees a store that
        resolves at the end of t at its stage 3
@@ -172,20 +174,20 @@ The one for ``SNAPSHOT_READ`` 1 needs two line events, so it was found with
        the search reports.
      - ``dir_probe_commit``, ``dir_probe_commit_backward``
    * - ``SAME_LINE_ORDER``
-     - With the architecture plan's condition (any older load not yet
-       performed), L0 on line 0 is pending and L1 on line 1 has read when
-       line 1 is invalidated. L0 is not held, both commit, and the search
-       then names the committed L1.
+     - With the looser condition (any older load not yet performed), L0 on
+       line 0 is pending and L1 on line 1 has read when line 1 is
+       invalidated. L0 is not held, both commit, and the search then names
+       the committed L1.
      - A line search names a load only if an older load of the thread on
        the same line had not read its data at the event (or, outside the
        model, if a fence or acquire ordered it). RVWMO needs no more for
        loads without fences.
      - ``dir_probe_other_line``
    * - ``SNAPSHOT_READ`` 1
-     - The architecture plan counts a load as having read if it is past a
-       stage 2 hit. With two line events, the first one invalidates the line
-       and a load L1 misses in stage 2 but forwards from an older store in
-       stage 3 in the cycle of the second event. L1 counts as pending, yet
+     - Here a load counts as having read once it is past a stage 2 hit.
+       With two line events, the first one invalidates the line and a load
+       L1 misses in stage 2 but forwards from an older store in stage 3 in
+       the cycle of the second event. L1 counts as pending, yet
        it reads in that cycle, before the probe replay can hold it. A
        younger load that also forwarded is named by the search after both
        have committed.
@@ -262,7 +264,7 @@ What the model leaves out
   2 the search alone took about 90 s on an idle machine before the
   multi-word write was added, but the liveness proof does not finish in
   five minutes, so that configuration runs with ``PROGRESS`` false (see
-  Run).
+  `Run`_).
 - Core flushes other than violations, and reset.
 
 Run
