@@ -4,7 +4,8 @@ Memories
 Every RAM in the design is an instance of one of two wrappers in
 ``rtl/common``. A wrapper of 4,096 bits or less holds its array in flops. A
 larger one tiles ASAP7 macros across its width and depth. Both forms have the
-same ports and the same cycle behaviour, so a unit never knows which it got.
+same ports and the same cycle behaviour, and a unit cannot tell which form
+it got.
 
 Wrappers
 --------
@@ -51,7 +52,7 @@ Read during write
 
 On ``lk_ram_1r1w``, a read of the address that is written in the same cycle
 returns the old word, and the new word is seen by reads from the next cycle
-on. Reads and writes to different addresses never interact. The Liberty views
+on. Reads and writes to different addresses do not interact. The Liberty views
 of the register files do not say what a same-address read returns, so the
 old word is our assumption. The macro models and the flop form both follow
 it, and a unit that needs the new word must bypass the array itself.
@@ -90,11 +91,11 @@ All three macros have a clock-to-output delay of 218 ps and a setup time of
 Macro models
 ------------
 
-``dv/macros`` holds our own behavioural models of the three macros, with the
-module and pin names of the PDK's Liberty and LEF views. Simulation file
-lists take them from ``dv/macros/macros.f``. They are never part of the
-shipped file lists, because synthesis and layout use the PDK's Liberty and
-LEF views. The models set the output to unknown on an unknown enable and set
+``dv/macros`` holds our behavioural models of the three macros, with the
+module and pin names of the Liberty and LEF views of the PDK. Simulation
+file lists take them from ``dv/macros/macros.f``. They are not part of the
+shipped file lists, because synthesis and layout use the Liberty and LEF
+views. The models set the output to unknown on an unknown enable and set
 the whole array to unknown on a write with an unknown address or enable,
 which makes such faults show in simulation.
 
