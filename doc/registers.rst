@@ -28,7 +28,7 @@ There is one access per cycle, a read or a write.
 
 The read data is picked by the address alone and registered in every cycle,
 and a separate flop marks the read. ``reg_rdata`` shows the registered value
-in the cycle after a read and its own value of the cycle before otherwise,
+in the cycle after a read and its value of the cycle before otherwise,
 so ``reg_valid`` and ``reg_write`` reach the read data only through that
 flop.
 
@@ -191,6 +191,6 @@ increment value from 0 to 3 on every counter of both threads, writes that
 meet an increment, wraps after writes near 0xFFFF_FFFF, reads of unmapped and
 misaligned addresses, ignored writes, status reads with every value of
 ``dis_flt_mode``, and reset asserted in the middle of traffic with an access
-in the first cycle after it. It runs at the default
-sizes and at the LQ, SQ and filter sizes of the CI variants. The
-connection of each unit's events to the port is left to the top-level tests.
+in the first cycle after it. It runs at the default sizes and at the LQ, SQ
+and filter sizes of the CI variants. The connection of the events of each
+unit to the port is left to the top-level tests.
