@@ -11,7 +11,8 @@ The queue has ``LK_RPL_ENTRIES`` (16) entries of flops. Every entry is
 written, woken, killed and checked in parallel, and the oldest ready load of
 each thread is found with an age matrix. Loads that wait on the core's
 progress beyond a small cap, and every load waiting on a line fill, are not
-kept here but park in their LQ entry (see the load queue note).
+kept here but park in their LQ entry (see *Load queue*, section Parking
+and re-issue).
 
 Entries
 -------
@@ -62,8 +63,8 @@ it, or parks it, in this order of rules:
    thread has ``LK_RPL_WAIT_MAX`` (4) waits counted. The count is the wait
    entries held at the start of the cycle before, including those that left
    in it, plus the waits given an entry by rule 4 in that cycle, plus a wait
-   of pipe 0 in the same cycle that rule 4 gives an entry. It is never below
-   the wait entries actually held. A wait also parks while its thread is
+   of pipe 0 in the same cycle that rule 4 gives an entry, and it is at
+   least the number of wait entries held. A wait also parks while its thread is
    above its cap (see `Above the cap`_).
 #. Any other load takes the lowest-numbered free entry, pipe 0 before
    pipe 1.
@@ -165,8 +166,8 @@ pipes in cycle c, of any origin, plus its loads in stage 4 that insert in c
 (``ins_valid_s4``). The pipe control must accept at most
 ``rpl_credit_t(c) - N_t(c)`` new loads of thread ``t`` into stage 1 in cycle
 c+1, counting core issues and the LQ's re-issues. A re-issue from this queue
-needs no credit, because its entry leaves as the load enters stage 1. Then
-no insert ever finds the queue full, so a replaying load never has to wait
+needs no credit, because its entry leaves as the load enters stage 1. With
+this rule no insert finds the queue full, and a replaying load does not wait
 for space.
 
 A load in stage 4 that does not insert claims no entry. A thread with 8
@@ -177,7 +178,7 @@ A thread is active when ``thr_active`` is high. The allocation unit must
 drive it high in every cycle in which the thread holds an LQ or SQ entry, so
 an inactive thread has no load in the pipes and no replay entry. Thread
 ``t`` may hold ``LK_RPL_SHARED_MAX`` (8) entries while its sibling ``s`` is
-active and all ``LK_RPL_ENTRIES`` (16) otherwise. The credit loaded at the
+active and all ``LK_RPL_ENTRIES`` otherwise. The credit loaded at the
 end of cycle c is
 
 ``credit_t = max(0, 16 - O_t - B_s)``
@@ -199,10 +200,11 @@ cycle later. ``B_s`` bounds every entry the sibling can still come to hold:
 its split re-issues taken in c-4. These are in stages 1 to 4 in c+1 and can
 insert again without a credit. A split inserts from its upper half, which
 enters stage 1 one cycle after the lower half, so a split taken in c-4 still
-inserts in c+1. The 10
-covers what ``s`` can add to ``O_s`` by the end of c+1: eight loads in
-stages 1 to 4 and two stage 4 inserts in c+1. A load issued against a cap of
-16 has inserted or left after 7 cycles. ``B_s`` is at least 8 while the
+inserts in c+1.
+
+The 10 covers what ``s`` can add to ``O_s`` by the end of c+1, which is
+eight loads in stages 1 to 4 and two stage 4 inserts in c+1. A load issued
+against a cap of 16 has inserted or left after 7 cycles. ``B_s`` is at least 8 while the
 sibling is active, so the credit also enforces the cap of 8. While both
 threads stay active and within their caps it gives ``8 - O_t`` and costs
 nothing.
@@ -248,7 +250,7 @@ their walks, MSHR frees and line searches have come, one pass after each.
 Every walk resolves at least one page and every MSHR free wakes one waiter,
 so this part is bounded by the thread's outstanding walks and fills, not by
 the core. Waits hold at most 4 entries, so the thread keeps at least 4
-credits for the load that will produce a store's data (design review,
+credits for the load that will produce a store's data (*Design review*,
 finding R6), once its other entries have woken and left.
 
 Flush
@@ -262,12 +264,13 @@ thread and a violation of the other kill both threads in that cycle, each
 with its own ROB id.
 
 ``kill_valid[t]`` and ``kill_rob[t]`` go to the pipes and the
-disambiguation unit. An op of thread ``t`` with ROB id ``r`` is
-killed when ``(r - kill_rob[t]) mod 256 < 128``. The LQ, the SQ and the
-dependence predictor take the core flush and the violation apart and compare each op with both, which
-kills the same ops without waiting for the compare of the two ids. In the same cycle the unit clears every
-matching replay entry and re-issue register, and drops a matching insert.
-Nothing of the other thread changes.
+disambiguation unit. An op of thread ``t`` with ROB id ``r`` is killed when
+``(r - kill_rob[t]) mod 256 < 128``. The LQ, the SQ and the dependence
+predictor take the core flush and the violation apart and compare each op
+with both. This kills the same ops without waiting for the compare of the
+two ids. In the same cycle the unit clears every matching replay entry and
+re-issue register, and drops a matching insert. Nothing of the other thread
+changes.
 
 The violation is reported on ``viol_*`` in the cycle it arrives, whether or
 not a core flush in the same cycle was older (the core then ignores it). The
@@ -415,10 +418,10 @@ entries, the age matrix, the oldest selects and the credits are decided
 without it, as described above. The age matrix compares each insert with
 every held entry and with the other insert before the free entry is known,
 and the free-entry pick then only steers the results. ``agu_rei_ready``
-arrives late from the pipe, so both re-issue candidates are read out ahead
-of it and it only picks which register loads which, and the credit is
-formed for every count of re-issues taken in the cycle before that count
-picks one. The held counts are adder trees. The oldest selects are the
+arrives late from the pipe. Both re-issue candidates are therefore read out
+ahead of it, and it only picks which register loads which. The credit is
+likewise formed for every count of re-issues taken in the cycle, before that
+count picks one. The held counts are adder trees. The oldest selects are the
 common ``lk_age_oldest`` without its index encoder, the same module that the
 load queue uses.
 
@@ -449,8 +452,8 @@ flushes. It compares every output in every cycle against a reference model
 written from this note. Directed phases cover each reason and its wake, the
 caps with and without an active sibling, a sibling that becomes active while
 the other thread has loads in flight against a cap of 16 (at every occupancy
-from 4 to 14), the wait cap with parks, the hang case of design review
-finding R6, the bound above the cap (four waits and eight walk replays, no
+from 4 to 14), the wait cap with parks, the hang case of finding R6
+(*Design review*), the bound above the cap (four waits and eight walk replays, no
 store data and no walk, at most 10 cycles to the cap and 14 to full sibling
 credits), oldest-first loading of the re-issue registers, an epoch drop, a
 flush of one thread, a core flush and a violation in one cycle (older, equal
@@ -459,11 +462,17 @@ with inserts in the first cycle after it. Random phases with both threads,
 flushes and violations follow. The test runs at 72, 32 and 96 LQ entries.
 The R6 phase needs 13 LQ entries per thread, so it does not run at 8.
 
-The testbench also builds and passes in Verilator on seeds 1 to 3. The
-bound checker (``lk_rpl_chk``) asserts the caps, the wait cap, the flag
-above the cap from its own count of entries and re-issues in flight (a split
-until its upper half has passed stage 4) and that no wait is inserted while
-it is set, that an insert always finds a free entry, that no killed or stale
-entry is woken or re-issued, and that a kill changes only its thread. The
-reference model is not independent of the RTL, because both were written
+The testbench also builds and passes in Verilator on seeds 1 to 3.
+
+The bound checker (``lk_rpl_chk``) asserts:
+
+- the caps and the wait cap,
+- the flag above the cap, from its own count of entries and re-issues in
+  flight (a split until its upper half has passed stage 4), and that no wait
+  is inserted while it is set,
+- that an insert always finds a free entry,
+- that no killed or stale entry is woken or re-issued,
+- that a kill changes only its thread.
+
+The reference model is not independent of the RTL, because both were written
 from one reading of this note. No formal proof has been run on the unit.
