@@ -99,21 +99,21 @@ two lines and none for a fence. Each must fit the free entries as well as
 the thread's cap. A transfer happens when ``sq_rel_valid`` is high with
 ``sq_rel_ready`` of ``sq_rel_thread``. The SQ offers a thread only while
 its ready is high, and a store across two lines only while its pair ready
-is high, so every offer is taken and a thread can fill all 12 of its
-entries with single-line stores.
+is high, so every offer is taken and a thread can fill all of its entries
+with single-line stores.
 
 The readies of the two threads are independent. A thread at its cap, for
 example with every entry waiting for ownership, does not hold back the
 other thread's releases, which can be taken in every cycle while two or
-more entries are free. Note that a store being taken is counted as a new entry
-although it may merge, because its line hits are only registered in that
-cycle. A thread that streams stores into lines whose entries are still
+more entries are free. Note that a store being taken is counted as a new
+entry although it may merge, because its line hits are only registered in
+that cycle. A thread that streams stores into lines whose entries are still
 draining can therefore see its ready drop for a cycle when a single entry
 is left.
 
 A fence takes no entry. It advances the thread's epoch and is held as the
-thread's pending fence. LR, SC and AMO each take a new entry, never merge and
-are never open. Their mask is the bytes of the access and their data holds
+thread's pending fence. LR, SC and AMO each take a new entry. They do not
+merge and are not open. Their mask is the bytes of the access and their data holds
 the rs2 operand in place (unused for LR).
 
 Drain
@@ -162,12 +162,13 @@ A store entry can be picked for drain when it is IDLE and:
 
 An LR, SC or AMO can be picked when it is IDLE, no older entry of its thread
 exists, no other atomic is executing, no entry of its line is locked and,
-for an LR, its line is not being yielded to a snoop (see LR hold).
+for an LR, its line is not being yielded to a snoop (see `LR hold`_).
 
 Each cycle one entry is picked and placed in the lock request register. The
-conditions above are evaluated a cycle ahead, and each thread's choice for
-the next cycle is registered: the oldest eligible entry whose banks were all
-free by ``dc_sb_bank_busy``, else the oldest eligible entry. The choice
+conditions above are evaluated a cycle ahead, and the choice of each thread
+for the next cycle is registered. It is the oldest eligible entry whose
+banks were all free by ``dc_sb_bank_busy``, else the oldest eligible entry.
+The choice
 already leaves out the entry picked in the cycle it was made, entries of
 that entry's line, every atomic when that pick started one, and every LR
 when a yield starts. Any other change of state only makes an entry eligible
@@ -176,15 +177,15 @@ and the bank hint is a cycle old when the pick uses it.
 
 An entry whose line the release register updates in the same cycle is not
 picked in that cycle, and its write is not loaded in that cycle, so a merge
-never races the pick or the write. When the registered choice of a thread
+does not race the pick or the write. When the registered choice of a thread
 is such an entry, the thread has no pick in that cycle. The threads
 alternate when both have a choice. The read banks are fixed at the pick,
-which is why a locked entry takes only the merges described under Release
-and merge.
+which is why a locked entry takes only the merges described in `Release
+and merge`_.
 
-The lock request names the words to be read (``sb_dc_lock_rd_banks``): the
-doublewords whose mask is neither all zero nor all ones, or the doubleword
-of an LR, SC or AMO. The L1 answers each request once, naming the entry:
+The lock request names the words to be read (``sb_dc_lock_rd_banks``).
+These are the doublewords whose mask is neither all zero nor all ones, or
+the doubleword of an LR, SC or AMO. The L1 answers each request once, naming the entry:
 
 .. list-table::
    :header-rows: 1
@@ -205,9 +206,9 @@ of an LR, SC or AMO. The L1 answers each request once, naming the entry:
 
 A store entry that was closed by an update it could not take opens again on
 NOTOWN or LEAVING only when no younger entry of its thread holds its line.
-A granted
-line is locked in the L1 until the entry's write is done: it is not evicted,
-not marked leaving and no snoop is answered for it.
+A granted line is locked in the L1 until the write of the entry is done.
+Until then it is not evicted or marked leaving, and no snoop is answered
+for it.
 
 Each thread has one pending ownership request register, which takes the
 thread's oldest OWNREQ entry when it is empty or being emptied. The entry
@@ -264,7 +265,7 @@ Atomics
 An atomic executes when it is the oldest entry of its thread, one atomic at
 a time over both threads. It locks its line as a drain does, reading its
 doubleword. In the cycle after the pick, the atomic unit reads the op, size,
-line and rs2 operand from the entry into its own registers, extending a WORD
+line and rs2 operand from the entry into its registers, extending a WORD
 operand as the compare needs, and the loaded doubleword is taken in the same
 way at the grant. AMOEXEC lasts two cycles. The result is computed and
 registered in the first, and written into the entry in the second:
@@ -293,9 +294,9 @@ half of the doubleword unchanged. MIN and MAX compare signed, MINU and MAXU
 unsigned. The add and the compares (a minus b) each have a 64-bit Sklansky
 prefix tree, written out gate by gate, so the op only selects the result.
 An atomic without a write sends a write request with no banks, which only
-ends the lock. The ordered completion is sent after the write is
-done, and an acquire (aq) has performed at that point and waits for its line
-searches as a fence does. The entry is freed and reported on ``sb_drain_*``
+ends the lock. The ordered completion is sent after the write is done. An
+acquire (aq) has performed at that point and waits for its line searches as
+a fence does. The entry is freed and reported on ``sb_drain_*``
 like a store.
 
 The atomic unit keeps the op's fields and its entry number until the ordered
@@ -319,18 +320,18 @@ Stores of the thread itself leave it.
 LR hold
 ~~~~~~~
 
-When an LR executes and neither thread holds its line, the thread's hold
-starts: ``sb_dc_hold_valid`` and ``sb_dc_hold_line`` tell the L1 to answer
-no snoop, choose no victim and mark no leaving for that line. The hold is
-set before the LR's write ends the lock, so the line stays protected. It
-lasts 64 cycles (``LK_LR_HOLD_CYCLES``) and ends earlier at the thread's
-next SC or when the reservation is cleared. A repeated LR to the
-held line leaves the hold and its count unchanged. An LR to another line
-ends the hold and starts one for its own line.
+When an LR executes and neither thread holds its line, the hold of the
+thread starts. ``sb_dc_hold_valid`` and ``sb_dc_hold_line`` then tell the L1
+to answer no snoop, choose no victim and mark no leaving for that line. The
+hold is set before the write of the LR ends the lock, so the line stays
+protected. It lasts 64 cycles (``LK_LR_HOLD_CYCLES``) and ends earlier at
+the next SC of the thread or when the reservation is cleared. A repeated LR
+to the held line leaves the hold and its count unchanged. An LR to another
+line ends the hold and starts one for its own line.
 
 The L1 raises ``dc_sb_hold_snoop`` of a thread while a snoop waits for its
 held line. When a hold ends with that bit high, the line is yielded (one
-yield register per thread): no LR to it is picked, and no LR starts a hold
+yield register per thread). No LR to it is picked, and no LR starts a hold
 on it, until a line event for it (``dc_sb_lev_valid``) shows that the snoop
 was answered. The second rule covers an LR that was granted as a repeated
 LR just before the hold expired and executes just after. The hold does not
@@ -341,13 +342,13 @@ Ordered completion
 
 A fence or acquire that has performed is reported to the LQ on
 ``ord_performed_*``, one op per cycle with the threads alternating, so that
-line events from then on take their snapshots without the op's ordering. In the
-cycle that decides the report we record the probe queue entries of the
-thread that are busy (``dis_probe_busy``), including those of events in that
-cycle, because their snapshots were taken while the op still ordered the
-thread's younger loads. The op completes once each of those entries has
-reported its end on ``dis_probe_done``, or in the reporting cycle itself when
-none is busy. Later events never delay it, so the wait is bounded by the
+line events from then on take their snapshots without the ordering of the
+op. In the cycle that decides the report we record the probe queue entries
+of the thread that are busy (``dis_probe_busy``), including those of events
+in that cycle, because their snapshots were taken while the op still
+ordered the younger loads of the thread. The op completes once each of
+those entries has reported its end on ``dis_probe_done``, or in the
+reporting cycle itself when none is busy. Later events never delay it, so the wait is bounded by the
 life of the entries that were busy, at most eight. Without that, a steady
 stream of events of the thread could hold a fence indefinitely.
 
@@ -539,8 +540,8 @@ Rules for the L1
   once per cycle. From the next cycle a stage 3 read returns the new data,
   and the line is unlocked. The order of ``dc_sb_wr_done`` is the global
   order of the store buffer's L1 writes for the memory model.
-- A line under a lock or an LR hold is never a victim, never marked leaving
-  and no snoop is answered for it. When a hold ends, a waiting snoop for the
+- A line under a lock or an LR hold is not a victim and is not marked
+  leaving, and no snoop is answered for it. When a hold ends, a waiting snoop for the
   line is answered before the L1 grants a new lock to that line.
 - A line event is reported for every snoop answered and every line
   evicted.
@@ -681,8 +682,8 @@ Reset
 Reset empties the store buffer. Entries, states, epochs, the pending fences,
 reservations and holds are cleared, and committed stores not yet written
 are lost. The L1 side is reset with the store buffer, so answers for
-requests sent before the reset never arrive after it. A flush never touches
-the store buffer, whose entries are committed.
+requests sent before the reset do not arrive after it. A flush does not
+touch the store buffer, whose entries are committed.
 
 Verification
 ------------
@@ -696,9 +697,9 @@ leaving while a dirty snoop or eviction copies them, snoops and evicts lines
 that are neither locked nor held, makes outside writes to snooped lines, and
 raises random bank hints and probe queue stalls. A model of the probe queue
 takes line events of each thread into its lowest free entry and keeps each
-busy for 2 to 24 cycles. A
-reference model written from this note keeps, per thread, the stores
-released and not yet written and the reservation, and checks:
+busy for 2 to 24 cycles. A reference model written from this note keeps,
+per thread, the stores released and not yet written and the reservation,
+and checks:
 
 - every L1 write: its mask, banks and every byte of every written
   doubleword, including the bytes kept by the read-modify-write,
@@ -718,37 +719,48 @@ released and not yet written and the reservation, and checks:
 The release side offers a thread only while its ready is high and a store
 across two lines only while its pair ready is high, as the SQ does.
 
-Directed phases cover a release in the first cycle after reset, merging of
-twelve stores to one unowned line into at most two writes, one thread
-draining 40 stores while eight entries of the other wait for ownership, the
-cap of 12 reached through a store across two lines, and isolation at the
-cap. In the last, thread 0 fills all 12 entries with single-line stores to
-lines whose ownership is withheld, its 13th store is not taken, and 64 word
-stores of thread 1 to four owned lines must be taken in 64 consecutive
-cycles while thread 0's ready stays low. A further phase gives thread 0 ten
-ownership requests behind an L1 that takes one request in ten cycles, and
-checks that once thread 1's lock is answered NOTOWN at most two requests of
-thread 0 go before thread 1's. In that phase both readies rise in the same
-cycles and stay high until a take, as the L1's do. In the ownership quota
-phase the L1 model holds thread 0's ready low, as at its quota, while six
-stores of thread 0 wait for ownership, and four stores of thread 1 to
-unowned lines must get their requests taken and be written within 400
-cycles. In every cycle the model checks that a shown request follows a cycle
-in which its thread's ready was high. The phases go on with fences, a
-search stream in which thread 0 has a new line event in every cycle with a
-free probe queue entry while six fences and three AMOs with aq of thread 0
-and six fences of thread 1 run (all nine ops of thread 0 must complete, at
-least one must wait for a search, and none may wait longer than 30 cycles
-after its report), LR/SC
-success, SC without a reservation, the sibling's store breaking a
-reservation, every AMO operation on a doubleword and on both words, an SC
-that succeeds because the hold keeps a snoop away, a hold expiring with a
-waiting snoop and repeated LRs, an LR, SC or AMO of thread 1 released into
-the entry that an acquire AMO of thread 0 freed while the acquire waits for
-its searches (twelve times, zero to three cycles after the drained event),
-stores across a page into two frames, and a
-reset in the middle of traffic followed by a release in the first cycle
-after it. A streaming phase offers a doubleword store of each thread in turn
+The directed phases are:
+
+- a release in the first cycle after reset,
+- merging of twelve stores to one unowned line into at most two writes,
+- one thread draining 40 stores while eight entries of the other wait for
+  ownership,
+- the cap of 12 reached through a store across two lines,
+- isolation at the cap. Thread 0 fills all 12 entries with single-line
+  stores to lines whose ownership is withheld, its 13th store is not taken,
+  and 64 word stores of thread 1 to four owned lines must be taken in 64
+  consecutive cycles while the ready of thread 0 stays low,
+- ownership turns. Thread 0 has ten ownership requests behind an L1 that
+  takes one request in ten cycles, and once the lock of thread 1 is
+  answered NOTOWN at most two requests of thread 0 may go before that of
+  thread 1. Both readies rise in the same cycles and stay high until a
+  take, as those of the L1 do,
+- the ownership quota. The L1 model holds the ready of thread 0 low, as at
+  its quota, while six stores of thread 0 wait for ownership, and four
+  stores of thread 1 to unowned lines must get their requests taken and be
+  written within 400 cycles,
+- fences,
+- a search stream, in which thread 0 has a new line event in every cycle
+  with a free probe queue entry while six fences and three AMOs with aq of
+  thread 0 and six fences of thread 1 run. All nine ops of thread 0 must
+  complete, at least one must wait for a search, and none may wait longer
+  than 30 cycles after its report,
+- LR/SC success, SC without a reservation, and a store of the sibling
+  breaking a reservation,
+- every AMO operation on a doubleword and on both words,
+- an SC that succeeds because the hold keeps a snoop away, and a hold
+  expiring with a waiting snoop and repeated LRs,
+- an LR, SC or AMO of thread 1 released into the entry that an acquire AMO
+  of thread 0 freed while the acquire waits for its searches (twelve times,
+  zero to three cycles after the drained event),
+- stores across a page into two frames,
+- a reset in the middle of traffic followed by a release in the first cycle
+  after it.
+
+In every cycle the model checks that a shown request follows a cycle in
+which the ready of its thread was high.
+
+A streaming phase offers a doubleword store of each thread in turn
 in every cycle, 200 per thread, each thread to eight owned lines in turn so
 that no store merges. The L1 model then answers a lock four cycles and a
 write two cycles after taking it, with its readies and ``dis_sb_ready`` held
@@ -761,42 +773,48 @@ fences and atomics on ten lines) follows, and the final memory is compared.
 
 The test list runs seeds 1 to 4, each in under a second in the simulator.
 The split into the present files was checked by running seeds 1 to 4 before
-and after it, which printed the same summary lines. With the ownership
-requests of the earlier design (one register, oldest first over both
-threads) the ownership phase saw four to nine requests of thread 0 first,
-and with a ready that left room for two entries the isolation phase saw
-thread 0 stop at 11 at seed 1. With the write limit of the earlier design
-(two in WRWAIT, counting the one done in the cycle), the streaming phase took
-778 cycles for its 400 stores and filled all 16 entries at seed 1. Four
-single-line faults in the merges into locked entries (no doubleword check, a
-write loaded in the cycle of a merge, a failed merge that leaves the entry
-open, the lock answer's fill dropped in the cycle of a merge) were each
-caught at seed 1. Earlier, eight single-line faults (merge byte
-order, the read-modify-write fill, the MIN compare, the same-line drain
-order, the sibling's reservation clear, the probe wait of a fence, the hold
-start after a yield and the release cap) were each caught at seed 1. Before
-the split, the testbench also passed in Verilator, where seeds 1, 2 and 4
+and after it, which printed the same summary lines.
+
+With the ownership requests of the earlier design (one register, oldest
+first over both threads) the ownership phase saw four to nine requests of
+thread 0 first, and with a ready that left room for two entries the
+isolation phase saw thread 0 stop at 11 at seed 1. With the write limit of
+the earlier design (two in WRWAIT, counting the one done in the cycle), the
+streaming phase took 778 cycles for its 400 stores and filled all 16
+entries at seed 1.
+
+Four single-line faults in the merges into locked entries (no doubleword
+check, a write loaded in the cycle of a merge, a failed merge that leaves
+the entry open, the fill of the lock answer dropped in the cycle of a
+merge) were each caught at seed 1. Earlier, eight single-line faults (merge
+byte order, the read-modify-write fill, the MIN compare, the same-line
+drain order, the reservation clear by the sibling, the probe wait of a
+fence, the hold start after a yield and the release cap) were each caught
+at seed 1. Before the split, the testbench also passed in Verilator, where seeds 1, 2 and 4
 together covered every line and branch point of the four RTL files of that
 time except the default arm of the AMO operation case, which no defined
 operation reaches. Three runs from a random register state (seeds 7 to 9)
 passed as well.
 
-The bound checker (``lk_sb_chk``) asserts the per-thread cap, that the pair
-ready implies the ready and comes with every store across two lines, one
-open entry per thread, line and epoch, the drain conditions with lines
-compared directly, writes only under a granted lock (so never after a
-LEAVING answer), write banks that match the mask, written doublewords that
-are either whole in the mask or were read under the lock, no merge into an
-entry whose write is loaded, a write counter equal to the number of WRWAIT
-entries, one atomic at a time, an atomic's fields read before its lock
-answer, the request handshakes, quiet outputs in reset, holds of at most 64 cycles and
-never two holds on one line. For ownership requests it asserts that a
-request is shown only after a cycle with its thread's ready high, and that a
-pending request whose ready stays high is taken by the third cycle, whatever
-the other thread does.
+The bound checker (``lk_sb_chk``) asserts:
+
+- the per-thread cap, and that the pair ready implies the ready and comes
+  with every store across two lines,
+- one open entry per thread, line and epoch,
+- the drain conditions, with lines compared directly,
+- writes only under a granted lock (so not after a LEAVING answer), write
+  banks that match the mask, and written doublewords that are either whole
+  in the mask or were read under the lock,
+- no merge into an entry whose write is loaded,
+- a write counter equal to the number of WRWAIT entries,
+- one atomic at a time, with its fields read before its lock answer,
+- the request handshakes and quiet outputs in reset,
+- holds no longer than ``LK_LR_HOLD_CYCLES`` and no two holds on one line,
+- for ownership requests, that a request is shown only after a cycle with
+  the ready of its thread high, and that a pending request whose ready
+  stays high is taken by the third cycle, whatever the other thread does.
 
 An output register that loads a request whatever the ready and holds it
 until taken, as before the per-thread readies, fails seed 1 at once on the
-check that a request follows a cycle with its ready high.
-A write counter that misses the write done fails seed 1 on the counter
-check.
+check that a request follows a cycle with its ready high. A write counter
+that misses the write done fails seed 1 on the counter check.
