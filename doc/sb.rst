@@ -113,8 +113,8 @@ is left.
 
 A fence takes no entry. It advances the thread's epoch and is held as the
 thread's pending fence. LR, SC and AMO each take a new entry. They do not
-merge and are not open. Their mask is the bytes of the access and their data holds
-the rs2 operand in place (unused for LR).
+merge and are not open. Their mask is the bytes of the access and their data
+holds the rs2 operand in place (unused for LR).
 
 Drain
 -----
@@ -185,7 +185,8 @@ and merge`_.
 
 The lock request names the words to be read (``sb_dc_lock_rd_banks``).
 These are the doublewords whose mask is neither all zero nor all ones, or
-the doubleword of an LR, SC or AMO. The L1 answers each request once, naming the entry:
+the doubleword of an LR, SC or AMO. The L1 answers each request once, naming
+the entry:
 
 .. list-table::
    :header-rows: 1
@@ -348,9 +349,10 @@ of the thread that are busy (``dis_probe_busy``), including those of events
 in that cycle, because their snapshots were taken while the op still
 ordered the younger loads of the thread. The op completes once each of
 those entries has reported its end on ``dis_probe_done``, or in the
-reporting cycle itself when none is busy. Later events never delay it, so the wait is bounded by the
-life of the entries that were busy, at most eight. Without that, a steady
-stream of events of the thread could hold a fence indefinitely.
+reporting cycle itself when none is busy. Later events never delay it, so
+the wait is bounded by the life of the entries that were busy, at most
+eight. Without that, a steady stream of events of the thread could hold a
+fence indefinitely.
 
 ``ord_*`` is a register. An atomic result has priority over fences, and the
 two threads' fences alternate. ``sb_order_busy`` of a thread is high from
@@ -541,8 +543,9 @@ Rules for the L1
   and the line is unlocked. The order of ``dc_sb_wr_done`` is the global
   order of the store buffer's L1 writes for the memory model.
 - A line under a lock or an LR hold is not a victim and is not marked
-  leaving, and no snoop is answered for it. When a hold ends, a waiting snoop for the
-  line is answered before the L1 grants a new lock to that line.
+  leaving, and no snoop is answered for it. When a hold ends, a waiting
+  snoop for the line is answered before the L1 grants a new lock to that
+  line.
 - A line event is reported for every snoop answered and every line
   evicted.
 
@@ -790,11 +793,11 @@ merge) were each caught at seed 1. Earlier, eight single-line faults (merge
 byte order, the read-modify-write fill, the MIN compare, the same-line
 drain order, the reservation clear by the sibling, the probe wait of a
 fence, the hold start after a yield and the release cap) were each caught
-at seed 1. Before the split, the testbench also passed in Verilator, where seeds 1, 2 and 4
-together covered every line and branch point of the four RTL files of that
-time except the default arm of the AMO operation case, which no defined
-operation reaches. Three runs from a random register state (seeds 7 to 9)
-passed as well.
+at seed 1. Before the split, the testbench also passed in Verilator, where
+seeds 1, 2 and 4 together covered every line and branch point of the four
+RTL files of that time except the default arm of the AMO operation case,
+which no defined operation reaches. Three runs from a random register state
+(seeds 7 to 9) passed as well.
 
 The bound checker (``lk_sb_chk``) asserts:
 
