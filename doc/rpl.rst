@@ -204,10 +204,10 @@ inserts in c+1.
 
 The 10 covers what ``s`` can add to ``O_s`` by the end of c+1, which is
 eight loads in stages 1 to 4 and two stage 4 inserts in c+1. A load issued
-against a cap of 16 has inserted or left after 7 cycles. ``B_s`` is at least 8 while the
-sibling is active, so the credit also enforces the cap of 8. While both
-threads stay active and within their caps it gives ``8 - O_t`` and costs
-nothing.
+against a cap of 16 has inserted or left after 7 cycles. ``B_s`` is at least
+8 while the sibling is active, so the credit also enforces the cap of 8.
+While both threads stay active and within their caps it gives ``8 - O_t``
+and costs nothing.
 
 A thread that becomes active while its sibling runs alone gets
 ``6 - O_s`` credits for its first 7 cycles, and 8 after them unless the
@@ -453,14 +453,15 @@ written from this note. Directed phases cover each reason and its wake, the
 caps with and without an active sibling, a sibling that becomes active while
 the other thread has loads in flight against a cap of 16 (at every occupancy
 from 4 to 14), the wait cap with parks, the hang case of finding R6
-(*Design review*), the bound above the cap (four waits and eight walk replays, no
-store data and no walk, at most 10 cycles to the cap and 14 to full sibling
-credits), oldest-first loading of the re-issue registers, an epoch drop, a
-flush of one thread, a core flush and a violation in one cycle (older, equal
-and younger ROB id, and of the other thread), and a reset in mid-traffic
-with inserts in the first cycle after it. Random phases with both threads,
-flushes and violations follow. The test runs at 72, 32 and 96 LQ entries.
-The R6 phase needs 13 LQ entries per thread, so it does not run at 8.
+(*Design review*), the bound above the cap (four waits and eight walk
+replays, no store data and no walk, at most 10 cycles to the cap and 14 to
+full sibling credits), oldest-first loading of the re-issue registers, an
+epoch drop, a flush of one thread, a core flush and a violation in one cycle
+(older, equal and younger ROB id, and of the other thread), and a reset in
+mid-traffic with inserts in the first cycle after it. Random phases with
+both threads, flushes and violations follow. The test runs at 72, 32 and 96
+LQ entries. The R6 phase needs 13 LQ entries per thread, so it does not run
+at 8.
 
 The testbench also builds and passes in Verilator on seeds 1 to 3.
 
