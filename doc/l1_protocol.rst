@@ -196,9 +196,9 @@ as a case file in ``dv/tests/cases/``.
      - the LR hold part of ``dir_snoop``
 
 We also removed the pending Upgrade from the pinned ways (*Design review*,
-finding R4) to check that the model catches that fault. A local eviction drops the
-S line, the L2 answers the Upgrade with UpgradeAck, and the L1 fails on an
-UpgradeAck without an S copy.
+finding R4) to check that the model catches that fault. A local eviction
+drops the S line, the L2 answers the Upgrade with UpgradeAck, and the L1
+fails on an UpgradeAck without an S copy.
 
 Decisions
 ---------
