@@ -64,9 +64,9 @@ matching ready are both high at a rising edge. The rules are:
   or payload of the same cycle.
 - A core-side valid (alloc, issue) may be dropped or changed before it
   transfers. A valid offered while the ready is low is simply not taken.
-- The LSU's own requests (``ptw_req``, ``l2_req``, ``snp_rsp``) and the L2's
-  snoop (``snp``) hold valid and payload stable from the first cycle of
-  valid until the transfer.
+- The requests of the LSU (``ptw_req``, ``l2_req``, ``snp_rsp``) and the
+  snoop of the L2 (``snp``) hold valid and payload stable from the first
+  cycle of valid until the transfer.
 - Ports without a ready (writeback, store complete, ordered completion,
   commit, flush, violation, SFENCE.VMA, walker and L2 responses, registers)
   transfer in every cycle in which their valid is high. The receiver must
@@ -127,7 +127,7 @@ SQ entries is never held low by its sibling.
 in c and the store-set predictor names a producer. ``pred_sq[i]`` is then an
 older store-kind op of the same thread that was in the SQ at the alloc. The
 core should not issue the load before that store's ``sta`` transfer. The
-prediction is advice: a load issued earlier executes correctly and can cause
+prediction is advice. A load issued earlier executes correctly and can cause
 a violation. With the predictor disabled in the register block,
 ``pred_valid`` stays low. A prediction reported in the cycle of a flush that
 discards its load is ignored by the core.
@@ -522,7 +522,8 @@ no cycle. The walker model then serves these tables:
 - ``walkfault t0 va= access`` (or ``page``) makes the walker end the walk of
   that VA with the fault.
 - ``walker lenient`` has the walker hand back reserved-bit and misaligned
-  leaves as it finds them, so that the LSU's own leaf check raises the fault.
+  leaves as it finds them, so that the leaf check of the LSU raises the
+  fault.
   ``walker latency=60`` sets the cycles from a walk's acceptance to its
   answer (12 unless given).
 
@@ -630,7 +631,7 @@ values from the following.
   takes these writes, with their cycle, from a monitor bound to the L1 write
   port. Outside writes come from the L2 model, which invalidates this L1
   before it changes a line.
-- Each byte of a load comes from the youngest store of its own thread that
+- Each byte of a load comes from the youngest store of its thread that
   is older than the load and not yet written into the L1 (FWD_SQ or FWD_SB),
   and otherwise from the L1 at the load's stage 3 read (HIT). For a split
   load each half has its own source and its own stage 3.
@@ -714,7 +715,7 @@ seen by the second half and caught by its check for the first.
 Forwarding
 ~~~~~~~~~~
 
-Among the older SQ entries of its own thread that overlap a load half (PA
+Among the older SQ entries of its thread that overlap a load half (PA
 known), the youngest decides:
 
 =========================================== ==============================
@@ -773,8 +774,9 @@ needless-search counter. The search judges the LQ as it stood in the event
 cycle. It names the oldest load ``L`` of the thread such that, at the event:
 
 - ``L`` had read its data for a half on the line by the end of the event
-  cycle: the half had executed, or its stage 3 was in the event cycle or
-  earlier and supplied its data (an L1 hit or a forward). A load in stage 2
+  cycle, which means that the half had executed, or that its stage 3 was in
+  the event cycle or earlier and supplied its data (an L1 hit or a
+  forward). A load in stage 2
   in the event cycle, or one whose stage 3 found no data, has not read, and
 - either an older load of the thread on the same line had not yet read its
   data, or ``L`` was ordered by a FENCE or acquire that had not yet
@@ -796,8 +798,8 @@ event cycle. A store buffer entry whose words are written over several
 cycles is one event, in the cycle of its first word write, and its search
 stays pending at least until the cycle after its last word write.
 
-No load reads a line in a cycle in which the store buffer writes into it:
-the write waits while a load in stage 3 reads the line, and an urgent write
+No load reads a line in a cycle in which the store buffer writes into it.
+The write waits while a load in stage 3 reads the line, and an urgent write
 replays those loads with ``LK_RPL_BANK``. An invalidated or evicted way keeps
 its data for the loads in stages 3 and 4 that hit it.
 
@@ -1149,7 +1151,7 @@ Channel rules:
   it has not yet answered, and it may hold the request channel while a
   request's line is busy. A GRANTACK on the request channel could wait
   behind such a held request and deadlock two caches (see *L1 protocol
-  model*, GrantAck channel).
+  model*, section Cases settled by the model).
 - The L1 has at most one GETS, GETM or UPGRADE and at most one PUTM open
   per line. A second eviction of a line waits for the PUTACK of the first.
   A request for a line may follow its PUTM before the PUTACK, and the L2
@@ -1163,9 +1165,9 @@ The L2 model of the testbench must:
 
 - answer each request as in the message table, after a latency of 20 cycles
   by default and 40 for the isolation measurement,
-- serialize transactions per line (one grant or snoop round at a time); it
-  may hold the request channel while a request's line is busy, and must then
-  still take snoop responses and GRANTACK,
+- serialize transactions per line (one grant or snoop round at a time), and
+  may hold the request channel while a request's line is busy only if it
+  still takes snoop responses and GRANTACK,
 - act as the directory for the other cores: snoop this L1 with SNPSHARED
   before granting a line it holds in E or M to another reader, and with
   SNPINV before granting a line it holds to another writer,
@@ -1185,8 +1187,8 @@ Protocol checks
 
 The port checker (``dv/sva/lk_lsu_chk.sv``, bound to ``lk_lsu``) asserts the
 rules for the core above and the rules below. The partner rows are breaches
-by the walker or L2 model. The LSU rows are the LSU's own obligations and
-fail the test like any mismatch.
+by the walker or L2 model. The LSU rows are obligations of the LSU and fail
+the test like any mismatch.
 
 ======================= ======================================================
 Check                   Rule
