@@ -218,7 +218,7 @@ Kill
 The flush controller sends ``kill_valid[t]`` and ``kill_rob[t]``. Every
 stage of every pipe, and the stage 1 access of the same cycle, compares its
 ROB id when its thread is killed, and an access with ``(rob - kill_rob) mod
-256 < 128`` does not advance. The other thread is never compared.
+256 < 128`` does not advance. The other thread is not compared.
 
 Because a violation does not drop the readies, the core can issue a load or
 store of the discarded range in the violation cycle. That stage 1 access is
@@ -239,10 +239,11 @@ Per-pipe and per-thread vectors have pipe 0 or thread 0 in the low bits.
 Core
 ~~~~
 
-The load issue, store-address issue, writeback and store complete ports of
-the interface note (``ld_*``, ``sta_*``, ``wb_*``, ``stc_*``), with the same
-names and widths, and of the store-data issue ``std_valid``, ``std_thread``
-and ``std_ready``. The SQ takes ``std_sq`` and ``std_data`` from the top.
+The unit has the load issue, store-address issue, writeback and store
+complete ports of *Lyskamm-LSQ interface* (``ld_*``, ``sta_*``, ``wb_*``,
+``stc_*``), with the same names and widths, and the store-data issue
+signals ``std_valid``, ``std_thread`` and ``std_ready``. The SQ takes ``std_sq`` and
+``std_data`` from the top.
 
 Flush controller and replay queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -608,10 +609,10 @@ The unit testbench (``dv/unit/agu``) runs the unit with behavioural models
 of the TLB, the L1 load port, the forwarding network and the line search,
 written from their notes, and with models of the replay queue, the LQ and
 SQ re-issue registers and the core. A reference model written from this
-note and the interface note computes, for every pass through a pipe, the
-writeback, the replay insert, the LQ stage 2 and stage 4 writes, the filter
-insert, the snapshot lanes, the TLB lookups, the SQ S1 and S2 writes, the
-store probe and the store complete, each in its cycle, and every one is
+note and *Lyskamm-LSQ interface* computes, for every pass through a pipe,
+the writeback, the replay insert, the LQ stage 2 and stage 4 writes, the
+filter insert, the snapshot lanes, the TLB lookups, the SQ S1 and S2 writes,
+the store probe and the store complete, each in its cycle, and every one is
 compared in every cycle. It also computes the readies of the next cycle and
 the re-issue readies from its own count of loads in the pipes, and compares
 them exactly. Table entries (TLB misses and faults, pending searches,
