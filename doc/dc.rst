@@ -22,7 +22,8 @@ port, which serves lock and ownership lookups of the store buffer, snoops and
 fill installs. Each copy is an ``lk_ram_1r1w`` of 64 rows by 448 bits read
 with PA[11:6]. Field ``c*4+w`` of a row (bits ``[(c*4+w)*28 +: 28]``) holds
 PA[39:12] of way ``w`` in colour ``c``. All three copies are written
-together from the service port, so a fill never takes a load's tag read.
+together from the service port, so a fill does not take the tag read of a
+load.
 The register files have no write mask, so a tag write is a read-modify-write
 of the whole row that the service port has just read.
 
@@ -52,8 +53,8 @@ Pipe vectors have pipe 0 in the low bits, thread vectors thread 0.
 Load pipes
 ~~~~~~~~~~
 
-The load port uses the names of the pipe control note (section *L1 load
-port*).
+The load port uses the names of *Address generation and pipe control*
+(section L1 load port).
 
 ======================= ====== === ===============================================
 Signal                  Width  Dir Meaning
@@ -91,8 +92,8 @@ cache like any other.
 
 ``dc_ld_hit_s3`` is the stage 2 tag hit, registered for stage 3 and gated by
 the stage 3 valid flop. The pipe control leaves a half out of its MSHR quota
-count when the bit is high, so an access shown with a hit never takes or
-merges into an MSHR and never ends with ``LK_RPL_MISS`` or ``LK_RPL_MSHR``.
+count when the bit is high, so an access shown with a hit does not take or
+merge into an MSHR and does not end with ``LK_RPL_MISS`` or ``LK_RPL_MSHR``.
 Without a translation the bit reflects a compare with a meaningless PA, and
 the pipe control treats it like any other.
 
@@ -117,8 +118,8 @@ dc_fill_done_mshr       4      out that MSHR
 Store buffer
 ~~~~~~~~~~~~
 
-These are the ports of the store buffer note (section *Ports*) seen from the
-L1, with the same names and widths: ``sb_dc_lock_*``, ``dc_sb_lock_ready``,
+These are the ports of *Store buffer* (section Ports) seen from the L1, with
+the same names and widths: ``sb_dc_lock_*``, ``dc_sb_lock_ready``,
 ``dc_sb_lock_rsp_*``, ``sb_dc_wr_*``, ``dc_sb_wr_ready``,
 ``dc_sb_wr_done_*``, ``sb_own_*``, ``dc_sb_own_ready``,
 ``dc_sb_own_done_*``, ``dc_sb_bank_busy``, ``sb_dc_hold_valid``,
@@ -504,8 +505,8 @@ tag read through the decision to another part in one cycle.
 
 A request whose tag row (PA[11:6]) is the row of the request in stage 1 is
 not taken in that cycle, and neither is any request behind it. The next
-cycle it goes ahead. This way a decision never reads a set, a pin or a tag
-row before the stage 2 write of the request ahead. A row holds all four
+cycle it goes ahead. A decision therefore does not read a set, a pin or a
+tag row before the stage 2 write of the request ahead. A row holds all four
 colours of a set, and a tag write rewrites the whole row, so the check is
 on the row, not the set. A request for another row follows back to back,
 and its decision also sees the two changes of the request ahead that are
