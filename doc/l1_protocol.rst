@@ -88,7 +88,7 @@ Checks
      - Invariant: a snoop waits for at most one hold of its line.
    * - Snoop engine
      - Assertion: the L2 never sends a snoop of a line that has one in the
-       engine, so the engine never holds two snoops of one line.
+       engine, so the engine does not hold two snoops of one line.
    * - Unexpected messages
      - Every receiver fails on a message that its state does not expect
        (Data without a miss, UpgradeAck without an S copy, PutAck without a
@@ -215,7 +215,7 @@ settle. The RTL and the L2 model of the testbench must keep them.
 - A snoop to a line whose eviction copy is under way waits until the copy
   is in the writeback buffer and is then answered from the buffer.
 - A dirty eviction reserves its PutM slot on the request channel before
-  the copy starts, so that a snoop waiting for the copy never waits for the
+  the copy starts, so that a snoop waiting for the copy does not wait for the
   request channel.
 - The L1 keeps at most one writeback entry per line. A second eviction of a
   line waits for the PutAck of the first.
