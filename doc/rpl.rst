@@ -387,8 +387,8 @@ low bits.
 Rules for the neighbours
 ------------------------
 
-- The pipe presents a replaying load at stage 4 only, never one that a kill
-  of an earlier cycle covers, and never a load with an exception.
+- The pipe presents a replaying load at stage 4 only, not one that a kill
+  of an earlier cycle covers, and not a load with an exception.
 - The pipe takes a re-issue ahead of its core issue and of the LQ's re-issue
   register. ``agu_rei_ready`` is low only when the stage 1 slot of the next
   cycle belongs to the second half of a split.
