@@ -241,8 +241,8 @@ Core
 
 The unit has the load issue, store-address issue, writeback and store
 complete ports of *Lyskamm-LSQ interface* (``ld_*``, ``sta_*``, ``wb_*``,
-``stc_*``), with the same names and widths, and the store-data issue
-signals ``std_valid``, ``std_thread`` and ``std_ready``. The SQ takes ``std_sq`` and
+``stc_*``), with the same names and widths, and the store-data issue signals
+``std_valid``, ``std_thread`` and ``std_ready``. The SQ takes ``std_sq`` and
 ``std_data`` from the top.
 
 Flush controller and replay queue
