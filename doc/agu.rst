@@ -518,8 +518,13 @@ L1 load port
 Disambiguation
 ~~~~~~~~~~~~~~
 
-The disambiguation unit is not built yet. These are the signals the unit
-exchanges with it.
+These ports connect the load pipes and the store-address pipe with the
+disambiguation unit (``lk_dis``). A load half in stage 3 goes to the filter
+of its thread for the insert and, in the same cycle, to the probe queue,
+which answers on ``dis_probe_replay_s3`` when a line event of that thread is
+pending on the half's line (see *Disambiguation unit*, section Probe and
+search). The unit registers the answer as the PROBE result of the half. A
+translated store half in S3 goes to the store probe.
 
 .. list-table::
    :header-rows: 1
@@ -591,7 +596,7 @@ base bits otherwise. We form them without a carry chain:
 The trees are written out gate by gate on purpose. Synthesis folded the
 earlier form (base plus one, base minus one and a select) into one ripple
 adder behind the low carry, and the block then missed the clock at the
-stage 2 VA registers (see `Verification`_).
+stage 2 VA registers.
 
 The ``ld_ready`` registers take their budget and MSHR quota room from
 registers only: the replay credits, the stage 2 to 4 counts and the L1's
@@ -651,51 +656,21 @@ registered readies, and a kill that acts on its range and thread only.
 
 The test passes in the simulator on the seeds of the test list, at the
 default sizes and at LQ 32, 96 and 8 with SQ 24, 64 and 6, and on seed 11
-from a random initial state of the unit, which the test list cannot
-express. It also builds and passes in Verilator on seeds 1 to 3. Before the
-stage 4 insert count was added, every line coverage point of ``rtl/agu`` was
-hit on those seeds. We checked that the testbench
-fails on each of 22 hand-made faults in the RTL (priority, merge, credit,
-quota, kill, split detect, store half policy, re-issue kill, lookup flags).
-Two more changed nothing visible and are equivalent at the ports: the stage
-3 gating of the PROBE result by the TLB hit, and a PROBE check ahead of a
-TLB miss. A quota count that ignores ``dc_ld_hit_s3`` fails the test at
-seed 2, the earlier count of every stage 3 load fails it at seeds 1 and 2,
-and a count that leaves out the upper half of a split in stage 1 fails it
-at seeds 1 to 3.
+from a random initial state of the unit, which the test list cannot express.
+It also builds and passes in Verilator on seeds 1 to 3. The runs of
+``make coverage`` reach every line and branch of ``rtl/agu`` (*Test plan*,
+section Coverage and mutants). We checked that the testbench fails on each of 22
+hand-made faults in the RTL (priority, merge, credit, quota, kill, split
+detect, store half policy, re-issue kill, lookup flags). Two more changed
+nothing visible and are equivalent at the ports: the stage 3 gating of the
+PROBE result by the TLB hit, and a PROBE check ahead of a TLB miss. A quota
+count that ignores ``dc_ld_hit_s3`` fails the test at seed 2, the earlier
+count of every stage 3 load fails it at seeds 1 and 2, and a count that
+leaves out the upper half of a split in stage 1 fails it at seeds 1 to 3.
 
-We synthesized ``lk_agu`` alone at 72 LQ and 56 SQ entries with the
-slow-corner RVT libraries of the PDK, with core inputs arriving 300 ps after
-the edge, the TLB's PA at 1.3 ns and its outcome at 1.6 ns, the kill at
-0.8 ns, the PROBE answer at 1.5 ns, other inputs at 150 ps, and 1.0 ns left
-after every output (1.5 ns after the re-issue readies). It met 3.125 ns by
-the synthesis estimate of the layout with 56 ps to spare (about 8,500 cells,
-1,663 of them flops). The longest path is the stage 1 add from
-``ld_offset`` into the stage 2 VA register. The unit has not been placed
-and routed, and the margin on the add is thin.
-
-After the stage 4 replay insert joined the credit count, we synthesized the
-unit again with the block's constraints (``syn/lk_lsu.sdc``, every input
-arriving 40 % into the cycle). It met 3.125 ns by the synthesis estimate of
-the layout with 10 ps to spare (9,061 cells, 1,664 of them flops), with the
-same add as the longest path. With the stage 3 hit in the quota count it met
-the clock by the same estimate with 13 ps to spare (8,980 cells, 1,664 of
-them flops). The timing report of the netlist, which takes wires by
-fan-out, shows the stage 1 add of pipe 1 short by 22 ps, so the add remains
-the path to watch in layout.
-
-The whole block later missed the clock only at the stage 2 VA registers
-(-14.1 ps), because synthesis had turned the upper bits of the add into a
-ripple chain. With the address adder of `Registers and timing`_,
-``make synth SYNTH_TOP=lk_agu`` gives a worst slack of +54.1 ps and no
-negative slack (9,042 cells, 1,666 of them flops), and the layout estimate
-meets the clock with 21 ps to spare. The add is no longer the limit:
-
-- The worst end point is ``sq_rei_ready`` from ``sta_sq``.
-- The latest stage 2 VA path is the upper half's increment from ``va_s2``
-  itself (+279.5 ps).
-- From the core base and offset, the SQ write ``sta_s1_va`` has +93.1 ps
-  and the L1 index ``dc_ld_index_s1`` +92.3 ps.
-
-In ``make synth`` of the whole block no AGU end point is among the 500 worst,
-which end at +193.0 ps.
+``lk_agu`` is placed and routed at full size. It routes with no unrouted net
+and no DRC violation, meets setup and hold at both corners and is proved
+equal to its RTL, and *Layout*, section Results, gives its figures. In
+``make synth`` of the whole block no AGU end point misses the clock, and
+``make synth SYNTH_TOP=lk_agu`` reports the slack and worst paths of the
+unit alone.
