@@ -397,9 +397,10 @@ Rules for the neighbours
 - A re-issued split load runs both halves again, the upper half in the
   stage 1 slot after the lower half, and only the upper half presents the
   load at stage 4.
-- The LQ and SQ need one kill per thread. Their notes describe a single
-  flush port, which cannot carry a core flush and a violation of different
-  threads in one cycle.
+- The LQ and SQ do not take the merged kill. Each takes the core flush on
+  ``kill_valid`` (per thread) and ``kill_rob``, and the violation on
+  ``viol_kill`` (per thread) and ``viol_rob``, so a core flush and a
+  violation of different threads in one cycle each reach their own thread.
 
 Timing
 ------
@@ -425,15 +426,12 @@ count picks one. The held counts are adder trees. The oldest selects are the
 common ``lk_age_oldest`` without its index encoder, the same module that the
 load queue uses.
 
-We synthesized ``lk_rpl`` alone at 72 LQ entries with the slow-corner RVT
-libraries of the PDK and the block's constraints (``syn/lk_lsu.sdc``, inputs
-arriving 40 % into the cycle, outputs due at 60 %). It has 11,668 cells,
-1,805 of them flops. The timing report has 71 ps to spare on its worst path,
-from ``flush_rob`` through the kill compare to ``rpl_park_valid``, which the
-port budget holds to a fifth of the period, and 180 ps on the worst path into
-the credits. The estimate of the layout meets the clock with 27 ps to spare.
-The whole block has not been synthesized since split re-issues were added to
-the credits, and the unit has not been placed and routed.
+``lk_rpl`` is placed and routed at full size. It routes with no unrouted net
+and no DRC violation, meets setup and hold at both corners and is proved
+equal to its RTL, and *Layout*, section Results, gives its figures. In
+``make synth`` of the whole block no end point of the unit misses the clock,
+and ``make synth SYNTH_TOP=lk_rpl`` reports the slack and worst paths of the
+unit alone.
 
 Reset
 -----
@@ -475,5 +473,12 @@ The bound checker (``lk_rpl_chk``) asserts:
 - that no killed or stale entry is woken or re-issued,
 - that a kill changes only its thread.
 
-The reference model is not independent of the RTL, because both were written
-from one reading of this note. No formal proof has been run on the unit.
+A second reference model (``rpl_ref``), written independently from this
+note, is bound to the unit in the same test and checks the kills, the
+violation report, the credits, the re-issue registers and the parks in every
+cycle. The first model is not independent of the RTL, because both were
+written from one reading of this note, and the second model's count of a
+split re-issue in flight is not independent either (*Known issues*). Two
+bounded proofs run on the unit, ``f_replay_progress`` for the re-issue bound
+and ``f_flush_isolation_rpl`` for a flush of one thread, and *Test plan*,
+section Formal properties, gives their depths.
