@@ -741,59 +741,10 @@ The unit is clean under Verilator ``-Wall`` and slang, and under the
 elaboration check, when the macro models of ``dv/macros`` are given with
 its file list (as trusted cells for the elaboration check).
 
-Synthesis of the unit alone for the ASAP7 RVT cells and macros at the slow
-corner, with a 3.125 ns clock and 1,250 ps of input and output delay, gave
-89,778 cells (17,502 registers) and met the clock with 17 ps to spare by the
-synthesis estimate of wires and buffers, after trading spare time for area.
-The same run on the unit before the write queue could write either entry
-and before the per-thread ownership requests gave 88,621 cells and 47 ps.
-The latest path runs from ``dc_ld_valid_s2`` into the MESI flops, and the
-latest path from an input to the MSHRs from ``thread_active`` through the
-quota into the MSHR line registers. The unit has not been placed and
-routed.
-
-With ``dc_ld_hit_s3`` added, synthesis with the block's constraints
-(``syn/lk_lsu.sdc``) gave 90,199 cells (17,502 registers) and met the clock
-with 21 ps to spare by the estimate of the layout, with the path from
-``dc_ld_valid_s2`` into the MESI flops still the latest.
-
-With the two snoop slots, the two fill slots and ``dc_ld_miss_s4``,
-``make synth SYNTH_TOP=lk_dc`` gave 92,524 cells (18,120 registers) and met
-the clock with 2 ps to spare by the estimate of the layout. Most of the 618
-new registers are the second snoop buffer. The latest path now runs from
-``thread_active`` through the quota into the MSHR line registers (3 ps on
-the synthesis path report), and the next from ``sb_dc_hold_line`` through
-the victim choice into the MESI flops (26 ps).
-
-In ``make synth`` of the whole block the latest path ran from the service
-port's line register through the MESI read, the decision and the compare of
-the set at every line into the MESI flops (-196.6 ps, 41 levels). With the
-state read and the set decode moved into the tag read cycle (section
-*Service port*), the worst L1 endpoint of the block had 152 ps to spare,
-again a MESI flop fed from the line register.
-
-The layout times each part of the unit with the block's port budget, so a
-path from a part's input to its output gets a fifth of the period less the
-clock uncertainty (575 ps). The service part's decision was such a path,
-from ``tag_rd_data`` to ``fil_res_retry`` (277.6 ps short before the clock
-uncertainty). The MSHR part had 10.8 ps to spare before the uncertainty,
-and its latest paths in synthesis ran from ``s3_line`` to the miss outcome
-and from ``wb_busy_line`` to ``req_line``. With the third service stage,
-the early writeback compare of the MSHRs and a flatter stage 3 match,
-``make pnr-unit`` gave these figures (slacks in ps, slow corner WC and fast
-corner BC). Both routed with no unrouted net and no DRC violation, and each
-routed netlist was proved equal to its RTL.
-
-=============== ============ ============= ======== ======= ======== =======
-Part            Cells synth. Cells routed  WC setup WC hold BC setup BC hold
-=============== ============ ============= ======== ======= ======== =======
-``lk_dc_svc``   7,068        9,949         203.1    49.3    401.2    17.6
-``lk_dc_mshr``  29,808       33,936        46.7     51.9    312.8    27.9
-=============== ============ ============= ======== ======= ======== =======
-
-In ``make synth`` of the whole block on the same RTL, with the clock
-uncertainty of the SDC, no endpoint of the L1 was among the 500 latest (the
-500th had 133.5 ps to spare), and the block met the clock with 33.3 ps to
-spare on the synthesis paths and 4 ps by the estimate of the layout. An
-earlier run, whose early writeback compare came after the MSHR picks of the
-loads, missed by 89.9 ps at that compare.
+The unit is too large for one layout, so it is laid out by its twelve parts,
+each part top at full size. Every part routes with no unrouted net and no
+DRC violation, meets setup and hold at both corners and is proved equal to
+its RTL, and *Layout*, section Results, gives the figures. In ``make synth``
+of the whole block no L1 end point misses the clock, and
+``make synth SYNTH_TOP=lk_dc`` reports the slack and worst paths of the unit
+alone.
