@@ -594,90 +594,17 @@ The need of the store being applied comes from its line compares and picks
 by a shift, and the need of the store being taken comes from the SQ's offer,
 which arrives last, and picks by an index.
 
-Synthesis of the unit alone (``make synth SYNTH_TOP=lk_sb``) for the ASAP7
-RVT cells at the slow corner, with the block's SDC, gives 74,872 cells
-(12,558 registers, most of them line data) and meets the clock with 41.0 ps
-to spare. The worst paths run from the write done entry number through the
-next-cycle drain conditions into the registered choice, and the atomic
-result meets with 64.9 ps. Before the line hits were registered the unit
-missed by 21.5 ps from the release register through the line compare, the
-merge and the free-entry pick into the data of an entry.
-
-Synthesis of the whole block (``make synth``) showed the drain choice
-failing by up to 103.3 ps in one run and meeting in the run before, because
-the line compare of the release register fed it through the pick. With the
-registered line hits the choice meets with 71.4 ps to spare. That run still
-had one tree for the add and the compares behind the op decode, and missed by
-5.0 ps (11.4 ps in total) from the op register into the atomic result. It was
-not repeated with the separate compare tree.
-
 Note that synthesis does not keep the prefix trees. Where a path has time to
-spare it rebuilds the add as a chain of full-adder and majority cells (65
-levels in the unit run above), so the atomic result's slack still depends on
-that choice.
+spare it rebuilds the add as a chain of full-adder and majority cells, so the
+slack of the atomic result depends on that choice.
 
-The drain, the atomic unit, and the entry and hold parts, whose ports
-changed with them, were placed and routed as parts by ``make pnr-unit``,
-each with its ports timed by the block's port budget (inputs at 40 % of the
-period, outputs due at 60 %, 50 ps of setup uncertainty). All four route
-with no DRC violation, are proved equal to their RTL, and meet setup and
-hold at both corners (slacks in ps). The atomic unit's row is from its
-layout with the prefix trees, and the release part with its registered line
-hits was laid out the same way and routes with no DRC violation.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Part
-     - Cells, synthesis
-     - Cells, routed
-     - WC setup
-     - WC hold
-     - BC setup
-     - BC hold
-   * - ``lk_sb_drain``
-     - 13,833
-     - 26,717
-     - 156.0
-     - 81.8
-     - 373.6
-     - 30.6
-   * - ``lk_sb_atomic``
-     - 3,350
-     - 6,627
-     - 230.5
-     - 71.4
-     - 403.3
-     - 27.3
-   * - ``lk_sb_release``
-     - 6,065
-     - 8,306
-     - 99.5
-     - 79.4
-     - 345.0
-     - 31.6
-   * - ``lk_sb_entry``
-     - 2,924
-     - 5,478
-     - 1,429.8
-     - 71.5
-     - 1,638.0
-     - 28.1
-   * - ``lk_sb_hold``
-     - 1,207
-     - 1,589
-     - 141.4
-     - 78.8
-     - 362.2
-     - 31.4
-
-The hold part's worst path is now the yield start, which leaves the part
-for the drain conditions.
-
-Before the drain choice was registered, and without the setup uncertainty,
-the drain part missed setup by 117.4 ps through the pick, and the atomic
-unit missed by 429.5 ps from the entry's banks through the ALU to the entry
-data.
+The store buffer is laid out by its six parts (one entry, the release, the
+drain, the atomic unit, the hold and the order), each part top at full size.
+Every part routes with no unrouted net and no DRC violation, meets setup and
+hold at both corners and is proved equal to its RTL, and *Layout*, section
+Results, gives the figures. In ``make synth`` of the whole block no store
+buffer end point misses the clock, and ``make synth SYNTH_TOP=lk_sb`` reports
+the slack and worst paths of the unit alone.
 
 Reset
 -----
