@@ -2,11 +2,11 @@ L1 protocol model
 =================
 
 The L1 keeps MESI state per line and talks to the L2 over four channels:
-request (GetS, GetM, Upgrade, PutM, GrantAck), response (Data granting S, E
-or M, UpgradeAck, PutAck), snoop (SnpInv, SnpShared) and snoop response
-(Ack, AckData). The message table and the per-state snoop answers are in the
-interface specification, section *L2 channels*. The Murphi model of the
-protocol is ``model/l1_mesi.m``.
+request (GetS, GetM, Upgrade, PutM), response (Data granting S, E or M,
+UpgradeAck, PutAck), snoop (SnpInv, SnpShared) and snoop response (Ack,
+AckData, GrantAck). The message table and the per-state snoop answers are
+in the interface specification, section *L2 channels*. The Murphi model of
+the protocol is ``model/l1_mesi.m``.
 
 We check the protocol at the smallest size at which requests collide. The
 L1 has one set with one way and two lines that compete for it, so a fill
