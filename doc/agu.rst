@@ -44,7 +44,7 @@ Stage 1 does no address work besides the add. Only the low 12 bits are
 added, and the upper 52 bits are the base, the base plus one or the base
 minus one, picked by the low carry and the offset's sign (see `Registers and
 timing`_). Split detect uses only the low three sum bits and the size.
-The upper half of a split computes its VA in its own stage 1 slot, from the
+The upper half of a split computes its VA in its stage 1 slot, from the
 lower half's stage 2 register, as ``(VA & ~7) + 8``. That is a 61-bit
 increment with no add in front of it.
 
@@ -69,8 +69,8 @@ takes the misaligned cause (4 for LR, 6 for SC and AMO) at S2 without a TLB
 lookup. LR sends no store probe, because it writes nothing.
 
 The store-data pipe is one cycle. A ``std`` transfer goes straight to the
-SQ's data write, and ``std_ready`` is the SQ's own per-thread ready
-register.
+data write of the SQ, and ``std_ready`` is the per-thread ready register of
+the SQ.
 
 Issue arbitration
 -----------------
@@ -139,14 +139,15 @@ Within one half the first of these decides:
 #. L1 data (HIT).
 
 Forwarded data wins over an L1 replay, because the load needs no L1 byte.
-Each half writes its own executed and forwarded-from state into the LQ at its
-own stage 4. A half is executed when its outcome is data. The upper half of a
+Each half writes its executed and forwarded-from state into the LQ in its
+stage 4. A half is executed when its outcome is data. The upper half of a
 split load is written as executed only when the lower half took its data as
-well, because the load is issued again whole when either half replays, and
-the LQ must not keep the upper half as read across that replay. A half that forwarded
-from an SQ store that had already committed (``fwd_committed_s4``) is written
-as forwarded from the store buffer, because the core may have reused that
-store's ROB id. The writeback still reports FWD_SQ with the entry.
+well. The load is issued again whole when either half replays, and the LQ
+must not keep the upper half as read across that replay. A half that
+forwarded from an SQ store that had already committed (``fwd_committed_s4``)
+is written as forwarded from the store buffer, because the core may have
+reused the ROB id of that store. The writeback still reports FWD_SQ with the
+entry.
 
 A split store reports one store complete, in the upper half's S5. A lower
 half that faulted wins. When the lower half missed, an upper-half fault is
@@ -217,11 +218,11 @@ Kill
 The flush controller sends ``kill_valid[t]`` and ``kill_rob[t]``. Every
 stage of every pipe, and the stage 1 access of the same cycle, compares its
 ROB id when its thread is killed, and an access with ``(rob - kill_rob) mod
-256 < 128`` does not advance. The other thread is never compared.
+256 < 128`` does not advance. The other thread is not compared.
 
 Because a violation does not drop the readies, the core can issue a load or
 store of the discarded range in the violation cycle. That stage 1 access is
-killed in the same cycle: it writes nothing into the SQ at S1 and does not
+killed in the same cycle. It writes nothing into the SQ at S1 and does not
 enter stage 2. A re-issue taken in a kill cycle is killed the same way.
 
 Outputs of a stage in the kill cycle are still presented (the writeback in
@@ -238,10 +239,11 @@ Per-pipe and per-thread vectors have pipe 0 or thread 0 in the low bits.
 Core
 ~~~~
 
-The load issue, store-address issue, writeback and store complete ports of
-the interface note (``ld_*``, ``sta_*``, ``wb_*``, ``stc_*``), with the same
-names and widths, and of the store-data issue ``std_valid``, ``std_thread``
-and ``std_ready``. The SQ takes ``std_sq`` and ``std_data`` from the top.
+The unit has the load issue, store-address issue, writeback and store
+complete ports of *Lyskamm-LSQ interface* (``ld_*``, ``sta_*``, ``wb_*``,
+``stc_*``), with the same names and widths, and the store-data issue signals
+``std_valid``, ``std_thread`` and ``std_ready``. The SQ takes ``std_sq`` and
+``std_data`` from the top.
 
 Flush controller and replay queue
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -366,9 +368,9 @@ Load queue
      - halves in stage 3 (lanes 0, 1) and stage 4 (lanes 2, 3) after a
        stage 2 hit, for the line snapshot
 
-The core's issue port carries no ROB id, so the unit reads it from the
-entry (``lq_rob``), as it reads the epoch. The entry reads are an AND-OR over the entries, so an index beyond
-the queue reads zero.
+The load issue port of the core carries no ROB id. The unit reads it from
+the entry (``lq_rob``), as it reads the epoch. The entry reads are an AND-OR
+over the entries, and an index beyond the queue reads zero.
 
 Store queue
 ~~~~~~~~~~~
@@ -516,8 +518,13 @@ L1 load port
 Disambiguation
 ~~~~~~~~~~~~~~
 
-The disambiguation unit is not built yet. These are the signals the unit
-exchanges with it.
+These ports connect the load pipes and the store-address pipe with the
+disambiguation unit (``lk_dis``). A load half in stage 3 goes to the filter
+of its thread for the insert and, in the same cycle, to the probe queue,
+which answers on ``dis_probe_replay_s3`` when a line event of that thread is
+pending on the half's line (see *Disambiguation unit*, section Probe and
+search). The unit registers the answer as the PROBE result of the half. A
+translated store half in S3 goes to the store probe.
 
 .. list-table::
    :header-rows: 1
@@ -571,8 +578,8 @@ kill compare runs in every stage in parallel with the stage work, and only
 gates the valid bit of the next stage.
 
 The base of a core load or store arrives at 40 % of the cycle, so the
-64-bit add is kept short. Each load pipe and the store-address pipe has its
-own address adder (``lk_agu_va_add``). Only the 12 bits under the offset go
+64-bit add is kept short. Each load pipe and the store-address pipe has an
+address adder (``lk_agu_va_add``). Only the 12 bits under the offset go
 through an adder. The bits above take the increment for a carry out of a
 non-negative offset, the decrement for no carry with a negative one, and the
 base bits otherwise. We form them without a carry chain:
@@ -588,8 +595,8 @@ base bits otherwise. We form them without a carry chain:
 
 The trees are written out gate by gate on purpose. Synthesis folded the
 earlier form (base plus one, base minus one and a select) into one ripple
-adder behind the low carry, and that chain left the stage 2 VA registers
-14 ps short in the whole block.
+adder behind the low carry, and the block then missed the clock at the
+stage 2 VA registers.
 
 The ``ld_ready`` registers take their budget and MSHR quota room from
 registers only: the replay credits, the stage 2 to 4 counts and the L1's
@@ -607,10 +614,10 @@ The unit testbench (``dv/unit/agu``) runs the unit with behavioural models
 of the TLB, the L1 load port, the forwarding network and the line search,
 written from their notes, and with models of the replay queue, the LQ and
 SQ re-issue registers and the core. A reference model written from this
-note and the interface note computes, for every pass through a pipe, the
-writeback, the replay insert, the LQ stage 2 and stage 4 writes, the filter
-insert, the snapshot lanes, the TLB lookups, the SQ S1 and S2 writes, the
-store probe and the store complete, each in its cycle, and every one is
+note and *Lyskamm-LSQ interface* computes, for every pass through a pipe,
+the writeback, the replay insert, the LQ stage 2 and stage 4 writes, the
+filter insert, the snapshot lanes, the TLB lookups, the SQ S1 and S2 writes,
+the store probe and the store complete, each in its cycle, and every one is
 compared in every cycle. It also computes the readies of the next cycle and
 the re-issue readies from its own count of loads in the pipes, and compares
 them exactly. Table entries (TLB misses and faults, pending searches,
@@ -649,51 +656,21 @@ registered readies, and a kill that acts on its range and thread only.
 
 The test passes in the simulator on the seeds of the test list, at the
 default sizes and at LQ 32, 96 and 8 with SQ 24, 64 and 6, and on seed 11
-from a random initial state of the unit, which the test list cannot
-express. It also builds and passes in Verilator on seeds 1 to 3. Before the
-stage 4 insert count was added, every line coverage point of ``rtl/agu`` was
-hit on those seeds. We checked that the testbench
-fails on each of 22 hand-made faults in the RTL (priority, merge, credit,
-quota, kill, split detect, store half policy, re-issue kill, lookup flags).
-Two more changed nothing visible and are equivalent at the ports: the stage
-3 gating of the PROBE result by the TLB hit, and a PROBE check ahead of a
-TLB miss. A quota count that ignores ``dc_ld_hit_s3`` fails the test at
-seed 2, the earlier count of every stage 3 load fails it at seeds 1 and 2,
-and a count that leaves out the upper half of a split in stage 1 fails it
-at seeds 1 to 3.
+from a random initial state of the unit, which the test list cannot express.
+It also builds and passes in Verilator on seeds 1 to 3. The runs of
+``make coverage`` reach every line and branch of ``rtl/agu`` (*Test plan*,
+section Coverage and mutants). We checked that the testbench fails on each of 22
+hand-made faults in the RTL (priority, merge, credit, quota, kill, split
+detect, store half policy, re-issue kill, lookup flags). Two more changed
+nothing visible and are equivalent at the ports: the stage 3 gating of the
+PROBE result by the TLB hit, and a PROBE check ahead of a TLB miss. A quota
+count that ignores ``dc_ld_hit_s3`` fails the test at seed 2, the earlier
+count of every stage 3 load fails it at seeds 1 and 2, and a count that
+leaves out the upper half of a split in stage 1 fails it at seeds 1 to 3.
 
-We synthesized ``lk_agu`` alone at 72 LQ and 56 SQ entries with the
-slow-corner RVT libraries of the PDK, with core inputs arriving 300 ps after
-the edge, the TLB's PA at 1.3 ns and its outcome at 1.6 ns, the kill at
-0.8 ns, the PROBE answer at 1.5 ns, other inputs at 150 ps, and 1.0 ns left
-after every output (1.5 ns after the re-issue readies). It met 3.125 ns by
-the synthesis estimate of the layout with 56 ps to spare (about 8,500 cells,
-1,663 of them flops). The longest path is the stage 1 add from
-``ld_offset`` into the stage 2 VA register. The unit has not been placed
-and routed, and the margin on the add is thin.
-
-After the stage 4 replay insert joined the credit count, we synthesized the
-unit again with the block's constraints (``syn/lk_lsu.sdc``, every input
-arriving 40 % into the cycle). It met 3.125 ns by the synthesis estimate of
-the layout with 10 ps to spare (9,061 cells, 1,664 of them flops), with the
-same add as the longest path. With the stage 3 hit in the quota count it met
-the clock by the same estimate with 13 ps to spare (8,980 cells, 1,664 of
-them flops). The timing report of the netlist, which takes wires by
-fan-out, shows the stage 1 add of pipe 1 short by 22 ps, so the add remains
-the path to watch in layout.
-
-The whole block later missed the clock only at the stage 2 VA registers
-(-14.1 ps), because synthesis had turned the upper bits of the add into a
-ripple chain. With the address adder of `Registers and timing`_,
-``make synth SYNTH_TOP=lk_agu`` gives a worst slack of +54.1 ps and no
-negative slack (9,042 cells, 1,666 of them flops), and the layout estimate
-meets the clock with 21 ps to spare. The add is no longer the limit:
-
-- The worst end point is ``sq_rei_ready`` from ``sta_sq``.
-- The latest stage 2 VA path is the upper half's increment from ``va_s2``
-  itself (+279.5 ps).
-- From the core base and offset, the SQ write ``sta_s1_va`` has +93.1 ps
-  and the L1 index ``dc_ld_index_s1`` +92.3 ps.
-
-In ``make synth`` of the whole block no AGU end point is among the 500 worst,
-which end at +193.0 ps.
+``lk_agu`` is placed and routed at full size. It routes with no unrouted net
+and no DRC violation, meets setup and hold at both corners and is proved
+equal to its RTL, and *Layout*, section Results, gives its figures. In
+``make synth`` of the whole block no AGU end point misses the clock, and
+``make synth SYNTH_TOP=lk_agu`` reports the slack and worst paths of the
+unit alone.

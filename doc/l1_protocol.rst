@@ -2,18 +2,19 @@ L1 protocol model
 =================
 
 The L1 keeps MESI state per line and talks to the L2 over four channels:
-request (GetS, GetM, Upgrade, PutM, GrantAck), response (Data granting S, E
-or M, UpgradeAck, PutAck), snoop (SnpInv, SnpShared) and snoop response
-(Ack, AckData). The message table and the per-state snoop answers are in the
-interface specification, section *L2 channels*. The Murphi model of the
-protocol is ``model/l1_mesi.m``.
+request (GetS, GetM, Upgrade, PutM), response (Data granting S, E or M,
+UpgradeAck, PutAck), snoop (SnpInv, SnpShared) and snoop response (Ack,
+AckData, GrantAck). The message table and the per-state snoop answers are
+in the interface specification, section *L2 channels*. The Murphi model of
+the protocol is ``model/l1_mesi.m``.
 
 We check the protocol at the smallest size at which requests collide. The
 L1 has one set with one way and two lines that compete for it, so a fill
 of one line must first evict the other if it is resident. A peer cache
 shares line 0 with the L1, an outside core writes line 1, and the L2 is a
-blocking directory for both lines. Data values are one bit, and every write stores the inverse of the
-latest value, so a lost write always shows up as a wrong value.
+blocking directory for both lines. Data values are one bit, and every write
+stores the inverse of the latest value, so a lost write shows up as a wrong
+value.
 
 Agents
 ------
@@ -58,9 +59,9 @@ Channels are FIFOs per agent and direction. The L1 takes every response and
 every snoop response is taken by the L2 at once. A snoop for the L1 goes
 straight into a slot of its engine, which always has room, because the L2
 has at most one snoop open per line. Snoop answers carry no line, and the L2
-takes each one as the answer of its oldest open snoop to that cache. A cache sends a new request
-only while its request channel has room, and a dirty eviction takes the room
-for its PutM before the copy starts.
+takes each one as the answer of its oldest open snoop to that cache. A cache
+sends a new request only while its request channel has room, and a dirty
+eviction takes the room for its PutM before the copy starts.
 
 Checks
 ------
@@ -87,7 +88,7 @@ Checks
      - Invariant: a snoop waits for at most one hold of its line.
    * - Snoop engine
      - Assertion: the L2 never sends a snoop of a line that has one in the
-       engine, so the engine never holds two snoops of one line.
+       engine, so the engine does not hold two snoops of one line.
    * - Unexpected messages
      - Every receiver fails on a message that its state does not expect
        (Data without a miss, UpgradeAck without an S copy, PutAck without a
@@ -101,10 +102,13 @@ Checks
 Channel rules
 -------------
 
+The model checks these rules of the interface specification (section *L2
+channels*).
+
 .. list-table::
    :header-rows: 1
 
-   * - Rule of the architecture plan
+   * - Channel rule
      - Result
    * - No snoop for a line between its grant and GrantAck
      - Confirmed, and needed. It holds only if GrantAck leaves after the
@@ -191,16 +195,16 @@ as a case file in ``dv/tests/cases/``.
        as in the RTL, so a younger snoop that is done waits.
      - the LR hold part of ``dir_snoop``
 
-We also removed the pending Upgrade from the pinned ways (design review
-R4) to check that the model catches that fault. A local eviction drops the
-S line, the L2 answers the Upgrade with UpgradeAck, and the L1 fails on an
-UpgradeAck without an S copy.
+We also removed the pending Upgrade from the pinned ways (*Design review*,
+finding R4) to check that the model catches that fault. A local eviction
+drops the S line, the L2 answers the Upgrade with UpgradeAck, and the L1
+fails on an UpgradeAck without an S copy.
 
 Decisions
 ---------
 
-These are choices that the architecture plan left open and the model had
-to make. The RTL and the L2 model of the testbench must keep them.
+These are choices that the channel rules left open and the model had to
+settle. The RTL and the L2 model of the testbench must keep them.
 
 - The L1 sends GrantAck only after the fill has installed the line and set
   its state.
@@ -211,7 +215,7 @@ to make. The RTL and the L2 model of the testbench must keep them.
 - A snoop to a line whose eviction copy is under way waits until the copy
   is in the writeback buffer and is then answered from the buffer.
 - A dirty eviction reserves its PutM slot on the request channel before
-  the copy starts, so that a snoop waiting for the copy never waits for the
+  the copy starts, so that a snoop waiting for the copy does not wait for the
   request channel.
 - The L1 keeps at most one writeback entry per line. A second eviction of a
   line waits for the PutAck of the first.
