@@ -293,18 +293,12 @@ split. The prefix search, the index compares, the popcounts of the frees and
 the room compares start from registers and the free masks, which the LQ and
 SQ drive from registers.
 
-We synthesized the unit alone at the default sizes with the slow-corner RVT
-libraries of the PDK and the block's port budget (inputs at 40% of the
-cycle, outputs due at 60%). The synthesis estimate of the layout met
-3.125 ns with 38 ps to spare (5,905 cells, 583 registers, 775 square
-microns, up from 3,909 cells and 549 square microns before the picks and
-readies were split this way). In that run no pick or ready register
-has its worst path from an alloc input, where before the SQ pick registers
-had theirs from ``alloc_kind`` with 176 ps of slack. The routes from
-``alloc_kind`` to the outputs keep at least 79 ps within their 625 ps
-budget. The worst paths, up to 10 ps short, run from ``lq_free`` and
-``sq_free`` through the popcounts to a ready. They are an artifact of the
-unit run, because in the block these masks start at the clock edge.
+The unit is laid out at full size by ``make pnr`` and meets setup and hold
+at both corners with the SDC's clock uncertainty. Its figures are in
+*Layout*, section Results, and ``make synth SYNTH_TOP=lk_alloc`` times it
+alone. In the unit run the worst paths run from ``lq_free`` and ``sq_free``
+through the popcounts to a ready. In the block these masks start at the
+clock edge, so the unit run makes them look later than they are.
 
 Verification
 ------------
