@@ -296,9 +296,10 @@ SQ drive from registers.
 The unit is laid out at full size by ``make pnr`` and meets setup and hold
 at both corners with the SDC's clock uncertainty. Its figures are in
 *Layout*, section Results, and ``make synth SYNTH_TOP=lk_alloc`` times it
-alone. In the unit run the worst paths run from ``lq_free`` and ``sq_free``
-through the popcounts to a ready. In the block these masks start at the
-clock edge, so the unit run makes them look later than they are.
+alone. In that run the worst path goes from ``lq_free`` through the
+popcounts to a ready register and misses by 20.6 ps, because the port budget
+makes the free mask arrive at 40 % of the cycle. In the block the masks come
+from LQ and SQ registers at the clock edge.
 
 Verification
 ------------
