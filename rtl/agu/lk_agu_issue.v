@@ -92,7 +92,7 @@ module lk_agu_issue #(
   input wire lq_rei_signed;
   input wire lq_rei_split;
   output wire agu_lq_rei_ready;
-  input wire [T-1:0] lq_rei_room;  // the thread has a credit for one more load
+  input wire [T-1:0] lq_rei_room;  // credit for one more load
 
   // NEXT SLOTS, FOR THE READIES
   output wire [T-1:0] lq_take;

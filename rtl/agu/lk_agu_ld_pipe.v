@@ -1,4 +1,4 @@
-// One load pipe, stages 1 to 4, from the slot source select to the stage 4 registers.
+// One load pipe, stages 1 to 4.
 module lk_agu_ld_pipe #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -277,8 +277,8 @@ module lk_agu_ld_pipe #(
   wire [LK_XLEN-1:0] upper_va = {va_s2[LK_XLEN-1:LK_WORD_OFF_W] + 1'b1, {LK_WORD_OFF_W{1'b0}}};
 
   // ENTRY READ
-  // A loop over the entries keeps an index beyond the queue from reading
-  // past the vector.
+  // The entry is read by a loop over the entries, so that an index beyond the
+  // queue cannot read past the vector.
   reg [LK_ROB_W-1:0] core_rob;
   reg core_epoch;
   integer entry;
@@ -469,9 +469,9 @@ module lk_agu_ld_pipe #(
   end
 
   // OCCUPANCY
-  // A split load counts once. Its upper half counts only in stage 3, where the
-  // lower half has already left. Stage 1 is counted apart from the stage
-  // registers, because it holds this cycle's core issue.
+  // A split load counts once, so its upper half counts only in stage 3, where
+  // the lower half has already left. Stage 1 is counted apart because it holds
+  // this cycle's core issue.
   always @(*) begin
     s1_early = {T{1'b0}};
     count_early = {T * 2{1'b0}};
@@ -483,11 +483,10 @@ module lk_agu_ld_pipe #(
   end
 
   // MSHR CANDIDATES
-  // Each half is an L1 access of its own and can take an MSHR. The lower
-  // half of a split in stage 1 also counts its upper half, which takes the
-  // next slot without a ready. A stage 3 half leaves the count once the L1
-  // shows its tag hit. A half without a translation counts like any other,
-  // as the L1 counts a pipe 0 tag miss against pipe 1's quota either way.
+  // Each half can take an MSHR. A stage 1 lower half also counts its upper
+  // half, which takes the next slot without a ready. A half without a
+  // translation is still counted, because the L1 counts a pipe 0 tag miss
+  // against pipe 1's quota either way.
   always @(*) begin
     s1_quota = {T * 2{1'b0}};
     count_quota = {T * 2{1'b0}};

@@ -63,9 +63,8 @@ module lk_agu_ready #(
   integer thread;
 
   // FIRST CYCLE AFTER RESET
-  // The replay credits still show their reset value of zero in this cycle,
-  // while every stage and replay entry is empty, so two loads per thread are
-  // allowed for the next cycle.
+  // Two loads per thread are allowed in this cycle, because the replay credits
+  // still read zero while every stage and replay entry is empty.
   reg first_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -74,21 +73,19 @@ module lk_agu_ready #(
   end
 
   // ROOM PER THREAD
-  // A load in stage 4 claims a replay entry only when it inserts in this
-  // cycle. Counting every stage 4 load would keep a thread at its cap of 8
-  // from taking two loads in every cycle.
+  // Only a stage 4 load that inserts in this cycle claims a replay entry.
+  // Counting every stage 4 load would keep a thread at its cap of 8 from
+  // taking two loads per cycle.
   //
-  // The budget and the MSHR quota are formed from registers and compared
-  // with every amount that this cycle's stage 1 loads, LQ take and re-issues
-  // can add. Those amounts come from the core and queue handshakes late in
-  // the cycle, so they only select a compare. The smaller of the two rooms is
-  // above k exactly when both are.
+  // Budget and quota are compared from registers with every amount that this
+  // cycle's stage 1 loads, LQ take and re-issues can add. Those amounts come
+  // late from the handshakes, so they only select a compare.
   reg signed [SW-1:0] held;
   reg signed [SW-1:0] candidates;
   reg signed [SW-1:0] budget;
   reg signed [SW-1:0] quota_room;
-  reg [LATE_N-1:0] budget_over;  // bit k: budget above k
-  reg [LATE_N-1:0] quota_over;  // bit k: quota room above k
+  reg [LATE_N-1:0] budget_over;  // budget above bit index
+  reg [LATE_N-1:0] quota_over;  // quota room above bit index
   reg [LATE_W-1:0] early_late;
   reg [LATE_W-1:0] room_late;
   reg [LATE_W-1:0] quota_late;
@@ -113,7 +110,7 @@ module lk_agu_ready #(
           quota_late = quota_late + 1'b1;
       end
 
-      // The replay credits still read zero in the first cycle after reset.
+      // first cycle after reset
       if (first_q) begin
         budget = 2;
         early_late = {LATE_W{1'b0}};

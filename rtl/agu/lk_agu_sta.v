@@ -1,4 +1,4 @@
-// Store-address pipe from S1 to S5 with its slot owners, SQ writes, store probe and store complete.
+// Store-address pipe, stages 1 to 5.
 module lk_agu_sta #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -273,8 +273,7 @@ module lk_agu_sta #(
   end
 
   // S1 OP KIND
-  // The upper half carries its kind and ROB id from stage 2, and it is
-  // always a plain store.
+  // The upper half takes its ROB id from stage 2 and is always a plain store.
   reg [LK_KIND_W-1:0] entry_kind;
   reg [LK_ROB_W-1:0] entry_rob;
   reg [LK_ROB_W-1:0] rei_rob;

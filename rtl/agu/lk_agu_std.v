@@ -22,8 +22,7 @@ module lk_agu_std #(
   input wire [LK_THREADS-1:0] sq_std_ready;
   output wire agu_std_valid;
 
-  // The SQ's ready is already a register, so it goes out unchanged and the
-  // SQ sees only transfers.
+  // registered SQ ready passed through
   assign std_ready = sq_std_ready;
   assign agu_std_valid = std_valid && sq_std_ready[std_thread];
 

@@ -185,8 +185,8 @@ module lk_agu_wb #(
   wire [LK_XLEN-1:0] half_word = fwd_data ? fwd_word_s4 : dc_ld_word_s4;
 
   // LOWER HALF HOLD
-  // The lower half of a split reaches stage 4 one cycle before its upper
-  // half, which always follows it in this pipe.
+  // The upper half of a split always follows its lower half in this pipe, one
+  // cycle behind.
   reg lower_except_q;
   reg [LK_CAUSE_W-1:0] lower_cause_q;
   reg lower_replay_q;
@@ -275,8 +275,8 @@ module lk_agu_wb #(
   assign wb_rob = rob_s4;
 
   // LQ STAGE 4 WRITE
-  // The upper half of a split is written as executed only when the whole load takes its data.
-  // Its lower half's result is discarded on a replay, and the LQ must not count either half as
+  // The upper half of a split is written as executed only when the whole load takes its data,
+  // because a replay discards the lower half's result and the LQ must not count either half as
   // read across it.
   wire lower_failed = split_s4 && half_s4 && (lower_replay_q || lower_except_q);
   wire lq_exec = half_exec && !lower_failed;
