@@ -26,7 +26,7 @@ module lk_alloc #(
     alloc_sq_count
 );
 
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -63,7 +63,7 @@ module lk_alloc #(
   reg     [        LK_THREADS-1:0] ready_q;
 
   // PICKS OF THE CYCLE
-  // The picks are made from the next free vector at the end of the previous cycle, so the
+  // The picks are made from the next free vector at the end of the previous cycle, so that a
   // request only steers a lane mux of flops.
   reg     [        LQ_ENTRIES-1:0] lq_first_hot_q;
   reg     [        LQ_ENTRIES-1:0] lq_second_hot_q;
@@ -75,8 +75,8 @@ module lk_alloc #(
   reg     [       LK_SQ_IDX_W-1:0] sq_first_index_q;
 
   // LANE DECODE
-  // The pick of a lane is written out as a one-hot rank among the valid load lanes before it,
-  // so the takes are a flat AND-OR of the lanes rather than a chain of indexed writes.
+  // Each lane's pick is a one-hot rank among the valid load lanes before it, so that the takes
+  // are a flat AND-OR of the lanes rather than a chain of indexed writes.
   reg     [    LK_ALLOC_LANES-1:0] lane_ok;
   reg     [    LK_ALLOC_LANES-1:0] lane_load;
   reg     [    LK_ALLOC_LANES-1:0] lane_store;
@@ -115,8 +115,8 @@ module lk_alloc #(
     end
 
     // RANKS
-    // Ranks count valid lanes, ready or not, so the index mux does not wait for the ready, and
-    // a load lane past the lane limits is dropped to keep the free vectors exact.
+    // Ranks count valid lanes, ready or not, to keep the ready off the index mux. A load lane
+    // past the lane limits gets no pick, which keeps the free vectors exact.
     load_rank[0] = {{(LK_ALLOC_LANES - 1) {1'b0}}, 1'b1};
     for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
       lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
@@ -132,8 +132,8 @@ module lk_alloc #(
     end
 
     // LANES
-    // The index is the pick of the lane's rank whatever the lane holds, as it only counts on a
-    // load lane that transfers. It then waits for the lanes below alone.
+    // The index follows the lane's rank whatever the lane holds, because only a load lane that
+    // transfers uses it. It then depends on the lanes below alone.
     for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
       lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
       alloc_lq[lane*LK_LQ_IDX_W+:LK_LQ_IDX_W] =
@@ -166,7 +166,7 @@ module lk_alloc #(
     sq_taken = {SQ_ENTRIES{sq_picked}} & sq_first_hot_q;
   end
 
-  // The LQ's age matrix takes the picks and which of them are taken. Pick order is lane order.
+  // picks for the LQ age matrix
   assign alloc_lq_pick = {lq_last_hot_q, lq_second_hot_q, lq_first_hot_q};
   assign alloc_lq_take = lq_picked;
 
@@ -343,7 +343,7 @@ module lk_alloc #(
   wire [LK_SQ_IDX_W-1:0] sq_first_index_d = sq_keep_first ? sq_first_index_q : sq_rest_index;
 
   // PICK RESET VALUES
-  // Every entry is free after reset: the lowest two and the highest.
+  // Every entry is free after reset, so the picks start at the lowest two and the highest.
   localparam [LQ_ENTRIES-1:0] LQ_FIRST_RESET = {{(LQ_ENTRIES - 1) {1'b0}}, 1'b1};
   localparam [LQ_ENTRIES-1:0] LQ_SECOND_RESET = {{(LQ_ENTRIES - 2) {1'b0}}, 2'b10};
   localparam [LQ_ENTRIES-1:0] LQ_LAST_RESET = {1'b1, {(LQ_ENTRIES - 1) {1'b0}}};

@@ -64,7 +64,7 @@ module lk_alloc_next #(
   reg [INDEX_W-1:0] low_index[0:LOW-1];
   reg [LOW-1:0] low_early;  // present unless taken
   reg [LOW-1:0] low_kept;
-  reg [LOW-1:0] below[0:LOW-1];  // below[x][y]: candidate y lies below candidate x
+  reg [LOW-1:0] below[0:LOW-1];  // bit y set when candidate y lies below x
 
   reg [WIDTH-1:0] high_hot[0:HIGH-1];
   reg [INDEX_W-1:0] high_index[0:HIGH-1];

@@ -21,8 +21,7 @@ module lk_alloc_pick #(
   output reg [INDEX_W-1:0] last_index;
 
   // PREFIX COUNTS
-  // Each step doubles the span, so the search is log2(WIDTH) gate levels deep. A bit of
-  // some_below covers at least one free entry below it, and of two_below at least two.
+  // A some_below bit is set with at least one free entry below it, a two_below bit with two.
   reg [WIDTH-1:0] some_up;
   reg [WIDTH-1:0] two_up;
   reg [WIDTH-1:0] some_down;

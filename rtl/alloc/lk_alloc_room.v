@@ -1,4 +1,4 @@
-// Decides whether each thread can take a full group next cycle.
+// Room of each thread for a full group in the next cycle.
 module lk_alloc_room #(
     parameter COUNT_W = 7,
     parameter RESERVED = 16,
