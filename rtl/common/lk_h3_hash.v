@@ -8,7 +8,7 @@ module lk_h3_hash #(
     index_a,
     index_b
 );
-  // Shared constants, most of which this module does not use
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -24,7 +24,7 @@ module lk_h3_hash #(
   generate
     if (FLT_COUNTERS != (1 << LK_FLT_IDX_W) || LK_FLT_IDX_W > LK_H3_ROWS
         || LK_H3_IN_W != LK_LINE_W) begin : g_unsupported
-      // Stop elaboration: the filter needs a power-of-two size within the table rows.
+      // filter or line size outside the table stops elaboration
       lk_h3_hash_unsupported_filter_size u_unsupported ();
     end
 

@@ -107,7 +107,7 @@ module lk_ram_1r1w #(
       end
 
     end else begin : g_unmapped
-      // Stop elaboration: this size fits neither flops nor the register file tiling.
+      // unmapped size stops elaboration
       lk_ram_1r1w_size_has_no_macro u_unmapped ();
     end
   endgenerate

@@ -77,14 +77,15 @@ module lk_ram_sp #(
           assign row_en[row] = en && (row_addr == row);
         end
 
-        // The select follows reads only, so rdata holds across idle and write cycles like the macro output.
+        // The select follows reads only, so that rdata holds over idle and write cycles as the
+        // macro output does.
         always @(posedge clk) if (en && !write) read_row_q <= row_addr;
 
         assign rdata = row_rdata[read_row_q*WIDTH+:WIDTH];
       end
 
     end else begin : g_unmapped
-      // Stop elaboration: this size fits neither flops nor the macro tiling.
+      // unmapped size stops elaboration
       lk_ram_sp_size_has_no_macro u_unmapped ();
     end
   endgenerate

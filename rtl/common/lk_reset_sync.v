@@ -8,8 +8,8 @@ module lk_reset_sync (
   input wire rst_n;
   output wire rst_sync_n;
 
-  // Two separate flops rather than a vector, so that lint sees the output stage used only as a
-  // reset and the first stage only as data.
+  // The two stages are separate flops rather than a vector, so that lint sees the output stage
+  // used only as a reset and the first stage only as data.
   reg release_q;
   reg rst_sync_q;
 
