@@ -1,10 +1,8 @@
 // Wrap-aware age compare of two ROB ids of one thread, included after lk_defs.vh.
 
-// Id a is older than id b when (b - a) mod 256 lies in 1 to 127, and at or after b when it is b
-// or younger. Ids exactly 128 apart count as neither, and two live ids of a thread are never that
-// far apart because the core keeps at most LK_ROB_WINDOW (128) ops of a thread in flight.
-
 // OLDER
+// Ids exactly 128 apart are neither older nor at or after each other. Two live ids of a thread
+// are never that far apart, because the core keeps at most LK_ROB_WINDOW ops of a thread in flight.
 function lk_rob_older;
   input [LK_ROB_W-1:0] rob;
   input [LK_ROB_W-1:0] than;
@@ -27,9 +25,8 @@ function lk_rob_at_or_after;
 endfunction
 
 // KILLED
-// The core flush and the violation of one cycle each take their thread's ops at or after their
-// own id. Units compare against both instead of a merged id, which keeps the compare of the two
-// ids off the kill paths.
+// Units compare against both the flush and the violation id rather than a merged id, to keep
+// the compare of the two ids off the kill paths.
 function lk_rob_killed;
   input [LK_ROB_W-1:0] rob;
   input flush_hit;

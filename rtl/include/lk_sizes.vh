@@ -1,4 +1,4 @@
-// Sizes derived from the LQ_ENTRIES, SQ_ENTRIES and FLT_COUNTERS parameters of the including module.
+// Sizes derived from LQ_ENTRIES, SQ_ENTRIES and FLT_COUNTERS of the including module.
 
 // INDEX AND COUNT WIDTHS
 localparam LK_LQ_IDX_W = $clog2(LQ_ENTRIES);
