@@ -17,7 +17,7 @@ module lk_regs #(
     reg_ssit_clear_log2,
     dis_flt_mode
 );
-  // Shared constants, most of which this module does not use
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -61,7 +61,7 @@ module lk_regs #(
 
   generate
     if (LQ_ENTRIES >= (1 << LK_CFG_LQ_W) || SQ_ENTRIES >= (1 << LK_CFG_SQ_W)) begin : g_too_large
-      // Stop elaboration: the queue sizes no longer fit their CONFIG fields.
+      // CONFIG field overflow stops elaboration
       lk_regs_config_field_overflow u_overflow ();
     end
   endgenerate
@@ -111,7 +111,7 @@ module lk_regs #(
   end
 
   // EVENT STAGE
-  // Events are registered before the adders because they arrive from every unit across the block.
+  // Events are registered before the adders, because they arrive from every unit of the block.
   reg [EVENT_W-1:0] event_inc_q;
 
   always @(posedge clk or negedge rst_n) begin
@@ -120,11 +120,9 @@ module lk_regs #(
   end
 
   // COUNTERS
-  // A write and an event in the same cycle both take effect: the counter loads the written value
-  // plus the registered increment, so no event is lost. Each counter is kept as a low byte and a
-  // high part, and the carry out of the low byte is registered and added to the high part in the
-  // next cycle. The late address decode then only steers a byte adder, and a read adds the
-  // pending carry from flops.
+  // A write in the cycle of an event loads the written value plus the increment, so that no
+  // event is lost. The carry out of the low byte is registered and added to the high part in the
+  // next cycle, so that the late address decode only steers a byte adder.
   localparam LOW_W = 8;
   localparam HIGH_W = LK_CNT_W - LOW_W;
 
@@ -159,9 +157,8 @@ module lk_regs #(
   endgenerate
 
   // READ DATA
-  // The value picked by the address is registered in every cycle, and a separate flop marks a
-  // read, so reg_write reaches the read data only through that flop. After a read the new value
-  // is shown, and otherwise the value shown in the cycle before.
+  // The addressed value is registered in every cycle and a separate flop marks a read, so that
+  // reg_write reaches the read data only through that flop. Between reads the data holds.
   reg [LK_REG_DATA_W-1:0] read_value;
   reg [LK_REG_DATA_W-1:0] value_q;
   reg [LK_REG_DATA_W-1:0] shown_q;
