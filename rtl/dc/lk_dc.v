@@ -1,4 +1,4 @@
-// L1 data cache: 64 KiB, 4-way, write-back MESI with 12 MSHRs and two load pipes.
+// Write-back MESI L1 data cache, 64 KiB in four ways.
 module lk_dc #(
     /* verilator lint_off UNUSEDPARAM */
     parameter LQ_ENTRIES   = 72,
@@ -92,7 +92,7 @@ module lk_dc #(
     snp_rsp_beat,
     snp_rsp_data
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// Per-bank arbiter of the L1 data banks, loads first with urgent background requests.
+// Per-bank arbiter of the L1 data banks.
 module lk_dc_arb (
     clk,
     rst_n,
@@ -21,7 +21,7 @@ module lk_dc_arb (
     bank_wdata,
     bank_busy
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -7,7 +7,7 @@ module lk_dc_banks (
     bank_wdata,
     bank_rdata
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// Store buffer drain port of the L1: lock slots with their reads, locks held, and the write queue.
+// Store buffer drain port of the L1.
 module lk_dc_drain (
     clk,
     rst_n,
@@ -50,7 +50,7 @@ module lk_dc_drain (
     wr_grant,
     bank_rdata
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

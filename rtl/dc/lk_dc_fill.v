@@ -1,4 +1,4 @@
-// Fill installer of the L1: two victim slots for different sets, one data writer.
+// Fill installer of the L1.
 module lk_dc_fill (
     clk,
     rst_n,
@@ -35,7 +35,7 @@ module lk_dc_fill (
     pin_set,
     pin_way
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// L2 request channel register of the L1: PUTM beats and miss requests.
+// L2 request register of the L1.
 module lk_dc_l2 (
     clk,
     rst_n,
@@ -20,7 +20,7 @@ module lk_dc_l2 (
     l2_req_beat,
     l2_req_data
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

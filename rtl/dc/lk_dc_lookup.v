@@ -1,4 +1,4 @@
-// Load lookup of one pipe: tag compare with colour select in stage 2, data select in stage 3.
+// Load lookup of one L1 pipe.
 module lk_dc_lookup (
     clk,
     rst_n,
@@ -35,7 +35,7 @@ module lk_dc_lookup (
     dc_ld_miss_s4,
     dc_ld_thread_s4
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// MSHRs and fill buffers of the L1, with load miss outcome, quota and request select.
+// MSHRs and fill buffers of the L1.
 module lk_dc_mshr (
     clk,
     rst_n,
@@ -68,7 +68,7 @@ module lk_dc_mshr (
     fill_done_valid,
     fill_done_mshr
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -264,10 +264,9 @@ module lk_dc_mshr (
 
   // FREE PICKS
   // One allocation register is offered per cycle, the threads in turn while both are full. The
-  // turn does not wait for the quota, which comes late from thread_active, so that the register
-  // select stays off that path. A thread at its quota therefore costs the other at most a cycle.
-  // For the same reason the load picks are found both with and without the lowest free MSHR,
-  // which an ownership allocation takes, and chosen by the allocation at the end.
+  // turn ignores the late quota from thread_active to keep the register select off that path,
+  // so a thread at its quota can cost the other a cycle. The load picks are found both with and
+  // without the lowest free MSHR, which an ownership allocation takes, for the same reason.
   reg [M-1:0] free_vec;
   reg [M-1:0] free_rest;  // without the lowest free MSHR
   reg pend_pick_found;
@@ -396,10 +395,8 @@ module lk_dc_mshr (
 
   // WRITEBACK BLOCKS
   // A request waits while a writeback buffer holds its line, so that the L2 sees the PUTM first.
-  // The compare is made a cycle early and registered, so the request select starts from flops.
-  // Each line that an MSHR can hold after the edge is compared with the buffers and with the
-  // allocation that fills one at the same edge, and the allocations pick among the results. A
-  // buffer that empties at that edge blocks for one cycle more.
+  // Every line an MSHR can hold after the edge is compared a cycle early and registered, to start
+  // the request select from flops. A buffer that empties at that edge blocks a cycle more.
   localparam LINES = M + P + T;
   reg [LINES*LW-1:0] cand_line;  // the entries' lines, the stage 3 lines, the registers' lines
   reg [LINES-1:0] cand_blocked;

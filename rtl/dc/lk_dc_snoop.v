@@ -1,4 +1,4 @@
-// Snoop engine of the L1: two snoops in flight, answered in the order they were taken.
+// Snoop engine of the L1.
 module lk_dc_snoop (
     clk,
     rst_n,
@@ -46,7 +46,7 @@ module lk_dc_snoop (
     copy_way,
     hold_snoop
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -166,7 +166,7 @@ module lk_dc_snoop (
   assign copy_way   = way_q[copy_slot_q*LK_DC_WAY_W+:LK_DC_WAY_W];
 
   // SERVICE PORT REQUEST
-  // The oldest snoop goes first.
+  // oldest snoop first
   wire [SLOTS-1:0] svc_want = looking | finishing;
   wire svc_slot = svc_want[head_q] ? head_q : tail;
 

@@ -1,4 +1,4 @@
-// Service port of the L1: one lookup per cycle for snoops, installs, drain locks and ownership.
+// Service lookup port of the L1.
 module lk_dc_svc (
     clk,
     rst_n,
@@ -98,7 +98,7 @@ module lk_dc_svc (
     dc_sb_lev_line,
     dc_sb_lev_inv
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
@@ -769,8 +769,8 @@ module lk_dc_svc (
   end
 
   // STAGE 2 OUTCOME
-  // An ownership outcome is checked again against this cycle: an MSHR flagged in stage 1 may
-  // have ended, and a load miss of the line may allocate beside the new request.
+  // An ownership outcome is checked again in this cycle, because an MSHR flagged in stage 1 may
+  // have ended and a load miss of the line may allocate beside the new request.
   reg lev_wait;
   reg pipe_miss_s2;
   reg flag_live;

@@ -8,7 +8,7 @@ module lk_dc_tags (
     wr_row,
     wr_data
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */

@@ -1,4 +1,4 @@
-// Two writeback buffers of the L1: eviction copy, PUTM and PUTACK.
+// Writeback buffers of the L1.
 module lk_dc_wb (
     clk,
     rst_n,
@@ -31,7 +31,7 @@ module lk_dc_wb (
     rsp_opcode,
     rsp_id
 );
-  // Shared include files declare more constants than one unit uses.
+  // shared includes, most constants unused
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
