@@ -847,8 +847,7 @@ module lk_dc_svc (
     for (thread = 0; thread < T; thread = thread + 1) begin
       own_take[thread] = sb_own_valid && sb_own_thread == thread[LK_TID_W-1:0] &&
           dc_sb_own_ready[thread];
-      own_leaving[thread] = own_valid_s2 && own_thread_s2 == thread[LK_TID_W-1:0] &&
-          !own_retry_now;
+      own_leaving[thread] = own_valid_s2 && own_thread_s2 == thread[LK_TID_W-1:0] && !own_retry_now;
       own_free_next[thread] = (own_state_q[thread*OWN_W+:OWN_W] == OWN_EMPTY &&
           !own_take[thread]) || own_leaving[thread];
       own_room_next[thread] = {{IW{1'b0}},
