@@ -57,12 +57,12 @@ module lk_rpl_credit (
 
   // RE-ISSUES IN FLIGHT
   // A re-issue needs no credit, so a thread above its cap can take its
-  // entries back out of the pipes. Count them as claims of the thread. The
-  // re-issues of this cycle leave the queue as they enter the pipes, so they
-  // cancel out of every sum but the own occupancy and the wide bound, where
-  // they are added last because the pipe's ready comes late.
-  // A split re-issue inserts from its upper half, which enters stage 1 one
-  // cycle after the take, so split takes are counted for one cycle more.
+  // entries back out of the pipes, and its re-issues count as its claims.
+  // This cycle's re-issues leave the queue as they enter the pipes, so they
+  // cancel out of every sum but the own occupancy and the wide bound. There
+  // they are added last, because the pipe's ready comes late.
+  // A split re-issue inserts from its upper half one cycle after the take, so
+  // split takes are counted for one cycle more.
   reg [T*2-1:0] take_count;
   reg [T*2-1:0] split_count;
   reg [T*TAKE_HISTORY*2-1:0] take_history_q;
@@ -110,11 +110,10 @@ module lk_rpl_credit (
   end
 
   // HELD ENTRIES AND CLAIMS
-  // The occupancy at the end of the cycle is taken as the entries held now,
-  // less the re-issues taken, plus the claims. It leaves out the kill and the
-  // epoch drops of the cycle, which only lowers the credits for one cycle.
-  // The held count is an adder tree rather than a chain, because it starts
-  // the longest path into the credits.
+  // The end-of-cycle occupancy is the entries held now, less the re-issues
+  // taken, plus the claims. Leaving out this cycle's kill and epoch drops only
+  // lowers the credits for one cycle. The held count is an adder tree, because
+  // it starts the longest path into the credits.
   reg [T*CW-1:0] held;
   reg [T*2-1:0] claim_count;
   reg [CW-1:0] tree[0:2*N-2];
@@ -142,7 +141,7 @@ module lk_rpl_credit (
     end
   end
 
-  // Occupancy before this cycle's re-issues leave
+  // occupancy before this cycle's re-issues
   reg signed [SW-1:0] before_take[0:T-1];
 
   always @(*) begin
@@ -196,12 +195,11 @@ module lk_rpl_credit (
   end
 
   // CREDIT
-  // The sibling's bound covers every entry it can still come to hold. Within
-  // its cap that is 8, or its entries plus its re-issues in flight when it is
-  // above the cap. While loads that it issued against a cap of 16 may still be
-  // in flight, its entries plus what the pipes can still add bound it instead,
-  // which is never less. Because the bound is at least 8, it also caps the
-  // thread at 8 while the sibling is active.
+  // The sibling's bound covers every entry it can still come to hold. That is
+  // 8 within its cap, or its entries plus its re-issues in flight above it.
+  // While loads it issued against a cap of 16 may still be in flight, its
+  // entries plus what the pipes can still add bound it instead. A bound of at
+  // least 8 also caps this thread at 8 while the sibling is active.
   localparam LATE_MAX = 2 * P;  // re-issues of both threads in one cycle
 
   reg signed [SW-1:0] sib_claim;
@@ -226,7 +224,7 @@ module lk_rpl_credit (
       end
       room_base = LK_RPL_ENTRIES - before_take[thread] - sib_bound;
 
-      // Every count of late re-issues gets its credit ready, and the count picks one.
+      // A credit is formed for every count of late re-issues, and the late count picks one.
       for (takes = 0; takes <= LATE_MAX; takes = takes + 1) begin
         room = room_base + $signed({{(SW - 3) {1'b0}}, takes[2:0]});
         credit_by_takes[takes*CW+:CW] = (room < 0) ? {CW{1'b0}} : room[CW-1:0];

@@ -1,4 +1,4 @@
-// Replay entries with insert, park decision, wake-up, kill and age matrix.
+// Replay queue entries and their age matrix.
 module lk_rpl_entries #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -196,7 +196,7 @@ module lk_rpl_entries #(
     end
   end
 
-  // Event match for one wait against one cycle's events.
+  // event match of one wait
   function event_hit;
     input [LK_TID_W-1:0] thread_id;
     input [LK_REASON_W-1:0] reason;
@@ -249,10 +249,10 @@ module lk_rpl_entries #(
   assign entry_ready = entry_valid & entry_woken & ~entry_issuing;
 
   // WAIT COUNTS
-  // The waits held at the start of the cycle plus the waits claimed in it,
-  // registered as two thresholds for the next cycle. Entries that leave or
-  // are dropped are counted for that one cycle more, which can only park a
-  // wait that would have found room.
+  // The waits held at the start of the cycle and those claimed in it are
+  // registered as two thresholds for the next cycle. An entry that leaves or
+  // is dropped counts one cycle more, which can only park a wait that would
+  // have found room.
   reg [T*CW-1:0] wait_count;
   reg [T-1:0] waits_full_q;  // four or more
   reg [T-1:0] waits_near_q;  // three or more
@@ -286,11 +286,10 @@ module lk_rpl_entries #(
   end
 
   // CLAIMS
-  // The insert decision is taken without the kill of the cycle, which only
-  // clears the valid bit of the entry written. A killed load still counts
-  // in the wait cap and takes its free entry, so that the kill stays out of
-  // the entry writes, the age matrix and the credits. With two pipes at most
-  // one earlier wait of the cycle adds to the count.
+  // The insert decision ignores the kill of the cycle, which only clears the
+  // valid bit of the entry written. A killed load still counts in the wait cap
+  // and takes its free entry, to keep the kill out of the entry writes, the age
+  // matrix and the credits.
   reg earlier_wait;
   reg [LK_TID_W-1:0] claim_thread;
   reg [LK_REASON_W-1:0] claim_reason;
@@ -567,7 +566,6 @@ module lk_rpl_entries #(
   end
 
   // ACCESS FIELDS
-  // Datapath only, so these have no reset.
   always @(posedge clk) begin
     for (entry = 0; entry < N; entry = entry + 1) begin
       for (pipe = 0; pipe < P; pipe = pipe + 1) begin

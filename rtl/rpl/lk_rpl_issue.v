@@ -150,11 +150,9 @@ module lk_rpl_issue #(
 
   // ASSIGNMENT TO PIPES
   // With ready loads in both threads each gets one register, the round-robin
-  // thread first. A lone thread fills both with its two oldest. The first
-  // candidate goes to register 0, or to register 1 when only that one loads,
-  // and the second goes to register 1 when both load. Both candidates are
-  // read out before the pipe's late ready decides which register loads
-  // which.
+  // thread first, and a lone thread fills both with its two oldest. Both
+  // candidates are read out before the late pipe readies decide which
+  // register loads which.
   localparam CANDIDATES = 2;
 
   wire [N-1:0] win_first = rr_q ? first1 : first0;
@@ -199,7 +197,7 @@ module lk_rpl_issue #(
     end
   end
 
-  // Candidate that each register loads
+  // candidate per register
   reg [P-1:0] source;
 
   always @(*) begin
@@ -239,8 +237,8 @@ module lk_rpl_issue #(
     end
   end
 
-  // Access fields carry no control meaning and have no reset. The split flag
-  // is reset with the control fields, because the credits count split takes.
+  // ACCESS FIELDS
+  // The split flag is kept with the reset control fields, because the credits count split takes.
   always @(posedge clk) begin
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
       if (reg_free[pipe]) begin
