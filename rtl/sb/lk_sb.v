@@ -95,7 +95,7 @@ module lk_sb #(
   /* verilator lint_on UNUSEDPARAM */
 
   // DRAIN STATES AND LOCK ANSWERS
-  // The same values are declared in lk_sb_entry, lk_sb_drain and lk_sb_atomic.
+  // Keep these equal to their copies in the other store buffer modules.
   localparam SB_EPOCH_W = 2;
   localparam SB_STATE_W = 3;
   localparam [SB_STATE_W-1:0] SB_IDLE = 3'd0;
@@ -231,7 +231,7 @@ module lk_sb #(
   wire [B-1:0] ent_inflight;
   wire [B-1:0] ent_locked;  // lock requested or granted, write not sent
 
-  wire [B*B-1:0] older;  // bit f of row e: entry f is older than entry e
+  wire [B*B-1:0] older;  // row e marks the entries older than e
   wire [B*B-1:0] same_line;
 
   // RELEASE BEING APPLIED

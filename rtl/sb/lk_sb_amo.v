@@ -34,10 +34,9 @@ module lk_sb_amo #(
   localparam PROP_W = LEVELS * LK_XLEN;
 
   // PREFIX TREES
-  // Carries of every bit from Sklansky trees of generate and propagate pairs, written out
-  // so that synthesis does not build a ripple of full adders. The compares have their own
-  // tree, so that the op does not reach the adder inputs. A group that already reaches
-  // bit 0 needs no propagate, so those bits are left out.
+  // The carries come from Sklansky trees written out by hand, so that synthesis does not
+  // build a ripple of full adders. The compares have a tree of their own to keep the op off
+  // the adder inputs. A group that reaches bit 0 needs no propagate, so it is left out.
   wire [LK_XLEN-1:0] add_propagate;
   wire [TREES*GEN_W-1:0] group_generate;
   wire [TREES*PROP_W-1:0] group_propagate;

@@ -1,4 +1,4 @@
-// Store buffer atomic unit: LR, SC and AMO execution on a locked line.
+// Atomic unit of the store buffer, for LR, SC and AMOs on a locked line.
 module lk_sb_atomic #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,

@@ -1,4 +1,4 @@
-// Store buffer drain: pick, lock, ownership and write requests, and write done events.
+// Drain of the store buffer into the L1.
 module lk_sb_drain #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -113,7 +113,7 @@ module lk_sb_drain #(
   input wire [B*LK_BANKS-1:0] ent_partial;  // doublewords with some but not all bytes
   input wire [B-1:0] ent_idle;
   input wire [B-1:0] ent_inflight;
-  input wire [B*B-1:0] older;  // bit f of row e: entry f is older than entry e
+  input wire [B*B-1:0] older;  // row e marks the entries older than e
   input wire [B*B-1:0] same_line;
   input wire [B-1:0] r1_hit;  // lines the release register updates now
   input wire amo_busy;
@@ -178,11 +178,10 @@ module lk_sb_drain #(
   genvar f;
 
   // DRAIN CONDITIONS
-  // Each condition is an AND-OR of one matrix row, so no line compare sits in the select.
-  // They are evaluated for the next cycle, with the effect of this cycle's pick, and the
-  // oldest eligible entry of each thread is registered. Apart from that pick, a state change
-  // from one cycle to the next only makes an entry eligible later, never earlier, except for
-  // the merge of the next cycle's release, which is checked against the registered choice.
+  // Each condition is an AND-OR of one matrix row, so that no line compare sits in the select.
+  // The conditions are evaluated for the next cycle with this cycle's pick applied, and the
+  // oldest eligible entry of each thread is registered. Any other state change can only delay
+  // an entry, except a merge by the next release, which is checked against the registered choice.
   wire [B-1:0] ready_next;
   wire [B-1:0] preferred_next;
   wire [B-1:0] older_thread[0:B-1];
@@ -325,11 +324,9 @@ module lk_sb_drain #(
   endgenerate
 
   // OWNERSHIP REQUESTS
-  // Each thread keeps one pending request, loaded from its oldest OWNREQ entry. The output
-  // register shows a pending request for one cycle, and only while its thread's ready is
-  // high, taking the two threads in turn. A request stays pending until the L1 takes it, so
-  // one that is not taken is shown again later, and a thread whose ready is low never holds
-  // back the other.
+  // Each thread keeps one pending request from its oldest OWNREQ entry. The output register
+  // shows it for one cycle while its thread's ready is high, the threads in turn, so that a
+  // thread whose ready is low never holds back the other. A request not taken is shown again.
   wire [B-1:0] own_cand;
   wire [B-1:0] own_oldest[0:LK_THREADS-1];
   wire [LK_THREADS-1:0] own_any;
@@ -407,8 +404,8 @@ module lk_sb_drain #(
 
   // WRITE REQUEST
   // A write takes three cycles from its request register to its done, so three in flight
-  // keep one write per cycle. A counter of the entries in WRWAIT stands for a count over the
-  // entries, and the write done in this cycle no longer counts.
+  // keep one write per cycle. A counter of the WRWAIT entries replaces a count over the
+  // entries, and this cycle's write done no longer counts.
   wire [B-1:0] wr_cand;
   wire [B-1:0] wr_oldest;
   reg [WRITES_W-1:0] writes_q;

@@ -62,7 +62,7 @@ module lk_sb_entry #(
   /* verilator lint_on UNUSEDPARAM */
 
   // DRAIN STATES AND LOCK ANSWERS
-  // The same values are declared in lk_sb.
+  // Keep these equal to their copies in lk_sb.
   localparam SB_EPOCH_W = 2;
   localparam SB_STATE_W = 3;
   localparam [SB_STATE_W-1:0] SB_IDLE = 3'd0;

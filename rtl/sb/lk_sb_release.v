@@ -1,4 +1,4 @@
-// Store buffer release register, line merge, entry allocation and release readies.
+// Release of committed SQ stores into the store buffer.
 module lk_sb_release #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -126,15 +126,14 @@ module lk_sb_release #(
   output wire [B-1:0] r1_hit;
 
   // MATRICES
-  output wire [B*B-1:0] older;  // bit f of row e: entry f is older than entry e
+  output wire [B*B-1:0] older;  // row e marks the entries older than e
   output wire [B*B-1:0] same_line;
 
   integer i;
   integer slot;
   genvar e;
 
-  // Pairwise adder tree, so that no count ripples through one adder per entry. B is a power
-  // of two.
+  // Pairwise adder tree, to avoid a ripple of one adder per entry. B must be a power of two.
   function [CNT_W-1:0] count_ones;
     input [B-1:0] bits;
     reg [B*CNT_W-1:0] partial;
@@ -328,14 +327,10 @@ module lk_sb_release #(
   endgenerate
 
   // RELEASE READIES
-  // Each thread's readies for the next cycle count the store being applied now and the
-  // one taken now at their real need. The ready leaves room for one more entry and the
-  // pair ready for two, which only a store across two lines needs.
-  //
-  // The entry counts come from adder trees, and every compare they feed is made for each
-  // amount the two stores can add (0 to 5 entries with the pair's extra one). The needs
-  // arrive last, so they only pick among the results: the applied store's need by a shift,
-  // then the incoming store's need by an index.
+  // Each thread's readies for the next cycle count the store being applied now and the one
+  // taken now at their real need. The pair ready leaves room for two entries, which only a
+  // store across two lines needs. The compares are made for every amount the two stores can
+  // add (0 to 5 entries), and the late needs only pick among the results.
   wire [B-1:0] kept = ent_valid & ~done;
   wire [CNT_W-1:0] kept_free = count_ones(~kept);
   reg [B-1:0] kept_thread[0:LK_THREADS-1];
@@ -355,8 +350,8 @@ module lk_sb_release #(
       (in_split ? 2'd2 : 2'd1) : 2'd0;
 
   // ROOM FOR EACH AMOUNT
-  reg [ROOM_N-1:0] free_room;  // bit k: more than k entries free
-  reg [ROOM_N-1:0] thread_room[0:LK_THREADS-1];  // bit k: k more stay under the cap
+  reg [ROOM_N-1:0] free_room;  // bit k set with more than k entries free
+  reg [ROOM_N-1:0] thread_room[0:LK_THREADS-1];  // bit k set when k more stay under the cap
   integer amount;
 
   always @(*) begin
