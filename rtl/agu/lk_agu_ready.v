@@ -84,8 +84,8 @@ module lk_agu_ready #(
   reg signed [SW-1:0] candidates;
   reg signed [SW-1:0] budget;
   reg signed [SW-1:0] quota_room;
-  reg [LATE_N-1:0] budget_over;  // budget above bit index
-  reg [LATE_N-1:0] quota_over;  // quota room above bit index
+  reg [LATE_N-1:0] budget_over;  // bit k set when budget above k
+  reg [LATE_N-1:0] quota_over;  // bit k set when quota room above k
   reg [LATE_W-1:0] early_late;
   reg [LATE_W-1:0] room_late;
   reg [LATE_W-1:0] quota_late;
