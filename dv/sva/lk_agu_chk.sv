@@ -1,3 +1,4 @@
+// Bound checkers of the AGU.
 module lk_agu_pipe_chk #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -38,7 +39,7 @@ module lk_agu_pipe_chk #(
   endfunction
 
   // WRITEBACK CYCLE
-  // Shadow of the loads that entered stage 1 and were not killed since.
+  // loads alive since stage 1
   logic [3:0] alive;
   logic [7:0] alive_rob[4];
   logic [$clog2(LQ_ENTRIES)-1:0] alive_lq[4];

@@ -1,3 +1,4 @@
+// Bound checker of the allocation unit.
 module lk_alloc_chk #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -79,7 +80,7 @@ module lk_alloc_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) loads <= 3 && stores <= 1);
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_lane
-    // A valid lane of a thread that is not ready is legal and simply does not transfer.
+    // A valid lane of a thread that is not ready does not transfer.
     a_write_ready :
     assert property (@(posedge clk) disable iff (!rst_n)
       alloc_lq_we[lane] || alloc_sq_we[lane] |->
@@ -209,8 +210,8 @@ module lk_alloc_chk #(
     held(sq_free_q, SQ_ENTRIES, sq_owner_q, 1) == sq_count1);
 
   // ENTRIES HELD, FROM THE PORTS
-  // Twin of the allocation proof: an entry is held from the cycle after a lane writes it until
-  // the cycle after its queue frees it, and the unit's free vectors, owners and counts follow.
+  // As in the formal allocation proof, an entry is held from the cycle after a lane writes it
+  // until the cycle after its queue frees it, and the free vectors, owners and counts follow.
   logic [LQ_ENTRIES-1:0] port_lq_held, port_lq_one, lq_written, lq_written_one;
   logic [SQ_ENTRIES-1:0] port_sq_held, port_sq_one, sq_written, sq_written_one;
   logic lq_twice, sq_twice, sq_out_of_range;

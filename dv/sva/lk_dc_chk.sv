@@ -253,7 +253,7 @@ module lk_dc_chk (
       !rst_n |-> !l2_req_valid && !snp_rsp_valid && !snp_ready && !dc_sb_lock_ready &&
       !dc_sb_wr_ready && dc_sb_own_ready == 2'b00);
 
-  // DRAIN PORT: ONE ANSWER PER LOCK, ONE DONE PER WRITE
+  // ONE ANSWER PER LOCK AND ONE DONE PER WRITE
   logic [15:0] lock_open_q;
   logic [15:0] write_open_q;
   wire lock_taken = sb_dc_lock_valid && dc_sb_lock_ready;
@@ -281,7 +281,7 @@ module lk_dc_chk (
   assert property (@(posedge clk) disable iff (!rst_n)
       dc_sb_wr_done_valid |-> write_open_q[dc_sb_wr_done_entry]);
 
-  // SNOOPS: ONE RESPONSE PER SNOOP, IN ORDER
+  // ONE RESPONSE PER SNOOP, IN ORDER
   logic [1:0] snoops_open_q;
   wire snoop_taken = snp_valid && snp_ready;
   wire snoop_answered = snp_rsp_valid && snp_rsp_ready &&
@@ -292,7 +292,7 @@ module lk_dc_chk (
     else snoops_open_q <= snoops_open_q + snoop_taken - snoop_answered;
   end
 
-  // SNOOP PORT: ONE OPEN SNOOP PER LINE
+  // ONE OPEN SNOOP PER LINE
   // A snoop is open from the cycle it is taken to the cycle its ACK or second ACKDATA beat is
   // taken, and the L2 sends no snoop of a line that has one open. Answers come in order, so the
   // open lines are kept oldest first.
@@ -367,7 +367,7 @@ module lk_dc_chk (
       rst_n && !rst_n_q |=> snp_ready && dc_sb_lock_ready && dc_sb_wr_ready && dc_sb_own_ready == 2'b11);
 
   // OCCUPANCY
-  // Counts of snoop and fill waits, printed at the end of the run for the measurement notes.
+  // snoop and fill wait counts, printed at the end of the run
   longint occ_cycles;
   longint occ_snoops;
   longint occ_snoop_stall;

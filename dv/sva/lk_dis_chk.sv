@@ -1,3 +1,4 @@
+// Bound checkers of the disambiguation unit.
 module lk_dis_filter_chk #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -88,8 +89,8 @@ module lk_dis_filter_chk #(
   end
 
   // DECREMENT COUNT
-  // Twin of the filter count proof: each counter's decrement is the number of removal slots
-  // that name it.
+  // As in the formal filter count proof, each counter's decrement is the number of removal
+  // slots that name it.
   logic dec_differs;
 
   always_comb begin

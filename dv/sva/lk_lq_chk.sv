@@ -1,3 +1,4 @@
+// Bound checker of the load queue.
 module lk_lq_chk #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,

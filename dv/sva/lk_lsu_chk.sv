@@ -228,7 +228,7 @@ module lk_lsu_chk #(
   endfunction
 
   // RESET WINDOW
-  // Rising edges seen with rst_n high, saturating: 3 marks the first cycle after reset.
+  // Rising edges seen with rst_n high, saturating at 4. A count of 3 marks the first cycle.
   logic [2:0] high_edges;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) high_edges <= 3'd0;
@@ -236,7 +236,7 @@ module lk_lsu_chk #(
   end
   wire in_reset = high_edges < 3'd3;
   wire first_cycle = high_edges == 3'd3;
-  wire checks_off = high_edges == 3'd0;  // rst_n low, and no transfer is possible until E3
+  wire checks_off = high_edges == 3'd0;  // rst_n low, and nothing transfers before edge 3
 
   // TRANSFERS
   logic [LK_ALLOC_LANES-1:0] alloc_xfer;
@@ -993,7 +993,7 @@ module lk_lsu_chk #(
         end
       end
 
-      // Flush and violation: every live op at or after the older cut goes
+      // Flush and violation drop every live op at or after the older cut
       for (int t = 0; t < LK_THREADS; t++) begin
         cut_valid[t] = 1'b0;
         cut[t] = '0;
@@ -1027,7 +1027,7 @@ module lk_lsu_chk #(
         end
       end
 
-      // Expected writebacks: advance, drop the discarded, add this cycle's issues
+      // Expected writebacks advance, lose the discarded and gain this cycle's issues
       for (int pipe = 0; pipe < LK_LD_PIPES; pipe++) begin
         for (int slot = 0; slot < WB_DEPTH - 1; slot++) begin
           exp_valid[pipe][slot] = exp_valid[pipe][slot+1] &&

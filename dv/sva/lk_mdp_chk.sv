@@ -1,3 +1,4 @@
+// Bound checker of the dependence predictor.
 module lk_mdp_chk #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,

@@ -1,3 +1,4 @@
+// Bound checker of the replay queue.
 module lk_rpl_chk #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,

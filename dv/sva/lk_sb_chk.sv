@@ -318,12 +318,12 @@ module lk_sb_chk #(
   // WRITE ORDER
   // A write is outstanding from the cycle the L1 takes it to its done. The
   // order of entries is kept here from their valid bits, apart from the age
-  // matrix: an entry taken in a cycle is younger than every entry valid before.
-  // An entry taken again is left out in its first cycle, before its old row
-  // bits are cleared.
+  // matrix, as an entry taken in a cycle is younger than every entry valid
+  // before. An entry taken again is left out in its first cycle, before its
+  // old row bits are cleared.
   logic [B-1:0] wr_out_q;
   logic [B-1:0] valid_prev_q;
-  logic [B-1:0] taken_after_q[B];  // bit f of row e: entry e was taken after entry f
+  logic [B-1:0] taken_after_q[B];  // row e marks the entries taken before e
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
