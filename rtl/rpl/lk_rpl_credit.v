@@ -26,7 +26,7 @@ module lk_rpl_credit (
   localparam SW = CW + 2;  // signed working width
   localparam WIDE_HISTORY = 6;  // cycles a load issued against a cap of 16 can still insert
   localparam TAKE_HISTORY = 3;  // earlier cycles whose re-issues are still in stages 1 to 4
-  localparam SPLIT_HISTORY = TAKE_HISTORY + 1;  // the upper half of a split is one cycle behind
+  localparam SPLIT_HISTORY = TAKE_HISTORY + 1;  // split upper half one cycle behind
   localparam P = LK_LD_PIPES;
   localparam XW = 4;
   localparam OW = CW + 1;  // entries and re-issues in flight

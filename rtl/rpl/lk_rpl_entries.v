@@ -121,7 +121,7 @@ module lk_rpl_entries #(
   output reg [N-1:0] entry_woken;
   output wire [N-1:0] entry_ready;
   output reg [N-1:0] entry_drop;
-  output reg [N-1:0] entry_stale;  // the LQ entry has moved to a new epoch
+  output reg [N-1:0] entry_stale;  // LQ entry in a new epoch
   output reg [N*LK_TID_W-1:0] entry_thread;
   output reg [N*RW-1:0] entry_rob;
   output reg [N*IW-1:0] entry_lq;
@@ -132,7 +132,7 @@ module lk_rpl_entries #(
   output reg [N-1:0] entry_signed;
   output reg [N-1:0] entry_split;
   output reg [N*N-1:0] older;
-  output reg [P-1:0] ins_claim;  // the load inserts unless the kill of the cycle covers it
+  output reg [P-1:0] ins_claim;  // inserts unless killed this cycle
   output reg [P-1:0] ins_lost;
 
   reg [N-1:0] entry_issuing;
@@ -225,7 +225,7 @@ module lk_rpl_entries #(
   endfunction
 
   // KILL AND EPOCH
-  // The epoch vector is padded to a power of two so that no index passes its end.
+  // epoch vector padded to a power of two
   localparam EPOCH_SPAN = 1 << IW;
 
   reg [EPOCH_SPAN-1:0] epoch_span;
@@ -404,7 +404,7 @@ module lk_rpl_entries #(
   end
 
   // MSHR WAKE
-  // A freed MSHR wakes the oldest unwoken MSHR waiter of its thread.
+  // oldest waiter of the freeing thread
   reg  [N-1:0] mshr_waiting;
   wire [N-1:0] mshr_oldest;
 
@@ -509,7 +509,7 @@ module lk_rpl_entries #(
     end
   end
 
-  // older[i*N+j] is set when entry j is older than entry i.
+  // row i marks the entries older than i
   always @(*) begin
     older_d = older;
     for (entry = 0; entry < N; entry = entry + 1) begin

@@ -164,7 +164,7 @@ module lk_rpl_issue #(
     both ? lose_first : lone_second, both ? win_first : lone_first
   };
 
-  // A candidate that is dropped in this cycle leaves its register empty.
+  // dropped candidate leaves its register empty
   reg [CANDIDATES-1:0] cand_valid;
   reg [CANDIDATES*EW-1:0] cand_entry;
   reg [CANDIDATES*LK_TID_W-1:0] cand_thread;
