@@ -314,7 +314,7 @@ module lk_alloc #(
       .next_index({lq_last_index_d, lq_second_index_d, lq_first_index_d})
   );
 
-  // Only the lowest free SQ entry is handed out.
+  // lowest free SQ entry only
   wire [ SQ_ENTRIES-1:0] sq_rest_hot;
   wire [LK_SQ_IDX_W-1:0] sq_rest_index;
   /* verilator lint_off UNUSEDSIGNAL */
