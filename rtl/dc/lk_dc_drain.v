@@ -338,7 +338,7 @@ module lk_dc_drain (
       dc_sbw_thread <= wq_thread_q[sel];
       dc_sbw_line <= wq_line_q[sel*LW+:LW];
 
-      // An entry waits in every cycle in which it has banks to write and none is granted.
+      // wait counts while no bank is granted
       for (slot = 0; slot < QUEUE; slot = slot + 1) begin
         if (!wq_valid_q[slot] || wq_pend_q[slot*LK_BANKS+:LK_BANKS] == 0 ||
             (slot[0] == sel && (sel_pend & wr_grant) != 0)) begin

@@ -76,7 +76,7 @@ module lk_dc_state (
     end
   endfunction
 
-  // Load touches in pipe order, then the install.
+  // load touches in pipe order, then the install
   function [PLRU_W-1:0] plru_update;
     input [PLRU_W-1:0] tree;
     input [P-1:0] touch_hit;
