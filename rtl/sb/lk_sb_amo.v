@@ -87,7 +87,6 @@ module lk_sb_amo #(
   endgenerate
 
   // SUM AND COMPARES
-  // The carry out of a minus b is set exactly when a is not below b, unsigned.
   wire [LK_XLEN-2:0] add_carry = group_generate[LEVELS*LK_XLEN+:LK_XLEN-1];
   wire [LK_XLEN-1:0] sum = add_propagate ^ {add_carry, 1'b0};
   wire less_unsigned = !group_generate[GEN_W+LEVELS*LK_XLEN+LK_XLEN-1];

@@ -157,7 +157,7 @@ module lk_sb_atomic #(
   reg [LK_XLEN-1:0] amo_operand_q;  // rs2, extended
   reg [LW-1:0] amo_line_q;
 
-  // A WORD operand is extended to 64 bits, by sign or by zero as the compare needs.
+  // WORD operand extension
   function [LK_XLEN-1:0] extend;
     input [LK_XLEN-1:0] doubleword;
     input word;

@@ -192,7 +192,7 @@ module lk_sb_order #(
   end
 
   // ORDERED COMPLETION
-  // An atomic result goes first. Fences of the two threads alternate.
+  // atomic result first, then fences in turn
   reg ord_rr_q;
   reg ord_ordering_q;
   wire [LK_THREADS-1:0] fence_ready = fence_drained & searched;
