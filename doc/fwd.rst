@@ -16,9 +16,11 @@ the data SRAM read:
   and store buffer entry, checks thread and age, and registers candidate
   vectors.
 - Stage 3 confirms candidates with the physical frame, picks the youngest
-  confirmed store and muxes its bytes. The result is registered.
-- Stage 4 presents the registered result and the extracted, sign-extended
-  value.
+  confirmed store and muxes its bytes. The result is registered and
+  presented in stage 4.
+
+The write-back aligns and extends the load value from the forwarded
+doubleword, so the unit does not use the load's size or sign.
 
 Access
 ------
@@ -28,8 +30,7 @@ An access names the load's thread and ROB id, the doubleword it reads
 reads (``mask``, bit k for byte k, never zero). For half 1 of a split load,
 ``word`` is the next doubleword, which is word 0 of the next page when the
 load crosses a page. The frame (PA[39:12]) of the access arrives one cycle
-later, at stage 3. The load's first-byte address bits (``addr``, VA[2:0]),
-size and sign are the same for both halves.
+later, at stage 3.
 
 Store queue search
 ------------------
@@ -46,8 +47,8 @@ the stage 2 cycle:
 - ``sq_fwd_valid[i]`` and ``sq_fwd_offv[i]`` are set,
 - ``sq_fwd_thread[i]`` equals the load's thread,
 - ``sq_fwd_kind[i]`` is STORE, LR, SC or AMO,
-- the entry is older than the load: ``sq_fwd_committed[i]`` is set, or
-  ``(sq_fwd_rob[i] - rob) mod 256`` has bit 7 set. A committed entry is older
+- the entry is older than the load, which holds when ``sq_fwd_committed[i]``
+  is set or ``(sq_fwd_rob[i] - rob) mod 256`` has bit 7 set. A committed entry is older
   than every uncommitted op of its thread whatever its ROB id, because the
   core may reuse the id of a committed op,
 - half 0 matches (``sq_fwd_word[i] == word`` and ``sq_fwd_mask0[i] & mask``
@@ -61,7 +62,7 @@ matched (``h``) and whether that half covers the access
 In stage 3 a candidate is confirmed when, in the stage 3 cycle,
 ``sq_fwd_pav_h[i]`` is set and ``sq_fwd_frame_h[i]`` equals the access's
 frame. A candidate whose PA is still pending is ignored. The youngest
-confirmed candidate decides: it is the confirmed ``i`` for which
+confirmed candidate decides, which is the confirmed ``i`` for which
 ``sq_fwd_younger[i*SQ_ENTRIES + j]`` is set for every other confirmed ``j``.
 The matrix is allocation order, which is program order within a thread, so
 ROB ids are never compared between two stores. Its outcome is, in this order
@@ -93,8 +94,8 @@ of precedence:
 
 ``fwd_sq_s4`` is the deciding entry's index for all four, and
 ``fwd_committed_s4`` is its ``sq_fwd_committed`` bit in stage 3. The forwarded
-doubleword is the store's data placed at its address: byte lane
-``(sq_fwd_lane[i] + k) mod 8`` holds byte ``k`` of ``sq_fwd_data[i]``, that is
+doubleword is the store's data placed at its address. Byte lane
+``(sq_fwd_lane[i] + k) mod 8`` holds byte ``k`` of ``sq_fwd_data[i]``, which is
 ``sq_fwd_data[i]`` rotated left by ``8 * sq_fwd_lane[i]`` bits. Only the
 access's bytes are kept.
 
@@ -145,22 +146,19 @@ outcomes. With no confirmed candidate in either search the outcome is HIT,
 meaning the access reads the L1, with reason, ``fwd_sq_s4`` and
 ``fwd_rob_s4`` zero.
 
-Result and extraction
+Result and write-back
 ---------------------
 
 The result of an access is registered at the end of stage 3 and presented
-in stage 4:
+in stage 4. ``fwd_word_s4`` holds the forwarded doubleword with every byte
+outside ``mask`` zero when the outcome is FWD_SQ or FWD_SB, and is zero
+otherwise.
 
-- ``fwd_word_s4`` holds the forwarded doubleword with every byte outside
-  ``mask`` zero when the outcome is FWD_SQ or FWD_SB, and is zero otherwise.
-- ``fwd_data_s4`` is the load value taken from ``{64'b0, fwd_word_s4}``:
-  the ``2**size`` bytes starting at byte ``addr``, sign-extended when the
-  load is signed and zero-extended otherwise. It is the load's value when
-  the access is the whole (not split) load and the outcome is FWD_SQ or
-  FWD_SB.
-
-A split load is merged at write-back from its two accesses, each taken
-either from its forwarded doubleword or from its L1 doubleword:
+The write-back takes the load value from ``{64'b0, fwd_word_s4}`` for a
+whole load that forwards. The value is the ``2**size`` bytes starting at
+byte ``addr`` (VA[2:0]), sign-extended for a signed load and zero-extended
+otherwise. A split load is merged from its two accesses, each taken either
+from its forwarded doubleword or from its L1 doubleword:
 
 - each half's doubleword is ``fwd_word_s4`` when that half's outcome is
   FWD_SQ or FWD_SB, and the L1's doubleword otherwise,
@@ -176,8 +174,7 @@ either from its forwarded doubleword or from its L1 doubleword:
   the LQ at its own stage 4.
 
 ``lk_fwd_extract`` is the combinational extract and sign-extend of a
-16-byte window. The forwarding network uses it for ``fwd_data_s4`` and the
-write-back path instantiates it for the merge.
+16-byte window, and the write-back instantiates it for every load value.
 
 Rules for the neighbours
 ------------------------
@@ -247,20 +244,10 @@ port is sampled or valid.
      - in
      - bytes of the doubleword the access reads
      - 2
-   * - ``fwd_ld_addr_s2``
-     - 2 x 3
+   * - ``fwd_ld_addr_s2``, ``fwd_ld_size_s2``, ``fwd_ld_signed_s2``
+     - 2 x 3, 2 x 2, 2
      - in
-     - VA[2:0] of the load's first byte
-     - 2
-   * - ``fwd_ld_size_s2``
-     - 2 x 2
-     - in
-     - load size, log2 bytes
-     - 2
-   * - ``fwd_ld_signed_s2``
-     - 2
-     - in
-     - sign-extend
+     - VA[2:0] of the load's first byte, log2 size, signed load (not used)
      - 2
    * - ``fwd_ld_frame_s3``
      - 2 x 28
@@ -335,7 +322,7 @@ port is sampled or valid.
    * - ``sq_fwd_younger``
      - N x N
      - in
-     - bit ``i*N+j``: entry i is younger than entry j
+     - bit ``i*N+j`` set when entry i is younger than entry j
      - 3
    * - ``sb_fwd_valid``
      - B
@@ -375,7 +362,7 @@ port is sampled or valid.
    * - ``sb_fwd_younger``
      - B x B
      - in
-     - bit ``e*B+f``: entry e holds younger stores than entry f
+     - bit ``e*B+f`` set when entry e holds younger stores than entry f
      - 3
    * - ``fwd_valid_s4``
      - 2
@@ -412,11 +399,6 @@ port is sampled or valid.
      - out
      - forwarded bytes of the access in place, register
      - 4
-   * - ``fwd_data_s4``
-     - 2 x 64
-     - out
-     - extracted and extended value, combinational from registers
-     - 4
 
 The module takes ``LQ_ENTRIES``, ``SQ_ENTRIES`` and ``FLT_COUNTERS``. Only
 ``SQ_ENTRIES`` is used.
@@ -434,25 +416,22 @@ compares out of it.
      - Logic
      - Registered at the end of the stage, per pipe
    * - 2
-     - per SQ entry: thread, 8-bit ROB subtract, two 9-bit doubleword
-       compares, mask overlap and cover; per store buffer entry: thread,
-       6-bit line-in-page compare, 8-bit slice overlap
+     - Per SQ entry, the thread, an 8-bit ROB subtract, two 9-bit doubleword
+       compares, mask overlap and cover. Per store buffer entry, the thread,
+       a 6-bit line-in-page compare and an 8-bit slice overlap.
      - SQ candidates (N), matched half (N), cover (N), store buffer
        candidates (B), access fields
    * - 3
-     - per candidate a 28-bit frame compare and PA-valid, youngest select
-       through the age matrix, one-hot mux of data, lane, ROB id, kind and
-       index, byte rotate; the store buffer's 34-bit line compare, slice
-       mux, youngest select and data mux in parallel; outcome
-     - valid, outcome, reason, SQ index, ROB id, doubleword, addr, size,
-       sign
-   * - 4
-     - ``lk_fwd_extract`` on the registered doubleword
-     - nothing, the pipe registers the write-back
+     - Per candidate, a 28-bit frame compare and PA-valid, then the youngest
+       select through the age matrix, a one-hot mux of data, lane, ROB id,
+       kind and index, and the byte rotate. The store buffer's 34-bit line
+       compare, slice mux, youngest select and data mux run in parallel,
+       and the outcome follows.
+     - valid, outcome, reason, SQ index, ROB id, doubleword
 
 Stage 3 carries no ROB compare and no page-offset compare. The youngest
 select is one AND-OR over N bits per entry, because the age matrix is
-kept by the SQ. Outputs are registers except ``fwd_data_s4``.
+kept by the SQ. Every output is a register.
 
 A result is produced for every valid access. The pipe drops the result of
 an access that a flush or an earlier replay decision has killed.
@@ -467,12 +446,20 @@ cover, missing data, atomics, the store buffer fallback, a store buffer
 entry that changes between stage 2 and stage 3, committed stores whose ROB
 id the core has reused, a store of the other thread, a page-crossing load
 forwarded on one half, and a store whose S1 and S2 fall from three cycles
-before to three cycles after the load's stage 2. The bound checker
-(``lk_fwd_chk``) asserts that a forwarded store is of the load's thread and
-older than the load.
+before to three cycles after the load's stage 2.
 
-The directed testbench passed in the simulator at 56, 24, 64 and 6 SQ
-entries, with the checker bound, and also builds and passes in Verilator.
+The random testbench (``dv/unit/fwd_ref``) runs SQ and store buffer traffic
+under the rules above against a reference written from this note alone, and
+compares every stage 4 output of every access.
+
+Both benches compare ``fwd_word_s4`` byte for byte with their model, and
+take the load value as the write-back does, through ``lk_fwd_extract`` on
+the forwarded doubleword, to check it against the model's own extract and
+extend. The bound checker (``lk_fwd_chk``) asserts that a forwarded store is
+of the load's thread and older than the load.
+
+The directed testbench passes in the simulator at 56, 24, 64 and 6 SQ
+entries with the checker bound, and the random one at 56, 24 and 64.
 Synthesis of ``lk_fwd`` alone at the slow corner (ASAP7 RVT, SS), with 300 ps
 of delay on every port, meets 3.125 ns at 56 and 64 entries. Its longest path
 runs from ``fwd_ld_frame_s3`` through the frame compare and youngest select

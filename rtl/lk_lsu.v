@@ -487,7 +487,6 @@ module lk_lsu #(
   wire [P*LK_ROB_W-1:0] fwd_rob_s4;
   wire [P-1:0] fwd_committed_s4;
   wire [P*LK_XLEN-1:0] fwd_word_s4;
-  wire [P*LK_XLEN-1:0] fwd_data_s4;
 
   // REPLAY AND FLUSH WIRES
   wire [P-1:0] rpl_park_valid;
@@ -634,7 +633,7 @@ module lk_lsu #(
   // Outputs that no unit takes
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_outputs = ^{
-    tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
+    tlb_fault_held, tlb_fault_vpn, sq_rel_sq, sq_rel_rl,
     lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob
   };
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1147,8 +1146,7 @@ module lk_lsu #(
       .fwd_sq_s4       (fwd_sq_s4),
       .fwd_rob_s4      (fwd_rob_s4),
       .fwd_committed_s4(fwd_committed_s4),
-      .fwd_word_s4     (fwd_word_s4),
-      .fwd_data_s4     (fwd_data_s4)
+      .fwd_word_s4     (fwd_word_s4)
   );
 
   // DISAMBIGUATION

@@ -50,8 +50,7 @@ module lk_fwd #(
     fwd_sq_s4,
     fwd_rob_s4,
     fwd_committed_s4,
-    fwd_word_s4,
-    fwd_data_s4
+    fwd_word_s4
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -75,9 +74,12 @@ module lk_fwd #(
   input wire [P*LK_ROB_W-1:0] fwd_ld_rob_s2;
   input wire [P*WORD_IDX_W-1:0] fwd_ld_word_s2;
   input wire [P*LK_WORD_BYTES-1:0] fwd_ld_mask_s2;
+  // Not used, because the write-back aligns the load value.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [P*LK_WORD_OFF_W-1:0] fwd_ld_addr_s2;
   input wire [P*LK_SIZE_W-1:0] fwd_ld_size_s2;
   input wire [P-1:0] fwd_ld_signed_s2;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [P*LK_PPN_W-1:0] fwd_ld_frame_s3;
 
   // STORE QUEUE
@@ -117,7 +119,6 @@ module lk_fwd #(
   output wire [P*LK_ROB_W-1:0] fwd_rob_s4;
   output wire [P-1:0] fwd_committed_s4;
   output wire [P*LK_XLEN-1:0] fwd_word_s4;
-  output wire [P*LK_XLEN-1:0] fwd_data_s4;
 
   genvar pipe;
 
@@ -135,9 +136,6 @@ module lk_fwd #(
           .ld_rob_s2       (fwd_ld_rob_s2[pipe*LK_ROB_W+:LK_ROB_W]),
           .ld_word_s2      (fwd_ld_word_s2[pipe*WORD_IDX_W+:WORD_IDX_W]),
           .ld_mask_s2      (fwd_ld_mask_s2[pipe*LK_WORD_BYTES+:LK_WORD_BYTES]),
-          .ld_addr_s2      (fwd_ld_addr_s2[pipe*LK_WORD_OFF_W+:LK_WORD_OFF_W]),
-          .ld_size_s2      (fwd_ld_size_s2[pipe*LK_SIZE_W+:LK_SIZE_W]),
-          .ld_signed_s2    (fwd_ld_signed_s2[pipe]),
           .ld_frame_s3     (fwd_ld_frame_s3[pipe*LK_PPN_W+:LK_PPN_W]),
           .sq_fwd_valid    (sq_fwd_valid),
           .sq_fwd_thread   (sq_fwd_thread),
@@ -170,8 +168,7 @@ module lk_fwd #(
           .fwd_sq_s4       (fwd_sq_s4[pipe*IW+:IW]),
           .fwd_rob_s4      (fwd_rob_s4[pipe*LK_ROB_W+:LK_ROB_W]),
           .fwd_committed_s4(fwd_committed_s4[pipe]),
-          .fwd_word_s4     (fwd_word_s4[pipe*LK_XLEN+:LK_XLEN]),
-          .fwd_data_s4     (fwd_data_s4[pipe*LK_XLEN+:LK_XLEN])
+          .fwd_word_s4     (fwd_word_s4[pipe*LK_XLEN+:LK_XLEN])
       );
     end
   endgenerate

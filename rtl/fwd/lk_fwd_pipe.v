@@ -1,4 +1,4 @@
-// Forwarding for one load pipe: SQ and store buffer searches, outcome and extract.
+// Forwarding for one load pipe.
 module lk_fwd_pipe #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -12,9 +12,6 @@ module lk_fwd_pipe #(
     ld_rob_s2,
     ld_word_s2,
     ld_mask_s2,
-    ld_addr_s2,
-    ld_size_s2,
-    ld_signed_s2,
     ld_frame_s3,
 
     sq_fwd_valid,
@@ -50,8 +47,7 @@ module lk_fwd_pipe #(
     fwd_sq_s4,
     fwd_rob_s4,
     fwd_committed_s4,
-    fwd_word_s4,
-    fwd_data_s4
+    fwd_word_s4
 );
 
   /* verilator lint_off UNUSEDPARAM */
@@ -73,9 +69,6 @@ module lk_fwd_pipe #(
   input wire [LK_ROB_W-1:0] ld_rob_s2;
   input wire [WORD_IDX_W-1:0] ld_word_s2;
   input wire [LK_WORD_BYTES-1:0] ld_mask_s2;
-  input wire [LK_WORD_OFF_W-1:0] ld_addr_s2;
-  input wire [LK_SIZE_W-1:0] ld_size_s2;
-  input wire ld_signed_s2;
   input wire [LK_PPN_W-1:0] ld_frame_s3;
 
   input wire [N-1:0] sq_fwd_valid;
@@ -112,7 +105,6 @@ module lk_fwd_pipe #(
   output reg [LK_ROB_W-1:0] fwd_rob_s4;
   output reg fwd_committed_s4;  // the deciding SQ store had committed
   output reg [LK_XLEN-1:0] fwd_word_s4;
-  output wire [LK_XLEN-1:0] fwd_data_s4;
 
   integer byte_index;
 
@@ -121,9 +113,6 @@ module lk_fwd_pipe #(
   reg [LK_TID_W-1:0] thread_s3;
   reg [WORD_IDX_W-1:0] word_s3;
   reg [LK_WORD_BYTES-1:0] mask_s3;
-  reg [LK_WORD_OFF_W-1:0] addr_s3;
-  reg [LK_SIZE_W-1:0] size_s3;
-  reg signed_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) valid_s3 <= 1'b0;
@@ -134,9 +123,6 @@ module lk_fwd_pipe #(
     thread_s3 <= ld_thread_s2;
     word_s3   <= ld_word_s2;
     mask_s3   <= ld_mask_s2;
-    addr_s3   <= ld_addr_s2;
-    size_s3   <= ld_size_s2;
-    signed_s3 <= ld_signed_s2;
   end
 
   // SEARCHES
@@ -272,10 +258,6 @@ module lk_fwd_pipe #(
   end
 
   // STAGE 4 REGISTERS
-  reg [LK_WORD_OFF_W-1:0] addr_s4;
-  reg [LK_SIZE_W-1:0] size_s4;
-  reg signed_s4;
-
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       fwd_valid_s4   <= 1'b0;
@@ -293,18 +275,6 @@ module lk_fwd_pipe #(
     fwd_rob_s4       <= rob_out;
     fwd_committed_s4 <= sq_hit && sq_committed;
     fwd_word_s4      <= word;
-    addr_s4          <= addr_s3;
-    size_s4          <= size_s3;
-    signed_s4        <= signed_s3;
   end
-
-  // STAGE 4 EXTRACT
-  lk_fwd_extract u_extract (
-      .window     ({{LK_XLEN{1'b0}}, fwd_word_s4}),
-      .addr       (addr_s4),
-      .size       (size_s4),
-      .signed_load(signed_s4),
-      .value      (fwd_data_s4)
-  );
 
 endmodule

@@ -33,7 +33,6 @@ module tb;
   wire [15:0] fwd_rob_s4;
   wire [1:0] fwd_committed_s4;
   wire [127:0] fwd_word_s4;
-  wire [127:0] fwd_data_s4;
 
   // SQ IMAGE
   bit s_valid[N];
@@ -182,24 +181,33 @@ module tb;
       .fwd_sq_s4       (fwd_sq_s4),
       .fwd_rob_s4      (fwd_rob_s4),
       .fwd_committed_s4(fwd_committed_s4),
-      .fwd_word_s4     (fwd_word_s4),
-      .fwd_data_s4     (fwd_data_s4)
+      .fwd_word_s4     (fwd_word_s4)
   );
 
-  // WRITE-BACK MERGE OF A SPLIT LOAD
-  logic [127:0] merge_window;
-  logic [2:0] merge_addr;
-  logic [1:0] merge_size;
-  logic merge_signed;
-  wire [63:0] merge_value;
+  // WRITE-BACK ALIGN
+  logic [127:0] align_window;
+  logic [2:0] align_addr;
+  logic [1:0] align_size;
+  logic align_signed;
+  wire [63:0] align_value;
 
-  lk_fwd_extract u_merge (
-      .window     (merge_window),
-      .addr       (merge_addr),
-      .size       (merge_size),
-      .signed_load(merge_signed),
-      .value      (merge_value)
+  lk_fwd_extract u_align (
+      .window     (align_window),
+      .addr       (align_addr),
+      .size       (align_size),
+      .signed_load(align_signed),
+      .value      (align_value)
   );
+
+  task automatic align(bit [127:0] window, bit [2:0] addr, bit [1:0] size, bit sign,
+                       output bit [63:0] value);
+    align_window = window;
+    align_addr   = addr;
+    align_size   = size;
+    align_signed = sign;
+    #1;
+    value = align_value;
+  endtask
 
   // REFERENCE
   typedef struct {
@@ -380,7 +388,7 @@ module tb;
     return half ? mask1 : mask0;
   endfunction
 
-  // A whole (not split) load on one pipe; returns its stage 4 value.
+  // Whole load on one pipe, with its value as the write-back aligns it
   task automatic load(int pipe, bit thread, bit [7:0] rob, bit [11:0] offset, bit [1:0] size,
                       bit sign, bit [27:0] frame, string name, output result_t expected,
                       output bit [63:0] value);
@@ -395,7 +403,7 @@ module tb;
     fwd_ld_frame_s3[pipe*28+:28] = frame;
     @(negedge clk);
     compare(pipe, expected, name);
-    value = fwd_data_s4[pipe*64+:64];
+    align({64'd0, fwd_word_s4[pipe*64+:64]}, offset[2:0], size, sign, value);
     if (expected.outcome == LK_OUT_FWD_SQ || expected.outcome == LK_OUT_FWD_SB) begin
       if (value !== extend({64'd0, expected.word}, offset[2:0], size, sign))
         fail($sformatf(
@@ -411,7 +419,7 @@ module tb;
     end
   endtask
 
-  // A split load in two consecutive slots; merges with the given L1 doublewords.
+  // Split load in two consecutive slots, merged with the given L1 doublewords
   task automatic split_load(int pipe, bit thread, bit [7:0] rob, bit [11:0] offset, bit [1:0] size,
                             bit sign, bit [27:0] frame0, bit [27:0] frame1, bit [63:0] cache0,
                             bit [63:0] cache1, string name, output result_t expected0,
@@ -442,12 +450,7 @@ module tb;
     compare(pipe, expected1, {name, " half 1"});
     half_word[1] = (expected1.outcome == LK_OUT_FWD_SQ || expected1.outcome == LK_OUT_FWD_SB) ?
         fwd_word_s4[pipe*64+:64] : cache1;
-    merge_window = {half_word[1], half_word[0]};
-    merge_addr = offset[2:0];
-    merge_size = size;
-    merge_signed = sign;
-    #1;
-    value = merge_value;
+    align({half_word[1], half_word[0]}, offset[2:0], size, sign, value);
     expected_bytes[0] = (expected0.outcome == LK_OUT_FWD_SQ || expected0.outcome == LK_OUT_FWD_SB) ?
         expected0.word : cache0;
     expected_bytes[1] = (expected1.outcome == LK_OUT_FWD_SQ || expected1.outcome == LK_OUT_FWD_SB) ?
@@ -834,7 +837,7 @@ module tb;
         if (now == 1) fwd_ld_frame_s3[27:0] = FRAME_A;
         if (now == 2) begin
           outcome = fwd_outcome_s4[2:0];
-          got = fwd_data_s4[63:0];
+          got = fwd_word_s4[63:0];
           if (d <= -1) begin
             if (outcome != LK_OUT_FWD_SQ || got !== 64'h1234)
               fail($sformatf("store resolving at %0d: outcome %0d value %h", d, outcome, got));

@@ -57,7 +57,6 @@ module tb;
   wire [15:0] fwd_rob_s4;
   wire [1:0] fwd_committed_s4;
   wire [127:0] fwd_word_s4;
-  wire [127:0] fwd_data_s4;
 
   lk_fwd #(
       .LQ_ENTRIES  (72),
@@ -106,9 +105,26 @@ module tb;
       .fwd_sq_s4(fwd_sq_s4),
       .fwd_rob_s4(fwd_rob_s4),
       .fwd_committed_s4(fwd_committed_s4),
-      .fwd_word_s4(fwd_word_s4),
-      .fwd_data_s4(fwd_data_s4)
+      .fwd_word_s4(fwd_word_s4)
   );
+
+  // WRITE-BACK ALIGN
+  // The block aligns a whole load's value from the forwarded doubleword with this module. Its
+  // inputs are set with the access that enters stage 4.
+  logic [  5:0] align_addr;
+  logic [  3:0] align_size;
+  logic [  1:0] align_signed;
+  wire  [127:0] align_value;
+
+  for (genvar p = 0; p < 2; p++) begin : g_align
+    lk_fwd_extract u_align (
+        .window     ({64'd0, fwd_word_s4[64*p+:64]}),
+        .addr       (align_addr[3*p+:3]),
+        .size       (align_size[2*p+:2]),
+        .signed_load(align_signed[p]),
+        .value      (align_value[64*p+:64])
+    );
+  end
 
   // STORE TRAFFIC
   // Slots follow the SQ rules the unit relies on: a released store stays valid for the release
@@ -658,15 +674,15 @@ module tb;
     else if (e.outcome == OUT_FWD_SQ && fwd_committed_s4[p] !== e.committed)
       fail($sformatf("%s: deciding store committed %0d, seen %0d", what, e.committed,
                      fwd_committed_s4[p]));
-    else if (fwd_data_s4[64*p+:64] !== e.data)
+    else if (align_value[64*p+:64] !== e.data)
       fail($sformatf(
-           "%s: size %0d addr %0d sign %0d expected data %h seen %h",
+           "%s: size %0d addr %0d sign %0d expected data %h, aligned %h",
            what,
            1 << a.size_log2,
            a.addr,
            a.sign,
            e.data,
-           fwd_data_s4[64*p+:64]
+           align_value[64*p+:64]
            ));
   endfunction
 
@@ -753,6 +769,10 @@ module tb;
       acc_s4[p]  = acc_s3[p];
       acc_s3[p]  = this_reset ? '{default: 0} : acc_s2[p];
       snap_s3[p] = snap;
+
+      align_addr[3*p+:3] = acc_s4[p].addr;
+      align_size[2*p+:2] = 2'(acc_s4[p].size_log2);
+      align_signed[p] = acc_s4[p].sign;
     end
     if (exp_s4[0].valid && exp_s4[1].valid && exp_s4[0].outcome == OUT_FWD_SQ && exp_s4[1].outcome == OUT_FWD_SQ)
       note("both pipes forward in one cycle");
