@@ -1,4 +1,4 @@
-// Load value from a 16-byte window: sub-word extract and sign or zero extension.
+// Sign- or zero-extended load value from a 16-byte window.
 module lk_fwd_extract (
     window,
     addr,

@@ -1,4 +1,4 @@
-// Store buffer search of one load pipe: line-in-page compare in stage 2, line confirm in stage 3.
+// Store buffer search of one load pipe.
 module lk_fwd_sb_search (
     clk,
     rst_n,

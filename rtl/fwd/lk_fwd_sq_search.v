@@ -1,4 +1,4 @@
-// Store queue search of one load pipe: offset compare in stage 2, PA confirm in stage 3.
+// Store queue search of one load pipe.
 module lk_fwd_sq_search #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
