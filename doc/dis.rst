@@ -197,9 +197,9 @@ A kill does not end probe queue entries. The loads older than the kill point
 stay in the LQ, and an entry's search must still judge them.
 
 A violation carries the load's ROB id and PC. ``dis_viol_store`` is high for
-a store CAM violation, which also carries the store's SQ index and ROB id on
-``dis_viol_sq`` and ``dis_viol_store_rob`` for the dependence predictor.
-These are zero for a line violation.
+a store CAM violation, which also carries the store's SQ index on
+``dis_viol_sq`` for the dependence predictor. The index is zero for a line
+violation.
 
 Counter events
 --------------
@@ -336,10 +336,10 @@ the low bits.
      - 2
      - out
      - the violation's thread, one-hot, zero without a violation
-   * - ``dis_viol_store``, ``dis_viol_sq``, ``dis_viol_store_rob``
-     - 1, J, 8
+   * - ``dis_viol_store``, ``dis_viol_sq``
+     - 1, J
      - out
-     - found by a store, with the store's SQ index and ROB id
+     - found by a store, with the store's SQ index
    * - ``reg_full_search``
      - 2
      - in
@@ -435,11 +435,10 @@ In the block
 
 ``lk_lsu`` connects the unit by the names above. The kill is the flush
 controller's ``kill_valid`` and ``kill_rob``, which merges the core flush with
-``dis_viol_*`` in the same cycle. ``dis_viol_store_rob`` is left unconnected,
-because the dependence predictor names the store by its SQ index. The LQ, the
-SQ and the dependence predictor take the violation as ``dis_viol_kill`` with
-``dis_viol_rob``, apart from the core flush, and so do not wait for the
-merge.
+``dis_viol_*`` in the same cycle. The dependence predictor names the store by
+``dis_viol_sq``. The LQ, the SQ and the dependence predictor take the
+violation as ``dis_viol_kill`` with ``dis_viol_rob``, apart from the core
+flush, and so do not wait for the merge.
 
 The two readies are combinational, and both partners take that. The L1 uses
 ``dis_lev_ready`` only to decide an invalidation or eviction in its service

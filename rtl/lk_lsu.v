@@ -624,7 +624,6 @@ module lk_lsu #(
   wire [LK_PC_W-1:0] dis_viol_pc;
   wire dis_viol_store;
   wire [JW-1:0] dis_viol_sq;
-  wire [LK_ROB_W-1:0] dis_viol_store_rob;
   wire dis_sb_ready;
   wire dis_lev_ready;
   wire [T-1:0] dis_flt_mode;
@@ -634,7 +633,7 @@ module lk_lsu #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_outputs = ^{
     tlb_fault_held, tlb_fault_vpn, sq_rel_sq, sq_rel_rl,
-    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob
+    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -1224,7 +1223,6 @@ module lk_lsu #(
       .dis_viol_pc        (dis_viol_pc),
       .dis_viol_store     (dis_viol_store),
       .dis_viol_sq        (dis_viol_sq),
-      .dis_viol_store_rob (dis_viol_store_rob),
       .reg_full_search    (reg_full_search),
       .dis_flt_mode       (dis_flt_mode),
       .dis_event_inc      (dis_event_inc)

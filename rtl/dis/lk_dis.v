@@ -79,7 +79,6 @@ module lk_dis #(
     dis_viol_pc,
     dis_viol_store,
     dis_viol_sq,
-    dis_viol_store_rob,
 
     reg_full_search,
     dis_flt_mode,
@@ -186,7 +185,6 @@ module lk_dis #(
   output wire [LK_PC_W-1:0] dis_viol_pc;
   output wire dis_viol_store;
   output wire [JW-1:0] dis_viol_sq;
-  output wire [RW-1:0] dis_viol_store_rob;
 
   input wire [T-1:0] reg_full_search;
   output wire [T-1:0] dis_flt_mode;
@@ -317,7 +315,6 @@ module lk_dis #(
   // STORE PROBES
   wire store_hit = search_all[agu_sta_thread_s3] || probe_any[agu_sta_thread_s3*2];
   wire [T-1:0] store_hot;
-  wire [RW-1:0] store_rob;
   wire [JW-1:0] store_sq;
 
   lk_dis_store #(
@@ -344,7 +341,6 @@ module lk_dis #(
       .scam_word        (scam_word),
       .scam_mask        (scam_mask),
       .store_hot        (store_hot),
-      .store_rob        (store_rob),
       .store_sq         (store_sq)
   );
 
@@ -408,31 +404,29 @@ module lk_dis #(
       .SQ_ENTRIES  (SQ_ENTRIES),
       .FLT_COUNTERS(FLT_COUNTERS)
   ) u_viol (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .kill_valid        (kill_valid),
-      .kill_rob          (kill_rob),
-      .store_hot         (store_hot),
-      .store_rob         (store_rob),
-      .store_sq          (store_sq),
-      .scam_hit          (scam_hit),
-      .scam_ld_rob       (scam_ld_rob),
-      .scam_ld_pc        (scam_ld_pc),
-      .result_valid      (result_valid),
-      .result_slot       (result_slot),
-      .result_thread     (result_thread),
-      .lcam_hit          (lcam_hit),
-      .lcam_ld_rob       (lcam_ld_rob),
-      .lcam_ld_pc        (lcam_ld_pc),
-      .line_done         (line_done),
-      .dis_viol_valid    (dis_viol_valid),
-      .dis_viol_thread   (dis_viol_thread),
-      .dis_viol_kill     (dis_viol_kill),
-      .dis_viol_rob      (dis_viol_rob),
-      .dis_viol_pc       (dis_viol_pc),
-      .dis_viol_store    (dis_viol_store),
-      .dis_viol_sq       (dis_viol_sq),
-      .dis_viol_store_rob(dis_viol_store_rob)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kill_valid     (kill_valid),
+      .kill_rob       (kill_rob),
+      .store_hot      (store_hot),
+      .store_sq       (store_sq),
+      .scam_hit       (scam_hit),
+      .scam_ld_rob    (scam_ld_rob),
+      .scam_ld_pc     (scam_ld_pc),
+      .result_valid   (result_valid),
+      .result_slot    (result_slot),
+      .result_thread  (result_thread),
+      .lcam_hit       (lcam_hit),
+      .lcam_ld_rob    (lcam_ld_rob),
+      .lcam_ld_pc     (lcam_ld_pc),
+      .line_done      (line_done),
+      .dis_viol_valid (dis_viol_valid),
+      .dis_viol_thread(dis_viol_thread),
+      .dis_viol_kill  (dis_viol_kill),
+      .dis_viol_rob   (dis_viol_rob),
+      .dis_viol_pc    (dis_viol_pc),
+      .dis_viol_store (dis_viol_store),
+      .dis_viol_sq    (dis_viol_sq)
   );
 
   // WALK READY

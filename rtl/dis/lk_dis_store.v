@@ -27,7 +27,6 @@ module lk_dis_store #(
     scam_mask,
 
     store_hot,
-    store_rob,
     store_sq
 );
 
@@ -69,7 +68,6 @@ module lk_dis_store #(
   output reg [2*LK_WORD_BYTES-1:0] scam_mask;
 
   output reg [T-1:0] store_hot;  // store result per thread
-  output reg [RW-1:0] store_rob;
   output reg [JW-1:0] store_sq;
 
   // S3 PROBE
@@ -122,9 +120,6 @@ module lk_dis_store #(
       store_hot[thread] <= scam_valid && scam_thread == thread[LK_TID_W-1:0];
   end
 
-  always @(posedge clk) begin
-    store_rob <= scam_rob;
-    store_sq  <= sq_index_s4;
-  end
+  always @(posedge clk) store_sq <= sq_index_s4;
 
 endmodule

@@ -11,7 +11,6 @@ module lk_dis_viol #(
     kill_rob,
 
     store_hot,
-    store_rob,
     store_sq,
     scam_hit,
     scam_ld_rob,
@@ -31,8 +30,7 @@ module lk_dis_viol #(
     dis_viol_rob,
     dis_viol_pc,
     dis_viol_store,
-    dis_viol_sq,
-    dis_viol_store_rob
+    dis_viol_sq
 );
 
   // Shared include files declare more constants than one unit uses.
@@ -55,7 +53,6 @@ module lk_dis_viol #(
   input wire [T*RW-1:0] kill_rob;
 
   input wire [T-1:0] store_hot;  // store result per thread
-  input wire [RW-1:0] store_rob;
   input wire [JW-1:0] store_sq;
   input wire scam_hit;
   input wire [RW-1:0] scam_ld_rob;
@@ -76,7 +73,6 @@ module lk_dis_viol #(
   output reg [LK_PC_W-1:0] dis_viol_pc;
   output reg dis_viol_store;
   output wire [JW-1:0] dis_viol_sq;
-  output wire [RW-1:0] dis_viol_store_rob;
 
   integer thread;
 
@@ -177,7 +173,6 @@ module lk_dis_viol #(
   assign dis_viol_valid = |dis_viol_kill;
   assign dis_viol_thread = dis_viol_kill[1];
   assign dis_viol_sq = dis_viol_store ? store_sq : {JW{1'b0}};
-  assign dis_viol_store_rob = dis_viol_store ? store_rob : {RW{1'b0}};
 
   // HOLD UPDATE AND FINISHED SEARCHES
   // A search ends when its result is reported, when a reported violation of

@@ -88,7 +88,6 @@ package dis_model_pkg;
     bit [47:0] viol_pc;
     bit viol_store;
     int viol_sq;
-    bit [7:0] viol_store_rob;
 
     bit mode[THREADS];
     int probes[THREADS];
@@ -171,7 +170,6 @@ package dis_model_pkg;
     bit [7:0] s4_mask;
     bit s5_valid;
     bit s5_thread;
-    bit [7:0] s5_rob;
     int s5_sq;
 
     // violations
@@ -419,7 +417,6 @@ package dis_model_pkg;
         out.viol_pc = cand_pc[chosen];
         out.viol_store = cand_store[chosen];
         out.viol_sq = cand_store[chosen] ? s5_sq : 0;
-        out.viol_store_rob = cand_store[chosen] ? s5_rob : 0;
         out.violations[chosen]++;
         if (!store_ok && cand[0] && cand[1]) rr = !chosen;
       end
@@ -460,7 +457,6 @@ package dis_model_pkg;
       // store pipe
       s5_valid = s4_valid;
       s5_thread = s4_thread;
-      s5_rob = s4_rob;
       s5_sq = s4_sq;
       s4_valid = in.sta_valid &&
           filter_hit(in.sta_thread, h3(0, in.sta_word[36:3], index_w),

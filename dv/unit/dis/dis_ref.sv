@@ -71,7 +71,6 @@ module dis_ref #(
     dis_viol_pc,
     dis_viol_store,
     dis_viol_sq,
-    dis_viol_store_rob,
     reg_full_search,
     dis_flt_mode,
     dis_event_inc
@@ -162,7 +161,6 @@ module dis_ref #(
   input logic [LK_PC_W-1:0] dis_viol_pc;
   input logic dis_viol_store;
   input logic [JW-1:0] dis_viol_sq;
-  input logic [7:0] dis_viol_store_rob;
   input logic [1:0] reg_full_search;
   input logic [1:0] dis_flt_mode;
   input logic [63:0] dis_event_inc;
@@ -213,7 +211,6 @@ module dis_ref #(
   bit [7:0] s4_mask;
   bit s5_valid;
   bit s5_thread;
-  bit [7:0] s5_rob;
   bit [JW-1:0] s5_sq;
 
   // PROBE QUEUE
@@ -613,9 +610,8 @@ module dis_ref #(
     else if (exp_viol) begin
       bit t = report_thread;
       bit [JW-1:0] sq = cand_store[t] ? s5_sq : '0;
-      bit [7:0] store_rob = cand_store[t] ? s5_rob : '0;
       if (dis_viol_thread !== t || dis_viol_rob !== cand_rob[t] || dis_viol_pc !== cand_pc[t] ||
-          dis_viol_store !== cand_store[t] || dis_viol_sq !== sq || dis_viol_store_rob !== store_rob)
+          dis_viol_store !== cand_store[t] || dis_viol_sq !== sq)
         mismatch($sformatf(
                  "violation t%0d rob %h pc %h store %b sq %0d, expected t%0d rob %h pc %h store %b sq %0d",
                  dis_viol_thread,
@@ -784,7 +780,6 @@ module dis_ref #(
     // STORE AND KILL REGISTERS
     s5_valid = s4_valid;
     s5_thread = s4_thread;
-    s5_rob = s4_rob;
     s5_sq = s4_sq;
     s4_valid = next_s4;
     s4_thread = agu_sta_thread_s3;

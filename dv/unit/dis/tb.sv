@@ -90,7 +90,6 @@ module tb;
   wire [47:0] dis_viol_pc;
   wire dis_viol_store;
   wire [JW-1:0] dis_viol_sq;
-  wire [7:0] dis_viol_store_rob;
   logic [1:0] reg_full_search;
   wire [1:0] dis_flt_mode;
   wire [63:0] dis_event_inc;
@@ -168,7 +167,6 @@ module tb;
       .dis_viol_pc        (dis_viol_pc),
       .dis_viol_store     (dis_viol_store),
       .dis_viol_sq        (dis_viol_sq),
-      .dis_viol_store_rob (dis_viol_store_rob),
       .reg_full_search    (reg_full_search),
       .dis_flt_mode       (dis_flt_mode),
       .dis_event_inc      (dis_event_inc)
@@ -651,7 +649,7 @@ module tb;
     else if (out.viol_valid &&
              (dis_viol_thread !== out.viol_thread || dis_viol_rob !== out.viol_rob ||
               dis_viol_pc !== out.viol_pc || dis_viol_store !== out.viol_store ||
-              dis_viol_sq !== JW'(out.viol_sq) || dis_viol_store_rob !== out.viol_store_rob))
+              dis_viol_sq !== JW'(out.viol_sq)))
       fail($sformatf("violation t%0d rob %0d store %b, model t%0d rob %0d store %b",
                      dis_viol_thread, dis_viol_rob, dis_viol_store, out.viol_thread,
                      out.viol_rob, out.viol_store));
@@ -971,6 +969,7 @@ module tb;
 
   task automatic violation_cases();
     bit [7:0] base0, base1;
+    bit [JW-1:0] store_sq;
     bit [33:0] line = pool[2];
     $display("violation timing and priority");
     wait_quiet();
@@ -979,6 +978,7 @@ module tb;
 
     // a store violation three cycles after its PA, in S5
     store_probe(0, base0, line, 1);
+    store_sq = agu_sta_sq_s3;
     finish_cycle(0);
     if (scam_valid !== 1'b1 || scam_mask[7:0] !== 8'h00 || scam_word[73:40] !== line)
       fail("S4 store CAM search missing or with the half in the wrong place");
@@ -987,7 +987,7 @@ module tb;
     forced_scam_rob = base0 + 8'd5;
     finish_cycle(0);
     if (dis_viol_valid !== 1'b1 || dis_viol_rob !== base0 + 8'd5 || dis_viol_store !== 1'b1 ||
-        dis_viol_store_rob !== base0)
+        dis_viol_sq !== store_sq)
       fail("store violation not reported in S5");
     force_scam = 0;
     finish_cycle(0);
