@@ -153,9 +153,9 @@ still arrive. In each cycle we count
 
 - the entries in use,
 - the entries arriving in the cycle,
-- the store buffer writes that may still give an event: those seen on
-  ``sb_dc_wr_valid`` (a new request that writes a bank) minus the write events
-  received.
+- the store buffer writes that may still give an event, which are those seen
+  on ``sb_dc_wr_valid`` (a new request that writes a bank) minus the write
+  events received.
 
 A new request is seen in the cycle after the store buffer sent it, and its
 event comes at least two cycles later. With ``need`` the sum above,
@@ -189,9 +189,9 @@ pending, which keeps the loads that make it stale from reading and its own
 load from committing. It goes out in a later cycle. It is dropped instead
 when a store violation of its thread names the same load or an older one, or
 when a kill of its thread covers the load. Every search that a reported
-violation covers ends in that cycle: the reported one, those of the same
-thread merged into it, and those of a line violation that the reported store
-violation covers.
+violation covers ends in that cycle. These are the reported one, those of
+the same thread merged into it, and those of a line violation that the
+reported store violation covers.
 
 A kill does not end probe queue entries. The loads older than the kill point
 stay in the LQ, and an entry's search must still judge them.
@@ -331,7 +331,7 @@ the low bits.
    * - ``dis_viol_valid``, ``dis_viol_thread``, ``dis_viol_rob``, ``dis_viol_pc``
      - 1, 1, 8, 48
      - out
-     - violation: the load to flush from
+     - violation, naming the load to flush from
    * - ``dis_viol_kill``
      - 2
      - out
@@ -376,9 +376,8 @@ Rules for the neighbours
 Timing
 ------
 
-``scam_*``, ``flt_walk_ready``, ``dis_flt_mode`` and ``dis_probe_done`` are
-registers, and so are ``lcam_*``.
-``dis_viol_*`` are combinational from the LQ's result registers, because the
+``scam_*``, ``lcam_*``, ``flt_walk_ready``, ``dis_flt_mode`` and
+``dis_probe_done`` are registers. ``dis_viol_*`` are combinational from the LQ's result registers, because the
 flush controller turns the violation into the kill of every queue in the
 same cycle. The S5 store result keeps its thread decoded in a register
 (``store_hot``), so each thread's store violation is an AND of that bit, the
@@ -391,8 +390,9 @@ is held, so they stay off the violation outputs. The readies are
 combinational from the entries, the event registers of the L1 and the
 request register of the store buffer, and ``dis_probe_replay_s3`` from a
 34-bit compare with every entry. ``s3_flt_*`` follow the stage 3 line
-through the hash and the read of ``lq_flt_ins`` and ``lq_epoch``. The
-counter update starts from the insert and removal registers, adds the four
+through the hash and the read of ``lq_flt_ins`` and ``lq_epoch``.
+
+The counter update starts from the insert and removal registers, adds the four
 insert vectors per plane, and adds and subtracts over all counters. The
 twenty removal slots are not added one by one. Each slot compares its index
 with the other slots and counts the valid slots that share it, and a counter
@@ -401,10 +401,9 @@ twenty terms per plane. The compares and the counts are made a cycle ahead,
 from the removal lanes as the LQ sends them, and registered beside the
 removal registers (``lk_dis_rm_count``, one per thread), so the counter
 update and the mode start from flops. The mode does not wait for the
-subtraction. A counter saturates when
-its count plus increments is 8 to 11 and the decrements are few enough,
-which is decided from the sum and the decrement count side by side, and an
-OR over all counters sets the mode.
+subtraction. A counter saturates when its count plus increments is 8 to 11
+and the decrements are few enough, which is decided from the sum and the
+decrement count side by side, and an OR over all counters sets the mode.
 
 We synthesized ``lk_dis`` alone at 512 counters with the slow-corner RVT
 libraries of the PDK and the block's port budget (inputs arriving at 40 % of
@@ -413,22 +412,17 @@ of the layout, with 103,386 cells, 4,116 of them flops, and 13,209 square
 microns. The latest paths in the timing report run from ``lcam_ld_rob`` to
 ``dis_viol_pc``, which the budget holds to a fifth of the period, with 18 ps
 to spare. The path through the filter update into the mode register has
-625 ps to spare. When the removal slots were still added one by one, the
-same run gave 187,220 cells and 157 ps on the mode path, and in the
-synthesis of the whole block the mode registers missed by up to 87 ps in the
-timing report. With the slot counts, the mode registers were 37 ps short in
-the first synthesis of the whole block and had more than 85 ps to spare in
-a later one. Once the constraints gained the setup uncertainty, the path from
-the removal registers through the slot counts into the mode registers missed
-by 81 ps in the synthesis of the whole block. With the slot counts registered
-a cycle ahead, no end point of the unit came within 150 ps of the clock in
-the two syntheses of the whole block that followed, and neither did the
-violation paths from the S5 store result into the predictor and the
-queues. Before the mode was taken from the sum and the decrement count,
-the unit built at 2,048 counters (710,101 cells, 13,118 flops) missed the
-clock by 21 ps in the layout estimate, on the path from the removal
-registers through the counter update and the wider OR into the mode
-register.
+625 ps to spare.
+
+The slot counts are registered a cycle ahead because, formed in the update
+cycle, they made the path from the removal registers into the mode registers
+miss by 81 ps in the synthesis of the whole block with the setup
+uncertainty. Since then no end point of the unit has come within 150 ps of
+the clock in the two syntheses of the whole block, and neither have the
+violation paths from the S5 store result into the predictor and the queues.
+The mode is taken from the sum and the decrement count because, from the net
+count, the unit at 2,048 counters (710,101 cells, 13,118 flops) missed the
+clock by 21 ps in the layout estimate.
 
 In the block
 ~~~~~~~~~~~~

@@ -1,4 +1,4 @@
-// Disambiguation unit with the per-thread load filters, store probes and line event searches.
+// Disambiguation of stores and line events against the loads of both threads.
 module lk_dis #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -85,7 +85,6 @@ module lk_dis #(
     dis_event_inc
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -197,8 +196,8 @@ module lk_dis #(
   integer thread;
 
   // LOAD INSERTS
-  // Only a half the LQ shows as not yet inserted, in an entry of the same
-  // epoch, is counted, exactly as the LQ records it for the removal.
+  // A half is counted once and only in its entry's current epoch, as the LQ
+  // records it for the removal.
   wire [P*FIW-1:0] ins_index_a;
   wire [P*FIW-1:0] ins_index_b;
   reg [P-1:0] ins_epoch_now;
@@ -241,9 +240,8 @@ module lk_dis #(
   assign s3_flt_half = agu_flt_half_s3;
 
   // REMOVALS
-  // The removal lanes are taken into registers and counted one cycle later.
-  // A late decrement only keeps a counter high for a cycle longer, and the
-  // counter update then starts from flops.
+  // Lanes are counted a cycle after they arrive, so that the counter update
+  // starts from flops. A late decrement can only add a search.
   reg [RM_LANES-1:0] rm_thread_q;
   reg [RM_HALVES-1:0] rm_valid_q;
   reg [RM_HALVES*HALF_IDX_W-1:0] rm_idx_q;
@@ -430,8 +428,7 @@ module lk_dis #(
   );
 
   // WALK READY
-  // Every removal lane is taken in the cycle it arrives, so the walk is never
-  // held once reset has ended.
+  // Every lane is taken on arrival, and the walk is held only in reset.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) flt_walk_ready <= 1'b0;
     else flt_walk_ready <= 1'b1;

@@ -1,4 +1,4 @@
-// Counting Bloom filter of one thread, kept as bit planes over all counters.
+// Counting Bloom filter of one thread.
 module lk_dis_filter #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -19,7 +19,6 @@ module lk_dis_filter #(
     flt_mode
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -58,8 +57,7 @@ module lk_dis_filter #(
   integer pending;
 
   // COUNTER PLANES
-  // Plane b holds bit b of every counter, so that every update below is a
-  // bitwise operation over all counters at once.
+  // Plane b holds bit b of every counter.
   reg [C-1:0] count_q[0:CW-1];
   reg [RES_W-1:0] resident_q;
 
@@ -103,10 +101,9 @@ module lk_dis_filter #(
   end
 
   // PER-COUNTER DECREMENTS
-  // Every removal slot that names a counter carries the same count, that of the valid slots
-  // with its index, so the counter takes the count from any of them. The slot counts come from
-  // flops that were loaded a cycle ahead from the same lanes, which keeps the compares and adder
-  // trees off the path into the counters and the mode.
+  // Every slot that names a counter carries the count of valid slots with that index, so the
+  // counter takes it from any of them. The counts are registered a cycle ahead to keep the
+  // compares and adder trees off the path into the counters and the mode.
   reg [C-1:0] dec_sum[0:DEC_W-1];
   reg [C-1:0] slot_hot;
   integer slot;
@@ -162,10 +159,9 @@ module lk_dis_filter #(
   end
 
   // SATURATION
-  // Taken from the sum and the decrement count side by side rather than from
-  // the net count, which keeps the subtraction off the path into the mode.
-  // The sum is at most 7 + 4, so a counter passes 7 only when the sum is 8 to
-  // 11 and the decrements number at most 3.
+  // Decided from the sum and the decrement count rather than the net count, to
+  // keep the subtraction off the mode path. The sum is at most 11, so a
+  // counter passes 7 only with a sum of 8 to 11 and at most 3 decrements.
   reg [C-1:0] dec_none;
   reg [C-1:0] dec_one_max;
   reg [C-1:0] dec_two_max;

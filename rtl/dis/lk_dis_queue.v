@@ -1,4 +1,4 @@
-// Probe queue of the line events, with their snapshots, filter probes and line searches.
+// Probe queue of the line events.
 module lk_dis_queue #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -49,7 +49,6 @@ module lk_dis_queue #(
     dis_probe_done
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -233,8 +232,8 @@ module lk_dis_queue #(
   assign probe_valid = |probe_hot;
 
   // SEARCH STAGE
-  // The slot goes to the LQ one-hot, with its line and thread, all from registers. An entry
-  // keeps its line and thread while it waits, so the copies equal the entry's fields.
+  // Registered copies of the slot, line and thread. An entry keeps its fields
+  // while it waits, so the copies cannot go stale.
   reg search_valid_q;
   reg search_hit_q;
   reg [SLOT_W-1:0] search_slot_q;
@@ -291,10 +290,9 @@ module lk_dis_queue #(
       search_end[slot] = 1'b1;
   end
 
-  // A store buffer write entry stays until the store buffer reports the whole
-  // write on sb_lev, the cycle after the L1's done. Its search can end long
-  // before the last word is written, and a load of this thread that reads the
-  // line in between would otherwise see part of the write.
+  // A store buffer write entry stays until sb_lev reports the whole write.
+  // Its search can end before the last bank is written, and a load of the
+  // thread reading the line in between would see part of the write.
   always @(*) begin
     for (slot = 0; slot < Q; slot = slot + 1) begin
       write_end[slot] = sb_lev_valid && writing_q[slot] &&
@@ -405,8 +403,8 @@ module lk_dis_queue #(
   end
 
   // PENDING SEARCHES
-  // An event of this cycle counts at once, because the store buffer decides a fence completion
-  // in the same cycle and would otherwise let a load that the fence ordered at the event commit
+  // An event counts in its own cycle, because the store buffer decides a fence
+  // completion in that cycle and could otherwise let a fenced load commit
   // before its search.
   always @(*) begin
     dis_probe_busy = {T * Q{1'b0}};

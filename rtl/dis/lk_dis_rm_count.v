@@ -1,4 +1,4 @@
-// Removal slot counts of one thread's filter, formed a cycle ahead of the counter update.
+// Removal slot counts of one thread's filter.
 module lk_dis_rm_count #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -13,7 +13,6 @@ module lk_dis_rm_count #(
     rm_slot_count_q
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"

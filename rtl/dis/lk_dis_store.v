@@ -1,4 +1,4 @@
-// Store probe from S3 through the LQ store CAM in S4 to its result in S5.
+// Store probe of the filter and the LQ store CAM.
 module lk_dis_store #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -30,7 +30,6 @@ module lk_dis_store #(
     store_sq
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"

@@ -1,4 +1,4 @@
-// Violation choice between the store CAM, the line searches and their held results.
+// Violation choice of both threads.
 module lk_dis_viol #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -33,7 +33,6 @@ module lk_dis_viol #(
     dis_viol_sq
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -144,12 +143,11 @@ module lk_dis_viol #(
   end
 
   // CHOICE
-  // The flush controller takes one violation per cycle. A store violation
-  // goes out in its S5, because the store completes in that cycle and the
-  // core could commit the stale load next. Line violations can wait, because
-  // their pending search holds the loads that make them stale.
-  // The choice is formed per thread and the line report ahead of the store
-  // result, so that the store's late hit only steers the last select.
+  // A store violation goes out in its S5, because the store completes in that
+  // cycle and the core could commit the stale load next. Line violations can
+  // wait, because their pending search holds the stale loads. The line report
+  // is chosen ahead of the store result, so the late hit only steers the last
+  // select.
   reg [T-1:0] line_hot;
   reg [RW-1:0] line_pick_rob;
   reg [LK_PC_W-1:0] line_pick_pc;
