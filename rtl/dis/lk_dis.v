@@ -1,4 +1,4 @@
-// Disambiguation unit with the per-thread load filters, store probes and line event searches.
+// Disambiguation of stores and line events against the loads of both threads.
 module lk_dis #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -79,14 +79,12 @@ module lk_dis #(
     dis_viol_pc,
     dis_viol_store,
     dis_viol_sq,
-    dis_viol_store_rob,
 
     reg_full_search,
     dis_flt_mode,
     dis_event_inc
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -186,7 +184,6 @@ module lk_dis #(
   output wire [LK_PC_W-1:0] dis_viol_pc;
   output wire dis_viol_store;
   output wire [JW-1:0] dis_viol_sq;
-  output wire [RW-1:0] dis_viol_store_rob;
 
   input wire [T-1:0] reg_full_search;
   output wire [T-1:0] dis_flt_mode;
@@ -199,8 +196,8 @@ module lk_dis #(
   integer thread;
 
   // LOAD INSERTS
-  // Only a half the LQ shows as not yet inserted, in an entry of the same
-  // epoch, is counted, exactly as the LQ records it for the removal.
+  // A half is counted once and only in its entry's current epoch, as the LQ
+  // records it for the removal.
   wire [P*FIW-1:0] ins_index_a;
   wire [P*FIW-1:0] ins_index_b;
   reg [P-1:0] ins_epoch_now;
@@ -243,9 +240,8 @@ module lk_dis #(
   assign s3_flt_half = agu_flt_half_s3;
 
   // REMOVALS
-  // The removal lanes are taken into registers and counted one cycle later.
-  // A late decrement only keeps a counter high for a cycle longer, and the
-  // counter update then starts from flops.
+  // Lanes are counted a cycle after they arrive, so that the counter update
+  // starts from flops. A late decrement can only add a search.
   reg [RM_LANES-1:0] rm_thread_q;
   reg [RM_HALVES-1:0] rm_valid_q;
   reg [RM_HALVES*HALF_IDX_W-1:0] rm_idx_q;
@@ -317,7 +313,6 @@ module lk_dis #(
   // STORE PROBES
   wire store_hit = search_all[agu_sta_thread_s3] || probe_any[agu_sta_thread_s3*2];
   wire [T-1:0] store_hot;
-  wire [RW-1:0] store_rob;
   wire [JW-1:0] store_sq;
 
   lk_dis_store #(
@@ -344,7 +339,6 @@ module lk_dis #(
       .scam_word        (scam_word),
       .scam_mask        (scam_mask),
       .store_hot        (store_hot),
-      .store_rob        (store_rob),
       .store_sq         (store_sq)
   );
 
@@ -408,36 +402,33 @@ module lk_dis #(
       .SQ_ENTRIES  (SQ_ENTRIES),
       .FLT_COUNTERS(FLT_COUNTERS)
   ) u_viol (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .kill_valid        (kill_valid),
-      .kill_rob          (kill_rob),
-      .store_hot         (store_hot),
-      .store_rob         (store_rob),
-      .store_sq          (store_sq),
-      .scam_hit          (scam_hit),
-      .scam_ld_rob       (scam_ld_rob),
-      .scam_ld_pc        (scam_ld_pc),
-      .result_valid      (result_valid),
-      .result_slot       (result_slot),
-      .result_thread     (result_thread),
-      .lcam_hit          (lcam_hit),
-      .lcam_ld_rob       (lcam_ld_rob),
-      .lcam_ld_pc        (lcam_ld_pc),
-      .line_done         (line_done),
-      .dis_viol_valid    (dis_viol_valid),
-      .dis_viol_thread   (dis_viol_thread),
-      .dis_viol_kill     (dis_viol_kill),
-      .dis_viol_rob      (dis_viol_rob),
-      .dis_viol_pc       (dis_viol_pc),
-      .dis_viol_store    (dis_viol_store),
-      .dis_viol_sq       (dis_viol_sq),
-      .dis_viol_store_rob(dis_viol_store_rob)
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .kill_valid     (kill_valid),
+      .kill_rob       (kill_rob),
+      .store_hot      (store_hot),
+      .store_sq       (store_sq),
+      .scam_hit       (scam_hit),
+      .scam_ld_rob    (scam_ld_rob),
+      .scam_ld_pc     (scam_ld_pc),
+      .result_valid   (result_valid),
+      .result_slot    (result_slot),
+      .result_thread  (result_thread),
+      .lcam_hit       (lcam_hit),
+      .lcam_ld_rob    (lcam_ld_rob),
+      .lcam_ld_pc     (lcam_ld_pc),
+      .line_done      (line_done),
+      .dis_viol_valid (dis_viol_valid),
+      .dis_viol_thread(dis_viol_thread),
+      .dis_viol_kill  (dis_viol_kill),
+      .dis_viol_rob   (dis_viol_rob),
+      .dis_viol_pc    (dis_viol_pc),
+      .dis_viol_store (dis_viol_store),
+      .dis_viol_sq    (dis_viol_sq)
   );
 
   // WALK READY
-  // Every removal lane is taken in the cycle it arrives, so the walk is never
-  // held once reset has ended.
+  // Every lane is taken on arrival, and the walk is held only in reset.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) flt_walk_ready <= 1'b0;
     else flt_walk_ready <= 1'b1;

@@ -1,4 +1,4 @@
-// Store probe from S3 through the LQ store CAM in S4 to its result in S5.
+// Store probe of the filter and the LQ store CAM.
 module lk_dis_store #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -27,11 +27,9 @@ module lk_dis_store #(
     scam_mask,
 
     store_hot,
-    store_rob,
     store_sq
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -69,7 +67,6 @@ module lk_dis_store #(
   output reg [2*LK_WORD_BYTES-1:0] scam_mask;
 
   output reg [T-1:0] store_hot;  // store result per thread
-  output reg [RW-1:0] store_rob;
   output reg [JW-1:0] store_sq;
 
   // S3 PROBE
@@ -122,9 +119,6 @@ module lk_dis_store #(
       store_hot[thread] <= scam_valid && scam_thread == thread[LK_TID_W-1:0];
   end
 
-  always @(posedge clk) begin
-    store_rob <= scam_rob;
-    store_sq  <= sq_index_s4;
-  end
+  always @(posedge clk) store_sq <= sq_index_s4;
 
 endmodule

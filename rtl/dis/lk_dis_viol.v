@@ -1,4 +1,4 @@
-// Violation choice between the store CAM, the line searches and their held results.
+// Violation choice of both threads.
 module lk_dis_viol #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -11,7 +11,6 @@ module lk_dis_viol #(
     kill_rob,
 
     store_hot,
-    store_rob,
     store_sq,
     scam_hit,
     scam_ld_rob,
@@ -31,11 +30,9 @@ module lk_dis_viol #(
     dis_viol_rob,
     dis_viol_pc,
     dis_viol_store,
-    dis_viol_sq,
-    dis_viol_store_rob
+    dis_viol_sq
 );
 
-  // Shared include files declare more constants than one unit uses.
   /* verilator lint_off UNUSEDPARAM */
   `include "lk_defs.vh"
   `include "lk_sizes.vh"
@@ -55,7 +52,6 @@ module lk_dis_viol #(
   input wire [T*RW-1:0] kill_rob;
 
   input wire [T-1:0] store_hot;  // store result per thread
-  input wire [RW-1:0] store_rob;
   input wire [JW-1:0] store_sq;
   input wire scam_hit;
   input wire [RW-1:0] scam_ld_rob;
@@ -76,7 +72,6 @@ module lk_dis_viol #(
   output reg [LK_PC_W-1:0] dis_viol_pc;
   output reg dis_viol_store;
   output wire [JW-1:0] dis_viol_sq;
-  output wire [RW-1:0] dis_viol_store_rob;
 
   integer thread;
 
@@ -148,12 +143,11 @@ module lk_dis_viol #(
   end
 
   // CHOICE
-  // The flush controller takes one violation per cycle. A store violation
-  // goes out in its S5, because the store completes in that cycle and the
-  // core could commit the stale load next. Line violations can wait, because
-  // their pending search holds the loads that make them stale.
-  // The choice is formed per thread and the line report ahead of the store
-  // result, so that the store's late hit only steers the last select.
+  // A store violation goes out in its S5, because the store completes in that
+  // cycle and the core could commit the stale load next. Line violations can
+  // wait, because their pending search holds the stale loads. The line report
+  // is chosen ahead of the store result, so the late hit only steers the last
+  // select.
   reg [T-1:0] line_hot;
   reg [RW-1:0] line_pick_rob;
   reg [LK_PC_W-1:0] line_pick_pc;
@@ -177,7 +171,6 @@ module lk_dis_viol #(
   assign dis_viol_valid = |dis_viol_kill;
   assign dis_viol_thread = dis_viol_kill[1];
   assign dis_viol_sq = dis_viol_store ? store_sq : {JW{1'b0}};
-  assign dis_viol_store_rob = dis_viol_store ? store_rob : {RW{1'b0}};
 
   // HOLD UPDATE AND FINISHED SEARCHES
   // A search ends when its result is reported, when a reported violation of
