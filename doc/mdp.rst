@@ -56,6 +56,8 @@ set id and the prediction is driven. A lane's SSIT read in cycle c sees the
 writes of every cycle up to and including c. The register files return the
 old row when it is written in the same cycle, so the row written in c is
 kept in a register and replaces the read data of a lane that read that row.
+The written row is compared with each lane's read row in c, and the match
+is registered with the read.
 
 An op joins the work of c+1 when it transferred in c (``alloc_valid`` and
 ``alloc_ready`` of its thread) and no kill of its thread in c covers its ROB
@@ -275,7 +277,9 @@ Timing
 ------
 
 The alloc-cycle path is the PC fold, two levels of XOR, into the address
-setup of the macros. The prediction path starts at the macro outputs (218 ps
+setup of the macros and into the bypass row compare. The compare is
+registered, because from the write row register it made the longest path to
+``pred_valid``. The prediction path starts at the macro outputs (218 ps
 clock-to-output) and runs through the bypass mux, the 8:1 entry select, the
 thread compare, the 64:1 LFST read, the ROB compare and the lane priority to
 ``pred_valid`` and ``pred_sq``, which are combinational outputs. The LFST

@@ -99,26 +99,20 @@ module lk_mdp_ssit (
   wire [ROW_IDX_W-1:0] wr_row = sweep_active_q ? sweep_row_q : mnt_wr_row;
   wire [ROW_W-1:0] wr_data = sweep_active_q ? {ROW_W{1'b0}} : mnt_wr_data;
 
-  // Reads return the old row when it is written in their cycle, so the written row is kept
-  // for one cycle and replaces the read data.
-  reg wr_en_q;
-  reg [ROW_IDX_W-1:0] wr_row_q;
+  // WRITE BYPASS
+  // The written row is kept for a cycle and replaces the data of a read of that row in the same
+  // cycle, because the register files return the old row. The row match is registered with the
+  // read to keep the compare off the output path to pred_valid.
   reg [ROW_W-1:0] wr_data_q;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) wr_en_q <= 1'b0;
-    else wr_en_q <= wr_en;
-  end
+  reg [LANES-1:0] lane_bypass_q;
 
   always @(posedge clk) begin
-    wr_row_q  <= wr_row;
     wr_data_q <= wr_data;
   end
 
   // ONE COPY PER ALLOC LANE
-  wire [LANES*ROW_W-1:0] lane_rd_data;
-  reg [LANES*ROW_IDX_W-1:0] lane_row_q;
-  reg [LANES*SLOT_W-1:0] lane_slot_q;
+  wire [ LANES*ROW_W-1:0] lane_rd_data;
+  reg  [LANES*SLOT_W-1:0] lane_slot_q;
 
   genvar lane;
   generate
@@ -138,8 +132,12 @@ module lk_mdp_ssit (
           .wr_data(wr_data)
       );
 
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) lane_bypass_q[lane] <= 1'b0;
+        else lane_bypass_q[lane] <= wr_en && (wr_row == index[LK_SSIT_IDX_W-1:SLOT_W]);
+      end
+
       always @(posedge clk) begin
-        lane_row_q[lane*ROW_IDX_W+:ROW_IDX_W] <= index[LK_SSIT_IDX_W-1:SLOT_W];
         lane_slot_q[lane*SLOT_W+:SLOT_W] <= index[SLOT_W-1:0];
       end
     end
@@ -153,7 +151,7 @@ module lk_mdp_ssit (
   always @(*) begin
     for (read_lane = 0; read_lane < LANES; read_lane = read_lane + 1) begin
       row_data = lane_rd_data[read_lane*ROW_W+:ROW_W];
-      if (wr_en_q && wr_row_q == lane_row_q[read_lane*ROW_IDX_W+:ROW_IDX_W]) row_data = wr_data_q;
+      if (lane_bypass_q[read_lane]) row_data = wr_data_q;
       entry = row_data[lane_slot_q[read_lane*SLOT_W+:SLOT_W]*ENTRY_W+:ENTRY_W];
       // Rows that the sweep after reset has not reached hold unknown bits.
       if (read_blank_q) entry[ENTRY_W-1] = 1'b0;
