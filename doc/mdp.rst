@@ -5,17 +5,17 @@ The memory dependence predictor (``lk_mdp``) tells the core, one cycle after
 a load is allocated, which older store the load is likely to read from. It
 uses store sets. The store set identifier table (SSIT) maps a PC to a set,
 and the last fetched store table (LFST) holds, per set, the youngest store
-of the set that is still in flight and has not resolved its address. Every
+of the set that is still in flight and has not resolved its address. Each
 ordering violation that a store's check reports puts the load and that store
 into one set. The prediction is advice. The core holds the load back until
 the named store's ``sta`` has transferred, and a wrong or missing prediction
-costs time, never correctness.
+costs time but not correctness.
 
 Tables
 ------
 
 The SSIT has ``LK_SSIT_ENTRIES`` (1,024) entries, indexed by a hash of the
-PC. The LFST has ``LK_LFST_ENTRIES`` (64) entries, one per set id, so a set
+PC. The LFST has ``LK_LFST_ENTRIES`` (64) entries, one per set id, and a set
 id is ``LK_SSID_W`` (6) bits. Both are tagged by thread, and an entry of the
 other thread counts as empty.
 
@@ -45,19 +45,19 @@ the store leaves. We therefore keep the store's SSIT index in a small table
 per SQ entry, written when the store-kind op is allocated, and read it when
 the violation arrives. The store is still in the SQ then, because its check
 runs before it can commit. Ten bits per entry are enough, because training
-needs only the index and never the PC itself.
+needs the index and not the PC itself.
 
 Prediction
 ----------
 
 Alloc lanes that carry an op read the SSIT with the hash of their PC in the
 alloc cycle c. The read data arrives in c+1, where the LFST is read with the
-set id and the prediction is driven. A lane's SSIT read in cycle c sees the
-writes of every cycle up to and including c. The register files return the
-old row when it is written in the same cycle, so the row written in c is
-kept in a register and replaces the read data of a lane that read that row.
-The written row is compared with each lane's read row in c, and the match
-is registered with the read.
+set id and the prediction is driven. A lane's SSIT read in cycle c sees all
+writes up to and including those of c. The register files return the old
+row when it is written in the same cycle. The row written in c is therefore
+kept in a register, and it replaces the read data of each lane that read
+that row. The written row is compared with each lane's read row in c, and
+the match is registered with the read.
 
 An op joins the work of c+1 when it transferred in c (``alloc_valid`` and
 ``alloc_ready`` of its thread) and no kill of its thread in c covers its ROB
@@ -72,8 +72,8 @@ op's thread. For a load lane ``i`` in set ``s``:
    store.
 
 ``pred_valid[i]`` is high in c+1 when one of these holds and
-``reg_mdp_enable`` is high in c+1. A load in a higher lane than the store,
-or of the other thread, sees only the LFST, so ops of one alloc cycle see
+``reg_mdp_enable`` is high in c+1. A load in a lower lane than the store,
+or of the other thread, sees only the LFST. Ops of one alloc cycle thus see
 each other in program order. The LFST is read as it stands at the start of
 c+1. A store that it names is older than the load and has been in the SQ
 since before the alloc, because every event that frees its SQ entry also
@@ -85,7 +85,7 @@ LFST updates
 ------------
 
 Only STORE, LR, SC and AMO enter the LFST, because they issue ``sta`` and
-get a store complete. A FENCE never does, because nothing would ever clear
+get a store complete. A FENCE does not enter, because nothing would clear
 its entry. The updates of cycle c+1 take effect at its end:
 
 - A store that joined the work of c+1 and is in set ``s`` writes
@@ -97,17 +97,17 @@ its entry. The updates of cycle c+1 take effect at its end:
   names the store. A store complete with an exception clears it too.
 - A kill of thread ``t`` clears every valid entry of ``t`` whose ROB id is
   at or after the kill id, ``(rob - kill_rob[t]) mod 256 < 128``. Entries
-  of the other thread are never touched. The core flush (``kill_*``) and the
+  of the other thread are left alone. The core flush (``kill_*``) and the
   violation (``viol_*``) are taken apart, each with its own id, and an entry
   that either covers is cleared. The same rule drops a lane at alloc and a
   store before its LFST write.
 - A write wins over a clear of the same entry in the same cycle. The
   cleared store is then an older one that the new store replaces anyway.
 
-A store cannot commit before its store complete, and a store that is
-discarded is killed, so an LFST entry never outlives its store's SQ entry.
+An LFST entry cannot outlive its store's SQ entry, because a store cannot
+commit before its store complete and a store that is discarded is killed.
 The store complete of a store comes at least five cycles after its alloc,
-after its ``sta``, so it never meets the store's own LFST write.
+after its ``sta``, and cannot meet the store's own LFST write.
 
 Training
 --------
@@ -119,10 +119,10 @@ both with the thread into a four-entry FIFO at the end of v. A violation
 that finds four requests waiting at the start of its cycle is not learnt.
 Violations from a line search have no store and are not learnt either.
 
-Each SSIT write covers a whole row, so training is a read-modify-write. The
-lane copies' read ports are busy in every alloc cycle, so a fifth copy of the
-SSIT serves the trainer's reads. Writes go to all five copies through one
-write port. The trainer handles one request at a time:
+Because each SSIT write covers a whole row, training is a read-modify-write.
+A fifth copy of the SSIT serves the trainer's reads, because the read ports
+of the lane copies are busy in each alloc cycle. Writes go to all five
+copies through one write port. The trainer handles one request at a time:
 
 ===== ================================================================
 Cycle Action
@@ -136,19 +136,19 @@ a+2   merge, and write the load's row with the new entry. When both
 a+3   write the store's row with the new entry, idle again in a+4
 ===== ================================================================
 
-Nothing else writes the SSIT between the reads and the writes, so the merge
-sees the table as it stands in a+2. The merge rule for thread ``t``, where
-an entry is in a set when it is valid and of thread ``t``:
+The merge sees the table as it stands in a+2, because nothing else writes
+the SSIT between the reads and the writes. For thread ``t`` an entry is in a
+set when it is valid and of thread ``t``, and the merge follows these rules:
 
-- neither entry in a set: both get a new set id, taken from a counter that
-  starts at 0 after reset and counts up by one, wrapping, for every new set,
-- one entry in a set: the other joins that set,
-- both in sets: both take the smaller of the two set ids.
+- If neither entry is in a set, both get a new set id from a counter that
+  starts at 0 after reset and counts up by one, wrapping, for each new set.
+- If one entry is in a set, the other joins that set.
+- If both are in sets, both take the smaller of the two set ids.
 
 The loser of a merge keeps its other members, which join the winner when
 they violate in their turn. Training and the LFST run whatever
-``reg_mdp_enable`` says, so a predictor that is switched on again starts
-warm.
+``reg_mdp_enable`` says, so that a predictor that is switched on again
+starts warm.
 
 Clearing and reset
 ------------------
@@ -174,15 +174,15 @@ of 20 gives a sweep every 3.3 ms at 320 MHz.
 Reset clears the LFST valid bits, empties the FIFO and starts a sweep at
 once. The first cycle after reset clears row 0 and cycle 127 clears row
 127. The SSIT copies are not reset and hold unknown bits until the sweep
-reaches them, so every lane read made in those 128 cycles sees an invalid
-entry. Alloc works as usual meanwhile, but no load is predicted and no store
-enters the LFST. A violation in that time waits in the FIFO.
+reaches them. A lane read made in those 128 cycles is therefore taken as an
+invalid entry. Alloc works as usual meanwhile, but no load is predicted and
+no store enters the LFST. A violation in that time waits in the FIFO.
 
 SSIT copies
 -----------
 
-Four lanes can read the SSIT in every cycle, and a read must never be
-dropped or delayed, because the prediction is due in the next cycle. We keep
+Four lanes can read the SSIT in each cycle, and a read cannot be dropped or
+delayed, because the prediction is due in the next cycle. We keep
 one copy per lane, each a 128 x 64 ``lk_ram_1r1w`` on one
 ``fakeregfile_128x64``, plus the trainer's copy, five macros in all.
 Banking by index bits would need one macro per bank as well, and two lanes

@@ -140,7 +140,7 @@ module lk_mdp #(
   end
 
   // STORE INDEX PER SQ ENTRY
-  // A violation names its store by SQ entry, so the store's SSIT index is kept from its alloc.
+  // The store's SSIT index is kept from its alloc, because a violation names the store by SQ entry.
   reg [LK_SSIT_IDX_W-1:0] store_index_q[0:SQ_ENTRIES-1];
   integer write_lane;
 
@@ -299,8 +299,8 @@ module lk_mdp #(
   );
 
   // PREDICTION
-  // An older store lane of the same group and set has not reached the LFST yet, and it is
-  // younger than any store there, so it decides.
+  // A store of the same thread and set in a lower lane takes precedence over the LFST, because it
+  // is younger than any store there and has not been written yet.
   reg group_hit;
   reg lfst_hit;
   reg [JW-1:0] group_sq;

@@ -8,7 +8,8 @@ module lk_mdp_hash (
   `include "lk_defs.vh"
   /* verilator lint_on UNUSEDPARAM */
 
-  // PC[0] is always zero and PC[47:41] hardly changes within a program, so neither is hashed.
+  // PC[0] and PC[47:41] are left out, because bit 0 is always zero and the top bits hardly change
+  // within a program.
   /* verilator lint_off UNUSEDSIGNAL */
   input wire [LK_PC_W-1:0] pc;
   /* verilator lint_on UNUSEDSIGNAL */

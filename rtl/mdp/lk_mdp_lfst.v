@@ -1,4 +1,4 @@
-// Last fetched store table: the youngest unresolved store of each store set.
+// Last fetched store table, holding the youngest unresolved store of each store set.
 module lk_mdp_lfst #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -83,7 +83,7 @@ module lk_mdp_lfst #(
         viol_kill[thread],
         viol_rob
       );
-      // An SQ entry belongs to one thread at a time, so the index alone names the store.
+      // The SQ index alone names the store, because an SQ entry belongs to one thread at a time.
       resolved = stc_valid & (stc_sq == sq_q[entry*JW+:JW]);
       // A new store replaces the entry whatever happens to the store it held.
       valid_d[entry] = valid_q[entry] & ~killed & ~resolved | wr_hot[entry];

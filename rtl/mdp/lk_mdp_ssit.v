@@ -153,7 +153,8 @@ module lk_mdp_ssit (
       row_data = lane_rd_data[read_lane*ROW_W+:ROW_W];
       if (lane_bypass_q[read_lane]) row_data = wr_data_q;
       entry = row_data[lane_slot_q[read_lane*SLOT_W+:SLOT_W]*ENTRY_W+:ENTRY_W];
-      // Rows that the sweep after reset has not reached hold unknown bits.
+      // Reads see invalid entries until the sweep after reset ends, because the copies are not
+      // reset.
       if (read_blank_q) entry[ENTRY_W-1] = 1'b0;
       lane_entry[read_lane*ENTRY_W+:ENTRY_W] = entry;
     end

@@ -1,4 +1,4 @@
-// Store set training: a violating load and its store are put into one set.
+// Store set training, which puts a violating load and its store into one set.
 module lk_mdp_train (
     clk,
     rst_n,
