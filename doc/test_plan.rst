@@ -137,12 +137,19 @@ The corner cases of the requirements:
 ===================== ======= ============================================================
 Test                  Status  Case
 ===================== ======= ============================================================
-dir_sta_ld_race       exists  a store resolves while a younger load to the same line is in
-                              the other pipe, at load offsets -3 to +3 from the store's
-                              S2, for overlapping and disjoint bytes and for both halves
-                              of a split store. Violation exactly three cycles after S2
-                              for offsets -1 and below, forwarding or the stated replay
+dir_sta_ld_race       exists  a store resolves while a younger load to the same bytes is
+                              in either pipe, with load stage 2 in the store's S2, and
+                              the load forwards. ``dir_sta_ld_race_offsets`` repeats it at
+                              load offsets -3 to +3 from the store's S2. Violation exactly
+                              three cycles after S2 for offsets -1 and below, forwarding
                               for 0 and above (R1, S2)
+dir_sta_ld_race_bytes exists  a load on bytes of the line that the store does not write,
+                              at offsets -3, -1, 0 and +2, hits with the L1 value and is
+                              never named. A load on one half of a split store alone, at
+                              offsets -2 to +1 from the upper half's S2 and -1 and 0 from
+                              the lower half's, is named three cycles after that half's S2
+                              for -1 and below and forwards that half's bytes for 0 and
+                              above (R1)
 dir_flt_saturate      exists  a counter passes 7, every probe then searches, results are
                               unchanged, and the mode ends when the thread's
                               filter-resident loads have left
