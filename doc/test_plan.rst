@@ -174,8 +174,12 @@ dir_line_snapshot        exists  both R2 cases with the probe queue held busy by
                                  whole write is reported
 dir_page_cross_store     exists  a page-crossing store drains to two frames (R3)
 dir_split_between_halves exists  a store resolves between the halves of a split load (R3)
-dir_fill_pinned_set      exists  a fill into a set whose other ways have an UPGRADE pending,
-                                 an LR hold and a read-modify-write lock (R4)
+dir_fill_pinned_set      exists  a fill into a set whose four ways all wait for an UPGRADE,
+                                 with the L2 at 40 cycles, and an outside write of the filled
+                                 line queued behind its GRANTACK. Loads read the four stores,
+                                 also from the L2 after SNPINV, and the outside write after a
+                                 miss (R4). Ways pinned by an LR hold or a read-modify-write
+                                 lock are left to the ``dc`` unit test
 dir_replay_credit        exists  the R6 sequence at LQ 32 and the default
 dir_fence_litmus         exists  fenced store buffering with a sibling writer, first with one
                                  side's store written long before the other's and then with
