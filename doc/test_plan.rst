@@ -197,8 +197,10 @@ dir_sfence_other         exists  the sibling's SFENCE.VMA leaves the thread's op
 dir_sfence_global        exists  the entries each SFENCE.VMA form removes, global pages kept
                                  by an ASID fence with or without a VA
 dir_fwd_reuse            exists  the R9 sequence at SQ 24 and the default
-dir_drain_leaving        exists  a drain meets an eviction copy and a dirty snoop copy of its
-                                 line (S1)
+dir_drain_leaving        exists  the drain of a store into a dirty line that a fill evicts,
+                                 moved one cycle per round over 29 rounds, from a write before
+                                 the victim copy to a line already gone. The load after it,
+                                 and a load from the L2 after SNPINV, read the store (S1)
 dir_fwd_sb_age           exists  a load forwarded from the store buffer, the window moves
                                  past 128 ids, an older store resolves (S3). Also a committed
                                  store waiting in the SQ whose ROB id the core has reused
