@@ -325,8 +325,11 @@ Those of these tests not listed above:
 ========================= ======= ====================================================
 Test                      Status  Case
 ========================= ======= ====================================================
-dir_drain_leaving_snoop   exists  a drain meets a dirty snoop copy of its line, both
-                                  snoop kinds (S1)
+dir_drain_leaving_snoop   exists  the drain of a store into an M line that the L2 snoops,
+                                  moved one cycle per round over 25 rounds of each snoop
+                                  kind, from a write before the snoop to one after the
+                                  copy. The load after it, and a load from the L2 after
+                                  SNPINV, read the store (S1)
 dir_grantack_channel      exists  a GRANTACK behind a request to a line that the L2
                                   holds busy
 dir_probe_commit_backward exists  a sibling drain between two same-line loads, the
