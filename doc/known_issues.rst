@@ -251,6 +251,15 @@ the run. A listed test that passes is reported so that its row can be removed.
        handles in loop bodies, which Verilator does not reset on each pass
        (the fault the top-level core model had), and each such place needs a
        look first.
+   * - Held request channel at the top level
+     - ``dir_grantack_channel`` passes, but it does not produce the deadlock
+       of the L1 protocol model's GrantAck channel check. That needs the L2
+       to hold the request channel with this L1's request for a line that
+       another core keeps busy until its own GRANTACK, and the testbench's L2
+       model holds the channel only at random (``+L2_STALL``) and never for
+       a line. The case checks that two overlapping fills end with their
+       data. The held channel is left to the L1 protocol model and the
+       ``dc`` unit test.
    * - Assertions of the top-level checker under Verilator
      - Before the core model's load pick was cleared by hand, Verilator issued
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every

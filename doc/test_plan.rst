@@ -330,8 +330,11 @@ dir_drain_leaving_snoop   exists  the drain of a store into an M line that the L
                                   kind, from a write before the snoop to one after the
                                   copy. The load after it, and a load from the L2 after
                                   SNPINV, read the store (S1)
-dir_grantack_channel      exists  a GRANTACK behind a request to a line that the L2
-                                  holds busy
+dir_grantack_channel      exists  two GETS open at once, the first one's GRANTACK due
+                                  while the second is open, and each load reads its own
+                                  line. The L2 model cannot hold the request channel for
+                                  a busy line, so the held request of the protocol model
+                                  is not produced (see the known issues)
 dir_probe_commit_backward exists  a sibling drain between two same-line loads, the
                                   older one replaying PROBE (R2, S4)
 dir_probe_other_line      exists  an older load on another line does not make a
