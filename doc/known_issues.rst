@@ -251,6 +251,21 @@ the run. A listed test that passes is reported so that its row can be removed.
        handles in loop bodies, which Verilator does not reset on each pass
        (the fault the top-level core model had), and each such place needs a
        look first.
+   * - Collisions of the leaving-line and pinned-set cases
+     - ``dir_drain_leaving``, ``dir_drain_leaving_snoop`` and
+       ``dir_fill_pinned_set`` check their outcome by load values (no store
+       is lost, also once the line is back in the L2), but not that the
+       collision they aim at happens. The case language checks an L2 request
+       only in an exact cycle, and has no check of PUTM or ACKDATA data, of
+       the kind of a snoop answer, of GRANTACK order or of a cover point.
+       ``lk_cov`` has no cover of a drain that finds its line leaving or of a
+       fill that finds its set pinned. We read the collisions in the L2
+       channel trace of one run of each: rounds 10 to 16 of
+       ``dir_drain_leaving``, rounds 11 to 17 and 36 to 42 of
+       ``dir_drain_leaving_snoop``, and all four UPGRADEs open when the fill's
+       DATA arrives in ``dir_fill_pinned_set``. A change of the design's
+       timing can move them out of the sweep unseen. Ways pinned by an LR
+       hold or a read-modify-write lock are not tested at the top level.
    * - Held request channel at the top level
      - ``dir_grantack_channel`` passes, but it does not produce the deadlock
        of the L1 protocol model's GrantAck channel check. That needs the L2
