@@ -263,9 +263,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        channel trace of one run of each: rounds 10 to 16 of
        ``dir_drain_leaving``, rounds 11 to 17 and 36 to 42 of
        ``dir_drain_leaving_snoop``, and all four UPGRADEs open when the fill's
-       DATA arrives in ``dir_fill_pinned_set``. A change of the design's
-       timing can move them out of the sweep unseen. Ways pinned by an LR
-       hold or a read-modify-write lock are not tested at the top level.
+       DATA arrives in ``dir_fill_pinned_set``, whose LR part we compared
+       with a run that loads the line instead and loses it to the fill. A
+       change of the design's timing can move them out of the sweep unseen.
+       Ways pinned by a read-modify-write lock are not tested at the top
+       level.
    * - Held request channel at the top level
      - ``dir_grantack_channel`` passes, but it does not produce the deadlock
        of the L1 protocol model's GrantAck channel check. That needs the L2

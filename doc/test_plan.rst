@@ -178,8 +178,9 @@ dir_fill_pinned_set      exists  a fill into a set whose four ways all wait for 
                                  with the L2 at 40 cycles, and an outside write of the filled
                                  line queued behind its GRANTACK. Loads read the four stores,
                                  also from the L2 after SNPINV, and the outside write after a
-                                 miss (R4). Ways pinned by an LR hold or a read-modify-write
-                                 lock are left to the ``dc`` unit test
+                                 miss. Then a fill into a set whose PLRU victim is held by an
+                                 LR takes another way, and the SC succeeds (R4). Ways pinned
+                                 by a read-modify-write lock are left to the ``dc`` unit test
 dir_replay_credit        exists  the R6 sequence at LQ 32 and the default
 dir_fence_litmus         exists  fenced store buffering with a sibling writer, first with one
                                  side's store written long before the other's and then with
