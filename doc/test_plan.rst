@@ -145,16 +145,19 @@ The corner cases of the requirements:
 ===================== ============================================================
 Test                  Case
 ===================== ============================================================
-dir_sta_ld_race       a store resolves while a younger load to the same doubleword
-                      is in stage 2 of the other pipe, and the load forwards
+dir_sta_ld_race       a store resolves while a younger load to the same bytes is
+                      in stage 2 of the other pipe, and the load forwards
                       (offset 0, R1, S2). ``dir_sta_ld_race_offsets`` runs load
                       offsets -3 to +3 from the store's S2 on one doubleword,
                       with a violation exactly three cycles after S2 for offsets
-                      -1 and below and forwarding for 0 and above. Disjoint bytes
-                      and the upper half of a split store have no case of their
-                      own. The random runs reach the upper half at every offset
-                      (``c_race_upper_m3`` to ``c_race_upper_p3``), and no cover
-                      point tells disjoint bytes apart
+                      -1 and below and forwarding for 0 and above
+dir_sta_ld_race_bytes a load on bytes of the line that the store does not write,
+                      at offsets -3, -1, 0 and +2, hits with the L1 value and is
+                      not named. A load on one half of a split store alone, at
+                      offsets -2 to +1 from the upper half's S2 and -1 and 0 from
+                      the lower half's, is named three cycles after that half's
+                      S2 for -1 and below and forwards that half's bytes for 0
+                      and above (R1)
 dir_flt_saturate      a counter passes 7, every probe then searches, results are
                       unchanged, and the mode ends when the thread's
                       filter-resident loads have left
@@ -179,9 +182,14 @@ dir_line_snapshot        both R2 cases with the probe queue held busy by snoops 
                          whole write is reported
 dir_page_cross_store     a page-crossing store drains to two frames (R3)
 dir_split_between_halves a store resolves between the halves of a split load (R3)
-dir_fill_pinned_set      a fill into a set whose four ways all have an UPGRADE
-                         pending (R4). Ways pinned by an LR hold and a
-                         read-modify-write lock are in the ``dc`` unit test
+dir_fill_pinned_set      a fill into a set whose four ways all wait for an UPGRADE,
+                         with the L2 at 40 cycles, and an outside write of the
+                         filled line queued behind its GRANTACK. Loads read the four
+                         stores, also from the L2 after SNPINV, and the outside
+                         write after a miss. Then a fill into a set whose PLRU
+                         victim is held by an LR takes another way, and the SC
+                         succeeds (R4). Ways pinned by a read-modify-write lock are
+                         left to the ``dc`` unit test
 dir_replay_credit        the R6 sequence at LQ 32 and the default
 dir_fence_litmus         fenced store buffering with a sibling writer, first with one
                          side's store written long before the other's and then with
@@ -199,9 +207,11 @@ dir_sfence_other         the sibling's SFENCE.VMA leaves the thread's open walk 
 dir_sfence_global        the entries each SFENCE.VMA form removes, global pages kept
                          by an ASID fence with or without a VA
 dir_fwd_reuse            the R9 sequence at SQ 24 and the default
-dir_drain_leaving        a drain into a dirty line that a fill evicts, at one timing
-                         (S1). The ``dc`` unit test places the drain at 16 offsets
-                         around the copy
+dir_drain_leaving        the drain of a store into a dirty line that a fill evicts,
+                         moved one cycle per round over 29 rounds, from a write
+                         before the victim copy to a line already gone. The load
+                         after it, and a load from the L2 after SNPINV, read the
+                         store (S1)
 dir_fwd_sb_age           a load forwarded from the store buffer, the window moves
                          past 128 ids, an older store resolves (S3). A committed
                          store in the SQ whose ROB id the core has reused is in the
@@ -320,23 +330,31 @@ dir_walk_flushed     walks answered after their loads were flushed, one with a
 Each counterexample of the protocol models is a case file in
 ``dv/tests/cases/``, replayed by the directed test of the same name:
 ``dir_drain_leaving``, ``dir_drain_leaving_snoop``, ``dir_fill_pinned_set``,
-``dir_fwd_sb_age``, ``dir_grantack_channel``, ``dir_lr_spin_snoop``,
+``dir_fwd_sb_age``, ``dir_lr_spin_snoop``,
 ``dir_probe_commit``, ``dir_probe_commit_backward``,
 ``dir_probe_forward_event``, ``dir_probe_other_line``, ``dir_probe_stage2`` and
 ``dir_sta_ld_race``. The multi-word write case is the first part of
 ``dir_line_snapshot`` and the snoop overlap case the LR hold part of
-``dir_snoop``.
+``dir_snoop``. The GRANTACK case is replayed only in part by
+``dir_grantack_channel``, because the L2 model cannot hold the request
+channel for a busy line.
 
 Those of these tests not listed above:
 
 ========================= ====================================================
 Test                      Case
 ========================= ====================================================
-dir_drain_leaving_snoop   a drain into a dirty line that a SNPINV copies out,
-                          at one timing (S1). The ``dc`` unit test runs 16
-                          offsets and both snoop kinds
-dir_grantack_channel      a GRANTACK behind a request to a line that the L2
-                          holds busy
+dir_drain_leaving_snoop   the drain of a store into an M line that the L2
+                          snoops, moved one cycle per round over 25 rounds of
+                          each snoop kind, from a write before the snoop to one
+                          after the copy. The load after it, and a load from
+                          the L2 after SNPINV, read the store (S1)
+dir_grantack_channel      two GETS open at once, the first one's GRANTACK due
+                          while the second is open, and each load reads its
+                          own line. The L2 model cannot hold the request
+                          channel for a busy line, so the held request of the
+                          protocol model is not produced (see the known
+                          issues)
 dir_probe_commit_backward a sibling drain between two same-line loads, the
                           older one replaying PROBE (R2, S4)
 dir_probe_forward_event   a load that forwards from the SQ in stage 3 in the
