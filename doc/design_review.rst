@@ -33,7 +33,9 @@ Plan review
      - The SQ takes the PA at the end of S2, and the race rules are
        restated for that.
      - ``fwd_directed`` unit test, ``dir_sta_ld_race`` at offset 0,
-       ``dir_sta_ld_race_offsets`` at offsets -3 to +3, pipeline model
+       ``dir_sta_ld_race_offsets`` at offsets -3 to +3,
+       ``dir_sta_ld_race_bytes`` for disjoint bytes and each half of a split
+       store, pipeline model
    * - R2
      - A line search judged at search time. A younger load read 0, a
        sibling drain wrote 1 while the probe waited, the older load then read
