@@ -452,10 +452,10 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - in
      - the filter accepts walk removals
      - c
-   * - ``rm_valid``, ``rm_thread``
-     - 5, 5
+   * - ``rm_thread``
+     - 5
      - out
-     - removal lanes, register
+     - thread of each removal lane, register
      - c+1 after the pop or walk pick
    * - ``rm_flt_valid``, ``rm_flt_idx``
      - 5 x 2, 5 x 2 x 2 x filter index
@@ -488,8 +488,8 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - in
      - store CAM search at S4
      - c
-   * - ``scam_hit``, ``scam_lq``, ``scam_ld_rob``, ``scam_ld_pc``
-     - 1, LQ index, 8, 48
+   * - ``scam_hit``, ``scam_ld_rob``, ``scam_ld_pc``
+     - 1, 8, 48
      - out
      - oldest stale load, register
      - c+1 (S5)
@@ -510,8 +510,8 @@ bit 0, with half 1 above half 0 where a vector covers both halves.
      - in
      - line search against the snapshot of the one-hot slot
      - c
-   * - ``lcam_hit``, ``lcam_thread``, ``lcam_lq``, ``lcam_ld_rob``, ``lcam_ld_pc``
-     - 1, 1, LQ index, 8, 48
+   * - ``lcam_hit``, ``lcam_ld_rob``, ``lcam_ld_pc``
+     - 1, 8, 48
      - out
      - oldest load to flush, register
      - c+1

@@ -253,16 +253,6 @@ thread 0 in the low bits.
      - out
      - walk
      - one-cycle pulse per thread, a walk of that thread has ended
-   * - ``tlb_fault_held``
-     - 2
-     - out
-     - walk
-     - the thread holds a walker fault
-   * - ``tlb_fault_vpn``
-     - 2 x 36
-     - out
-     - walk
-     - VPN of the held fault, meaningful with ``tlb_fault_held``
 
 A lookup with ``tlb_lookup_write_s2`` low is a read. With it high the op is a
 store, and an AMO when ``tlb_lookup_read_s2`` is also high. When
@@ -295,7 +285,7 @@ beside the PA select, never in front of it.
      - flops, through a two-way thread select driven by flops
    * - ``ptw_req_vpn``, ``ptw_req_satp``
      - per-thread flops through the same select
-   * - ``tlb_walk_done``, ``tlb_fault_held``, ``tlb_fault_vpn``
+   * - ``tlb_walk_done``
      - flops
 
 The unit registers ``xlat_satp``, ``xlat_priv``, ``xlat_sum`` and

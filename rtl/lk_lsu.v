@@ -413,7 +413,6 @@ module lk_lsu #(
   wire [LK_SIZE_W-1:0] lq_rei_size;
   wire lq_rei_signed;
   wire lq_rei_split;
-  wire [RM_LANES-1:0] lq_rm_valid;
   wire [RM_LANES-1:0] lq_rm_thread;
   wire [RM_LANES*2-1:0] lq_rm_flt_valid;
   wire [RM_LANES*2*HALF_IDX_W-1:0] lq_rm_flt_idx;
@@ -422,12 +421,9 @@ module lk_lsu #(
   wire [LQ_ENTRIES*LK_ROB_W-1:0] lq_rob;
   wire [2*LQ_ENTRIES-1:0] lq_flt_ins;
   wire lq_scam_hit;
-  wire [IW-1:0] lq_scam_lq;
   wire [LK_ROB_W-1:0] lq_scam_ld_rob;
   wire [LK_PC_W-1:0] lq_scam_ld_pc;
   wire lq_lcam_hit;
-  wire [LK_TID_W-1:0] lq_lcam_thread;
-  wire [IW-1:0] lq_lcam_lq;
   wire [LK_ROB_W-1:0] lq_lcam_ld_rob;
   wire [LK_PC_W-1:0] lq_lcam_ld_pc;
   wire [T-1:0] lq_fence_busy;
@@ -556,8 +552,6 @@ module lk_lsu #(
   wire [LK_TLB_PORTS-1:0] tlb_fault_s2;
   wire [LK_TLB_PORTS*LK_CAUSE_W-1:0] tlb_cause_s2;
   wire [T-1:0] tlb_walk_done;
-  wire [T-1:0] tlb_fault_held;
-  wire [T*LK_VPN_W-1:0] tlb_fault_vpn;
 
   // L1 DATA CACHE WIRES
   wire [P-1:0] dc_ld_hit_s3;
@@ -634,8 +628,8 @@ module lk_lsu #(
   // Outputs that no unit takes
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_outputs = ^{
-    tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
-    lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob
+    fwd_data_s4, sq_rel_sq, sq_rel_rl,
+    dis_viol_store_rob
   };
   /* verilator lint_on UNUSEDSIGNAL */
 
@@ -974,7 +968,6 @@ module lk_lsu #(
       .viol_kill        (viol_kill),
       .viol_rob         (dis_viol_rob),
       .flt_walk_ready   (flt_walk_ready),
-      .rm_valid         (lq_rm_valid),
       .rm_thread        (lq_rm_thread),
       .rm_flt_valid     (lq_rm_flt_valid),
       .rm_flt_idx       (lq_rm_flt_idx),
@@ -988,7 +981,6 @@ module lk_lsu #(
       .scam_word        (scam_word),
       .scam_mask        (scam_mask),
       .scam_hit         (lq_scam_hit),
-      .scam_lq          (lq_scam_lq),
       .scam_ld_rob      (lq_scam_ld_rob),
       .scam_ld_pc       (lq_scam_ld_pc),
       .lsnap_valid      (lsnap_valid),
@@ -1000,8 +992,6 @@ module lk_lsu #(
       .lcam_hot         (lcam_hot),
       .lcam_line        (lcam_line),
       .lcam_hit         (lq_lcam_hit),
-      .lcam_thread      (lq_lcam_thread),
-      .lcam_lq          (lq_lcam_lq),
       .lcam_ld_rob      (lq_lcam_ld_rob),
       .lcam_ld_pc       (lq_lcam_ld_pc)
   );
@@ -1410,9 +1400,7 @@ module lk_lsu #(
       .tlb_miss_s2         (tlb_miss_s2),
       .tlb_fault_s2        (tlb_fault_s2),
       .tlb_cause_s2        (tlb_cause_s2),
-      .tlb_walk_done       (tlb_walk_done),
-      .tlb_fault_held      (tlb_fault_held),
-      .tlb_fault_vpn       (tlb_fault_vpn)
+      .tlb_walk_done       (tlb_walk_done)
   );
 
   // L1 DATA CACHE

@@ -710,7 +710,7 @@ bind lk_lsu lk_cov #(
     .walk_stale       (u_tlb.u_walk.stale_q),
     .ptw_rsp_valid    (ptw_rsp_valid),
     .ptw_rsp_thread   (ptw_rsp_thread),
-    .tlb_fault_held   (tlb_fault_held),
+    .tlb_fault_held   (u_tlb.held_valid),
     .sfence_valid     (sfence_valid),
     .sfence_va_valid  (sfence_va_valid),
     .sfence_asid_valid(sfence_asid_valid)

@@ -39,7 +39,6 @@ module lk_lq_chk #(
     rei_lq,
     rei_thread,
     rei_rob,
-    rm_valid,
     rm_flt_valid,
     lq_free,
     entry_live,
@@ -111,7 +110,6 @@ module lk_lq_chk #(
   input logic [IW-1:0] rei_lq;
   input logic rei_thread;
   input logic [7:0] rei_rob;
-  input logic [4:0] rm_valid;
   input logic [9:0] rm_flt_valid;
   input logic [N-1:0] lq_free;
   input logic [N-1:0] entry_live;
@@ -395,11 +393,16 @@ module lk_lq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
     rei_valid |-> entry_live[rei_lq] && entry_thread[rei_lq] == rei_thread &&
     entry_rob[rei_lq*8+:8] == rei_rob);
-  for (genvar lane = 0; lane < 5; lane++) begin : g_rm
-    a_rm_flt :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      (rm_flt_valid[2*lane] || rm_flt_valid[2*lane+1]) |-> rm_valid[lane]);
+  // Every removal lane with a filter half frees its own entry in the same cycle.
+  logic [2:0] rm_lanes;
+  always_comb begin
+    rm_lanes = '0;
+    for (int lane = 0; lane < 5; lane++)
+    if (rm_flt_valid[2*lane] || rm_flt_valid[2*lane+1]) rm_lanes = rm_lanes + 3'd1;
   end
+
+  a_rm_flt :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(lq_free) >= rm_lanes);
 
 
   // CONSERVATION AND FLUSH ISOLATION

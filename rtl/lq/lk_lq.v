@@ -86,7 +86,6 @@ module lk_lq #(
     viol_rob,
 
     flt_walk_ready,
-    rm_valid,
     rm_thread,
     rm_flt_valid,
     rm_flt_idx,
@@ -101,7 +100,6 @@ module lk_lq #(
     scam_word,
     scam_mask,
     scam_hit,
-    scam_lq,
     scam_ld_rob,
     scam_ld_pc,
 
@@ -114,8 +112,6 @@ module lk_lq #(
     lcam_hot,
     lcam_line,
     lcam_hit,
-    lcam_thread,
-    lcam_lq,
     lcam_ld_rob,
     lcam_ld_pc
 );
@@ -232,7 +228,6 @@ module lk_lq #(
 
   // FILTER REMOVAL AND FREES
   input wire flt_walk_ready;
-  output wire [RM_LANES-1:0] rm_valid;
   output wire [RM_LANES-1:0] rm_thread;
   output wire [RM_LANES*2-1:0] rm_flt_valid;
   output wire [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx;
@@ -248,7 +243,6 @@ module lk_lq #(
   input wire [2*WORD_W-1:0] scam_word;
   input wire [2*LK_WORD_BYTES-1:0] scam_mask;
   output wire scam_hit;
-  output wire [IW-1:0] scam_lq;
   output wire [LK_ROB_W-1:0] scam_ld_rob;
   output wire [LK_PC_W-1:0] scam_ld_pc;
 
@@ -262,8 +256,6 @@ module lk_lq #(
   input wire [LK_PROBE_QUEUE-1:0] lcam_hot;
   input wire [LK_LINE_W-1:0] lcam_line;
   output wire lcam_hit;
-  output wire [LK_TID_W-1:0] lcam_thread;
-  output wire [IW-1:0] lcam_lq;
   output wire [LK_ROB_W-1:0] lcam_ld_rob;
   output wire [LK_PC_W-1:0] lcam_ld_pc;
 
@@ -521,7 +513,6 @@ module lk_lq #(
       .kill_mask     (kill_mask),
       .pop_mask      (pop_mask),
       .walk_mask     (walk_mask),
-      .rm_valid      (rm_valid),
       .rm_thread     (rm_thread),
       .rm_flt_valid  (rm_flt_valid),
       .rm_flt_idx    (rm_flt_idx),
@@ -587,7 +578,6 @@ module lk_lq #(
       .entry_fwd_rob(entry_fwd_rob),
       .older        (older),
       .scam_hit     (scam_hit),
-      .scam_lq      (scam_lq),
       .scam_ld_rob  (scam_ld_rob),
       .scam_ld_pc   (scam_ld_pc)
   );
@@ -626,8 +616,6 @@ module lk_lq #(
       .entry_pc        (entry_pc),
       .older           (older),
       .lcam_hit        (lcam_hit),
-      .lcam_thread     (lcam_thread),
-      .lcam_lq         (lcam_lq),
       .lcam_ld_rob     (lcam_ld_rob),
       .lcam_ld_pc      (lcam_ld_pc)
   );

@@ -36,8 +36,6 @@ module lk_lq_lcam #(
     older,
 
     lcam_hit,
-    lcam_thread,
-    lcam_lq,
     lcam_ld_rob,
     lcam_ld_pc
 );
@@ -86,8 +84,6 @@ module lk_lq_lcam #(
   input wire [N*N-1:0] older;
 
   output reg lcam_hit;
-  output reg [LK_TID_W-1:0] lcam_thread;
-  output reg [IW-1:0] lcam_lq;
   output reg [LK_ROB_W-1:0] lcam_ld_rob;
   output reg [LK_PC_W-1:0] lcam_ld_pc;
 
@@ -95,7 +91,6 @@ module lk_lq_lcam #(
   reg [2*N-1:0] read_q[0:SLOTS-1];
   reg [2*N-1:0] unread_q[0:SLOTS-1];
   reg [N-1:0] ordered_q[0:SLOTS-1];
-  reg [LK_TID_W-1:0] thread_q[0:SLOTS-1];
   reg [SLOTS-1:0] fresh_q;  // captured in the previous cycle
 
   integer thread;
@@ -179,7 +174,6 @@ module lk_lq_lcam #(
         read_q[slot] <= {2 * N{1'b0}};
         unread_q[slot] <= {2 * N{1'b0}};
         ordered_q[slot] <= {N{1'b0}};
-        thread_q[slot] <= {LK_TID_W{1'b0}};
       end
     end else begin
       fresh_q <= lsnap_valid;
@@ -190,7 +184,6 @@ module lk_lq_lcam #(
           unread_q[slot] <= unread_now[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*2*N+:2*N] &
               ~{alloc_hot, alloc_hot};
           ordered_q[slot] <= ordered_now[lsnap_thread[slot*LK_TID_W+:LK_TID_W]*N+:N] & ~alloc_hot;
-          thread_q[slot] <= lsnap_thread[slot*LK_TID_W+:LK_TID_W];
         end else if (fresh_q[slot]) begin
           read_q[slot] <= read_q[slot] & ~no_data & ~{alloc_hot, alloc_hot};
           unread_q[slot] <= (unread_q[slot] | (read_q[slot] & no_data)) & ~{alloc_hot, alloc_hot};
@@ -210,23 +203,20 @@ module lk_lq_lcam #(
   // then be named.
   reg [2*N-1:0] search_read;
   reg [2*N-1:0] search_unread;
-  reg [N-1:0] search_ordered;
+  reg [  N-1:0] search_ordered;
   reg [2*N-1:0] half_on_line;
-  reg [N-1:0] read_on_line;
-  reg [N-1:0] unread_on_line;
-  reg [LK_TID_W-1:0] search_thread;
+  reg [  N-1:0] read_on_line;
+  reg [  N-1:0] unread_on_line;
 
   always @(*) begin
     search_read = {2 * N{1'b0}};
     search_unread = {2 * N{1'b0}};
     search_ordered = {N{1'b0}};
-    search_thread = {LK_TID_W{1'b0}};
     for (slot = 0; slot < SLOTS; slot = slot + 1) begin
       if (lcam_hot[slot]) begin
         search_read = search_read | read_q[slot];
         search_unread = search_unread | unread_q[slot];
         search_ordered = search_ordered | ordered_q[slot];
-        search_thread = search_thread | thread_q[slot];
       end
     end
     for (entry = 0; entry < 2 * N; entry = entry + 1)
@@ -250,17 +240,18 @@ module lk_lq_lcam #(
   end
 
   wire [N-1:0] oldest_hot;
-  wire [IW-1:0] oldest_index;
+  wire [IW-1:0] oldest_index_unused;
   wire any_match;
 
   lk_age_oldest #(
       .ENTRIES(N),
-      .INDEX_W(IW)
+      .INDEX_W(IW),
+      .ENCODE (0)
   ) u_oldest (
       .candidates  (match),
       .older       (older),
       .oldest_hot  (oldest_hot),
-      .oldest_index(oldest_index),
+      .oldest_index(oldest_index_unused),
       .any         (any_match)
   );
 
@@ -285,8 +276,6 @@ module lk_lq_lcam #(
   end
 
   always @(posedge clk) begin
-    lcam_thread <= search_thread;
-    lcam_lq     <= oldest_index;
     lcam_ld_rob <= oldest_rob;
     lcam_ld_pc  <= oldest_pc;
   end

@@ -42,7 +42,6 @@ module lk_lq_retire #(
     pop_mask,
     walk_mask,
 
-    rm_valid,
     rm_thread,
     rm_flt_valid,
     rm_flt_idx,
@@ -102,7 +101,6 @@ module lk_lq_retire #(
   output reg [N-1:0] pop_mask;
   output wire [N-1:0] walk_mask;
 
-  output reg [RM_LANES-1:0] rm_valid;
   output reg [RM_LANES-1:0] rm_thread;
   output reg [RM_LANES*2-1:0] rm_flt_valid;
   output reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx;
@@ -339,21 +337,18 @@ module lk_lq_retire #(
   end
 
   // Commit lanes pick their head, walk lanes their pick
-  reg [RM_LANES-1:0] rm_valid_d;
   reg [RM_LANES-1:0] rm_thread_d;
   reg [RM_LANES*2-1:0] rm_flt_valid_d;
   reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx_d;
   integer walk_read;
 
   always @(*) begin
-    rm_valid_d = {RM_LANES{1'b0}};
     rm_thread_d = {RM_LANES{1'b0}};
     rm_flt_valid_d = {RM_LANES * 2{1'b0}};
     rm_flt_idx_d = {RM_LANES * 2 * HALF_IDX_W{1'b0}};
     for (lane = 0; lane < LK_CMT_LOADS_MAX; lane = lane + 1)
     for (read = 0; read < HEADS; read = read + 1)
     if (lane_head[lane*HEADS+read]) begin
-      rm_valid_d[lane] = 1'b1;
       rm_thread_d[lane] = rm_thread_d[lane] | read_thread[read];
       rm_flt_valid_d[lane*2+:2] = rm_flt_valid_d[lane*2+:2] | read_flt_valid[read*2+:2];
       rm_flt_idx_d[lane*2*HALF_IDX_W+:2*HALF_IDX_W] =
@@ -362,7 +357,6 @@ module lk_lq_retire #(
     end
     for (lane = LK_CMT_LOADS_MAX; lane < RM_LANES; lane = lane + 1) begin
       walk_read = lane - LK_CMT_LOADS_MAX + HEADS;
-      rm_valid_d[lane] = (lane == LK_CMT_LOADS_MAX) ? |walk_first : |walk_second;
       rm_thread_d[lane] = read_thread[walk_read];
       rm_flt_valid_d[lane*2+:2] = read_flt_valid[walk_read*2+:2];
       rm_flt_idx_d[lane*2*HALF_IDX_W+:2*HALF_IDX_W] =
@@ -384,11 +378,9 @@ module lk_lq_retire #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rm_valid <= {RM_LANES{1'b0}};
       rm_flt_valid <= {RM_LANES * 2{1'b0}};
       lq_free <= {N{1'b0}};
     end else begin
-      rm_valid <= rm_valid_d & lane_open;
       rm_flt_valid <= rm_flt_valid_d & lane_open_flt;
       lq_free <= pop_mask | walk_mask;
     end

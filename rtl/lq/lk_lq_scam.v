@@ -25,7 +25,6 @@ module lk_lq_scam #(
     older,
 
     scam_hit,
-    scam_lq,
     scam_ld_rob,
     scam_ld_pc
 );
@@ -63,7 +62,6 @@ module lk_lq_scam #(
   input wire [N*N-1:0] older;
 
   output reg scam_hit;
-  output reg [IW-1:0] scam_lq;
   output reg [LK_ROB_W-1:0] scam_ld_rob;
   output reg [LK_PC_W-1:0] scam_ld_pc;
 
@@ -100,17 +98,18 @@ module lk_lq_scam #(
 
   // OLDEST STALE LOAD
   wire [N-1:0] oldest_hot;
-  wire [IW-1:0] oldest_index;
+  wire [IW-1:0] oldest_index_unused;
   wire any_stale;
 
   lk_age_oldest #(
       .ENTRIES(N),
-      .INDEX_W(IW)
+      .INDEX_W(IW),
+      .ENCODE (0)
   ) u_oldest (
       .candidates  (stale),
       .older       (older),
       .oldest_hot  (oldest_hot),
-      .oldest_index(oldest_index),
+      .oldest_index(oldest_index_unused),
       .any         (any_stale)
   );
 
@@ -135,7 +134,6 @@ module lk_lq_scam #(
   end
 
   always @(posedge clk) begin
-    scam_lq     <= oldest_index;
     scam_ld_rob <= oldest_rob;
     scam_ld_pc  <= oldest_pc;
   end

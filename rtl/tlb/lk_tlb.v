@@ -37,9 +37,7 @@ module lk_tlb (
     tlb_fault_s2,
     tlb_cause_s2,
 
-    tlb_walk_done,
-    tlb_fault_held,
-    tlb_fault_vpn
+    tlb_walk_done
 );
 
   // Shared include files declare more constants than one unit uses.
@@ -98,8 +96,6 @@ module lk_tlb (
 
   // WALK EVENTS
   output wire [LK_THREADS-1:0] tlb_walk_done;
-  output wire [LK_THREADS-1:0] tlb_fault_held;
-  output wire [LK_THREADS*LK_VPN_W-1:0] tlb_fault_vpn;
 
   // TRANSLATION CONTROL COPIES
   // These load in every cycle and have no reset, so the first lookup after
@@ -302,8 +298,5 @@ module lk_tlb (
       .install_thread(install_thread),
       .install_onehot(install_onehot)
   );
-
-  assign tlb_fault_held = held_valid;
-  assign tlb_fault_vpn  = held_vpn;
 
 endmodule

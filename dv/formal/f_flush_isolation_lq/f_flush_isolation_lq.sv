@@ -214,7 +214,6 @@ module f_flush_isolation_lq #(
         .viol_kill        (viol_kill),
         .viol_rob         (viol_rob),
         .flt_walk_ready   (flt_walk_ready),
-        .rm_valid         (),
         .rm_thread        (),
         .rm_flt_valid     (),
         .rm_flt_idx       (),
@@ -228,7 +227,6 @@ module f_flush_isolation_lq #(
         .scam_word        (scam_word),
         .scam_mask        (scam_mask),
         .scam_hit         (),
-        .scam_lq          (),
         .scam_ld_rob      (),
         .scam_ld_pc       (),
         .lsnap_valid      (lsnap_valid),
@@ -240,8 +238,6 @@ module f_flush_isolation_lq #(
         .lcam_hot         (lcam_hot),
         .lcam_line        (lcam_line),
         .lcam_hit         (),
-        .lcam_thread      (),
-        .lcam_lq          (),
         .lcam_ld_rob      (),
         .lcam_ld_pc       ()
     );
@@ -307,14 +303,14 @@ module f_flush_isolation_lq #(
         `SAME(u_entries.wake_std_rob_q) && `SAME(u_entries.wake_drain_valid_q) &&
         `SAME(u_entries.wake_drain_thread_q) && `SAME(u_entries.wake_drain_rob_q) &&
         `SAME(u_entries.wake_fill_valid_q) && `SAME(u_entries.wake_fill_mshr_q) &&
-        `SAME(u_retire.rm_valid) && `SAME(u_retire.rm_thread) && `SAME(u_retire.rm_flt_valid) &&
+        `SAME(u_retire.rm_thread) && `SAME(u_retire.rm_flt_valid) &&
         `SAME(u_retire.rm_flt_idx) && `SAME(u_retire.lq_free) && `SAME(u_reissue.rei_valid) &&
         `SAME(u_reissue.rei_thread) && `SAME(u_reissue.rei_lq) && `SAME(u_reissue.rei_epoch) &&
         `SAME(u_reissue.rei_rob) && `SAME(u_reissue.rei_va) && `SAME(u_reissue.rei_size) &&
         `SAME(u_reissue.rei_signed) && `SAME(u_reissue.rei_split) && `SAME(u_scam.scam_hit) &&
-        `SAME(u_scam.scam_lq) && `SAME(u_scam.scam_ld_rob) && `SAME(u_scam.scam_ld_pc) &&
-        `SAME(u_lcam.fresh_q) && `SAME(u_lcam.lcam_hit) && `SAME(u_lcam.lcam_thread) &&
-        `SAME(u_lcam.lcam_lq) && `SAME(u_lcam.lcam_ld_rob) && `SAME(u_lcam.lcam_ld_pc);
+        `SAME(u_scam.scam_ld_rob) && `SAME(u_scam.scam_ld_pc) &&
+        `SAME(u_lcam.fresh_q) && `SAME(u_lcam.lcam_hit) &&
+        `SAME(u_lcam.lcam_ld_rob) && `SAME(u_lcam.lcam_ld_pc);
     for (int slot = 0; slot < SLOTS; slot++)
     queue_alike = queue_alike && `SAME(u_ring0.slot_entry_q[slot]) &&
         `SAME(u_ring1.slot_entry_q[slot]);
@@ -327,7 +323,7 @@ module f_flush_isolation_lq #(
         `SAME(u_entries.g_order[1].op_rob_q[slot]);
     for (int slot = 0; slot < LK_PROBE_QUEUE; slot++)
     queue_alike = queue_alike && `SAME(u_lcam.read_q[slot]) && `SAME(u_lcam.unread_q[slot]) &&
-        `SAME(u_lcam.ordered_q[slot]) && `SAME(u_lcam.thread_q[slot]);
+        `SAME(u_lcam.ordered_q[slot]);
 
     if (!u_once.started) assume (&entry_alike && queue_alike);
   end
@@ -473,9 +469,9 @@ module f_flush_isolation_lq #(
          g_copy[0].u.rei_signed == g_copy[1].u.rei_signed && g_copy[0].u.rei_split == g_copy[1].u.rei_split);
 
     for (int lane = 0; lane < 5; lane++)
-    removal_same[lane] = !((g_copy[0].u.rm_valid[lane] && g_copy[0].u.rm_thread[lane] == other_q) ||
-                           (g_copy[1].u.rm_valid[lane] && g_copy[1].u.rm_thread[lane] == other_q)) ||
-        (g_copy[0].u.rm_valid[lane] == g_copy[1].u.rm_valid[lane] && g_copy[0].u.rm_thread[lane] == g_copy[1].u.rm_thread[lane] &&
+    removal_same[lane] = !((|g_copy[0].u.rm_flt_valid[lane*2+:2] && g_copy[0].u.rm_thread[lane] == other_q) ||
+                           (|g_copy[1].u.rm_flt_valid[lane*2+:2] && g_copy[1].u.rm_thread[lane] == other_q)) ||
+        (g_copy[0].u.rm_thread[lane] == g_copy[1].u.rm_thread[lane] &&
          g_copy[0].u.rm_flt_valid[lane*2+:2] == g_copy[1].u.rm_flt_valid[lane*2+:2] &&
          (!g_copy[0].u.rm_flt_valid[lane*2] || g_copy[0].u.rm_flt_idx[lane*36+:18] == g_copy[1].u.rm_flt_idx[lane*36+:18]) &&
          (!g_copy[0].u.rm_flt_valid[lane*2+1] ||

@@ -213,7 +213,6 @@ module f_lq_conserved #(
       .viol_kill        (viol_kill),
       .viol_rob         (viol_rob),
       .flt_walk_ready   (flt_walk_ready),
-      .rm_valid         (),
       .rm_thread        (),
       .rm_flt_valid     (),
       .rm_flt_idx       (),
@@ -227,7 +226,6 @@ module f_lq_conserved #(
       .scam_word        (74'd0),
       .scam_mask        (16'd0),
       .scam_hit         (),
-      .scam_lq          (),
       .scam_ld_rob      (),
       .scam_ld_pc       (),
       .lsnap_valid      (8'd0),
@@ -239,8 +237,6 @@ module f_lq_conserved #(
       .lcam_hot         (8'd0),
       .lcam_line        (34'd0),
       .lcam_hit         (),
-      .lcam_thread      (),
-      .lcam_lq          (),
       .lcam_ld_rob      (),
       .lcam_ld_pc       ()
   );

@@ -78,7 +78,7 @@ module tb;
   logic [1:0] port_viol_kill;
   logic [7:0] port_viol_rob;
   logic flt_walk_ready;
-  wire [4:0] rm_valid, rm_thread;
+  wire [4:0] rm_thread;
   wire [9:0] rm_flt_valid;
   wire [10*HIW-1:0] rm_flt_idx;
   wire [N-1:0] lq_free, lq_epoch;
@@ -89,7 +89,6 @@ module tb;
   logic [73:0] scam_word;
   logic [15:0] scam_mask;
   wire scam_hit;
-  wire [IW-1:0] scam_lq;
   wire [7:0] scam_ld_rob;
   wire [47:0] scam_ld_pc;
   logic [7:0] lsnap_valid, lsnap_thread;
@@ -98,8 +97,7 @@ module tb;
   logic lcam_valid;
   logic [2:0] lcam_slot;
   logic [33:0] lcam_line;
-  wire lcam_hit, lcam_thread;
-  wire [IW-1:0] lcam_lq;
+  wire lcam_hit;
   wire [7:0] lcam_ld_rob;
   wire [47:0] lcam_ld_pc;
 
@@ -190,7 +188,6 @@ module tb;
       .viol_kill(port_viol_kill),
       .viol_rob(port_viol_rob),
       .flt_walk_ready(flt_walk_ready),
-      .rm_valid(rm_valid),
       .rm_thread(rm_thread),
       .rm_flt_valid(rm_flt_valid),
       .rm_flt_idx(rm_flt_idx),
@@ -204,7 +201,6 @@ module tb;
       .scam_word(scam_word),
       .scam_mask(scam_mask),
       .scam_hit(scam_hit),
-      .scam_lq(scam_lq),
       .scam_ld_rob(scam_ld_rob),
       .scam_ld_pc(scam_ld_pc),
       .lsnap_valid(lsnap_valid),
@@ -216,11 +212,37 @@ module tb;
       .lcam_hot(8'b1 << lcam_slot),
       .lcam_line(lcam_line),
       .lcam_hit(lcam_hit),
-      .lcam_thread(lcam_thread),
-      .lcam_lq(lcam_lq),
       .lcam_ld_rob(lcam_ld_rob),
       .lcam_ld_pc(lcam_ld_pc)
   );
+
+  // NAMED LOADS
+  // The searches give only the ROB id and PC of the load they name. The bench registers each
+  // search's one-hot pick, and the thread of the line search's pick, as the results are
+  // registered, and checks the entry they name. A pick that is not one-hot reads as -2.
+  logic [N-1:0] scam_pick_q;
+  logic [N-1:0] lcam_pick_q;
+  logic lcam_thread;
+
+  always @(posedge clk) begin
+    scam_pick_q <= dut.u_scam.oldest_hot;
+    lcam_pick_q <= dut.u_lcam.oldest_hot;
+    lcam_thread <= |(dut.u_lcam.oldest_hot & dut.entry_thread);
+  end
+
+  function automatic int pick_index(input logic [N-1:0] pick);
+    if ($countones(pick) != 1) return -2;
+    for (int i = 0; i < N; i++) if (pick[i]) return i;
+    return -2;
+  endfunction
+
+  int scam_lq;
+  int lcam_lq;
+
+  always_comb begin
+    scam_lq = pick_index(scam_pick_q);
+    lcam_lq = pick_index(lcam_pick_q);
+  end
 
   // The allocation unit offers the age matrix its picks as one-hots, taken in lane order. Here
   // the k-th writing lane's entry is pick k.
@@ -359,16 +381,14 @@ module tb;
         fail($sformatf("lq_flt_ins of entry %0d", i));
     end
     if (lq_free !== exp_free) fail($sformatf("lq_free %h, model %h", lq_free, exp_free));
+    // A removal lane is seen by the filter only through its half valids.
     for (int lane = 0; lane < 5; lane++) begin
-      if (rm_valid[lane] !== exp_rm[lane].valid) begin
-        fail($sformatf("rm_valid[%0d] %b, model %b", lane, rm_valid[lane], exp_rm[lane].valid));
-        continue;
-      end
-      if (!exp_rm[lane].valid) continue;
-      if (rm_thread[lane] !== exp_rm[lane].thread) fail($sformatf("rm_thread[%0d]", lane));
+      if (exp_rm[lane].valid && exp_rm[lane].flt_valid != 0 && rm_thread[lane] !== exp_rm[lane].thread)
+        fail($sformatf("rm_thread[%0d]", lane));
       for (int h = 0; h < 2; h++) begin
-        if (rm_flt_valid[lane*2+h] !== exp_rm[lane].flt_valid[h])
-          fail($sformatf("rm_flt_valid[%0d][%0d]", lane, h));
+        if (rm_flt_valid[lane*2+h] !== (exp_rm[lane].valid && exp_rm[lane].flt_valid[h]))
+          fail($sformatf("rm_flt_valid[%0d][%0d] %b, model %b", lane, h, rm_flt_valid[lane*2+h],
+                         exp_rm[lane].valid && exp_rm[lane].flt_valid[h]));
         else if (exp_rm[lane].flt_valid[h])
           for (int k = 0; k < 2; k++)
           if (rm_flt_idx[((lane*2+h)*2+k)*FIW+:FIW] !== FIW'(exp_rm[lane].flt_idx[h][k]))

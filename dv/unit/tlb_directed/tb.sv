@@ -60,8 +60,6 @@ module tb;
   wire [2:0] tlb_fault;
   wire [14:0] tlb_cause;
   wire [1:0] walk_done;
-  wire [1:0] fault_held;
-  wire [71:0] fault_vpn;
 
   lk_tlb dut (
       .clk(clk),
@@ -96,10 +94,12 @@ module tb;
       .tlb_miss_s2(tlb_miss),
       .tlb_fault_s2(tlb_fault),
       .tlb_cause_s2(tlb_cause),
-      .tlb_walk_done(walk_done),
-      .tlb_fault_held(fault_held),
-      .tlb_fault_vpn(fault_vpn)
+      .tlb_walk_done(walk_done)
   );
+
+  // The held faults are state of the unit and have no port.
+  wire [1:0] fault_held = dut.held_valid;
+  wire [71:0] fault_vpn = dut.held_vpn;
 
   int errors = 0;
   int checks = 0;

@@ -43,8 +43,6 @@ module tb;
   wire [2:0] tlb_fault_s2;
   wire [14:0] tlb_cause_s2;
   wire [1:0] tlb_walk_done;
-  wire [1:0] tlb_fault_held;
-  wire [71:0] tlb_fault_vpn;
 
   lk_tlb dut (
       .clk(clk),
@@ -79,10 +77,12 @@ module tb;
       .tlb_miss_s2(tlb_miss_s2),
       .tlb_fault_s2(tlb_fault_s2),
       .tlb_cause_s2(tlb_cause_s2),
-      .tlb_walk_done(tlb_walk_done),
-      .tlb_fault_held(tlb_fault_held),
-      .tlb_fault_vpn(tlb_fault_vpn)
+      .tlb_walk_done(tlb_walk_done)
   );
+
+  // The held faults are state of the unit and have no port.
+  wire [1:0] tlb_fault_held = dut.held_valid;
+  wire [71:0] tlb_fault_vpn = dut.held_vpn;
 
   // OPS
   // An op is presented until it hits or faults. A miss parks it until its thread's walk ends.
