@@ -548,56 +548,66 @@ Timing
 ------
 
 Every output is a register except ``lq_epoch``, ``lq_rob`` and
-``lq_flt_ins``, which are entry state. A store CAM search takes one cycle: the compares, the age
-select and the result mux run in S4 and the result is registered for S5.
-A line search is the same, one cycle from ``lcam_valid`` to ``lcam_hit``.
-Its slot arrives one-hot and its line from a register of the probe queue,
-so the snapshot read is an AND-OR of the eight slots and the line compare
-starts at the clock edge.
+``lq_flt_ins``, which are entry state.
+
+A store CAM search takes one cycle. The compares, the age select and the
+result mux run in S4, and the result is registered for S5. A line search
+also takes one cycle from ``lcam_valid`` to ``lcam_hit``. Its slot arrives
+one-hot and its line from a register of the probe queue, so the snapshot
+read is an AND-OR of the eight slots and the line compare starts at the
+clock edge.
+
 The removal walk picks the two lowest removing entries from the removing
 bits alone, and ``flt_walk_ready`` gates only the walk mask and the walk
-lanes' valid bits at the end. Each entry learns whether one or more than one
-removing entry lies below it from a prefix network of log2(N) levels. The
-picks were first written as the lowest set bit of the removing bits and of
-the rest (``x & (~x + 1)``), which synthesis sometimes built as a chain
-across all 72 entries, so the whole-block result depended on unrelated
-changes elsewhere.
+lanes' filter valids at the end. Each entry learns whether one or more than
+one removing entry lies below it from a prefix network of log2(N) levels.
+The network is written out because synthesis sometimes built the lowest set
+bit (``x & (~x + 1)``) as a chain across all 72 entries, and the whole-block
+result then moved with unrelated changes.
+
 Re-issue picks from the registered woken set and loads the re-issue
-register, so a load woken in cycle c can leave in c+2. Each thread's kill
-mask, its oldest killed entry and its tail rollback are done in the cycle
-the kill is seen. The rollback path is the ROB compare of the entry and of
-its prior load, one gate, the one-hot slot mux and the ring tail. The age
-matrix is not on it. Each ring counts its surviving alloc lanes from its own
-thread's lane kills. Commit finds the three head entries of each ring
-without reading the ring. A live entry is head k of its thread when its own
-ring slot equals the ring head plus k, and every term of that compare is a
-register. The filter state of the six heads is read from there. The commit
-lanes only count the loads per thread and pick, for each removal lane, one of
-these six reads, so ``cmt_valid`` passes a small lane count and a 6-to-1
-select on its way to the removal lane registers and the pop mask. A performed report compares
-``ord_rob`` with the list head of its thread, and each entry then picks its
-next ordered bit with one 8-bit compare against the second list op, which
-also feeds the snapshot capture. No output depends on ``ord_*`` in the same
-cycle. The stage 4 writes are decoded once more into the halves that take no
-data, which gate the capture and, in the cycle after a capture, the slot
-update. That is one gate ahead of the slot registers, beside the executed
-bit's own write into the entry, and ``s4_exec`` comes from the pipes' stage 4
-registers through the outcome select.
+register, so a load woken in cycle c can leave in c+2.
+
+Each thread's kill mask, its oldest killed entry and its tail rollback are
+done in the cycle the kill is seen. The rollback path is the ROB compare of
+the entry and of its prior load, one gate, the one-hot slot mux and the ring
+tail, and the age matrix is not on it. Each ring counts its surviving alloc
+lanes from its own thread's lane kills.
+
+Commit finds the three head entries of each ring without reading the ring.
+A live entry is head k of its thread when its own ring slot equals the ring
+head plus k, and every term of that compare is a register. The filter state
+of the six heads is read from there. The commit lanes only count the loads
+per thread and pick one of these six reads for each removal lane, so
+``cmt_valid`` passes a small lane count and a 6-to-1 select on its way to
+the removal lane registers and the pop mask.
+
+A performed report compares ``ord_rob`` with the list head of its thread.
+Each entry then picks its next ordered bit with one 8-bit compare against
+the second list op, which also feeds the snapshot capture. No output
+depends on ``ord_*`` in the same cycle.
+
+The stage 4 writes are decoded once more into the halves that take no data,
+which gate the capture and, in the cycle after a capture, the slot update.
+That is one gate ahead of the slot registers, beside the executed bit's own
+write into the entry. ``s4_exec`` comes from the pipes' stage 4 registers
+through the outcome select.
 
 The kill arrives late, because the core flush comes from a port at 40 % of
-the cycle and the violation from the disambiguation unit's selects, so no
+the cycle and the violation from the disambiguation unit's selects. No
 select over the entries waits for it:
 
-- The re-issue pick runs from registers. The pick's own thread and ROB id are
-  compared with the kill, as are those of the held register, and a pick that
-  the kill covers leaves the register empty for that cycle instead of giving
-  way to the next woken load. That costs one re-issue slot in a flush cycle.
+- The re-issue pick runs from registers. The pick's own thread and ROB id
+  are compared with the kill, as are those of the held register. A pick
+  that the kill covers leaves the register empty for that cycle instead of
+  giving way to the next woken load, which costs one re-issue slot in a
+  flush cycle.
 - A kill or a pop leaves the parked and woken bits as they are, and the
   entry's outputs qualify both with its live bit.
-- The replay queue gates its park valid with the kill of the same cycle. The
-  wake of a parking load is therefore judged for each park port and thread
-  from the port's reason and event, and the park valid only selects the
-  result in the entry.
+- The replay queue gates its park valid with the kill of the same cycle.
+  The wake of a parking load is therefore judged for each park port and
+  thread from the port's reason and event, and the park valid only selects
+  the result in the entry.
 - Each ordering list takes the cycle's pop off every slot's offset before
   the kill picks the oldest killed slot, so no subtract follows the kill on
   the way to the count.
@@ -612,36 +622,49 @@ new and counts as older anyway. Each take bit therefore only selects the
 rows of its pick and clears their columns, and no index is decoded on the
 way.
 
+Synthesis
+---------
+
 We synthesized ``lk_lq`` alone at 72 entries (``make synth
 SYNTH_TOP=lk_lq``) with the slow-corner RVT libraries of the PDK, the block's
 port budget on its ports and the clock uncertainty of the SDC. It meets
 3.125 ns with 24 ps to spare, and with 17 ps in its estimate of the layout
-(197,500 cells, 30,200 of them flops). The latest paths run from
-``lcam_line`` through the line search to its result registers, which the
-run before met with 115 ps to spare on the same line search RTL. The latest
-path from ``cmt_valid`` ends at an entry's live bit with 436 ps to spare,
-and that from ``viol_rob`` at an ordering list tail with 523 ps. No path from
-the kill to a ring tail, and none from the take bits of the age matrix, is
-among the 500 worst, which reach 623 ps of slack. The margin the estimate reports is what is left
-after trading spare time for area.
+(197,500 cells, 30,200 of them flops). The margin of the estimate is what is
+left after synthesis trades spare time for area.
 
-In the synthesis of the whole block (``make synth``) the merged kill
-reached the LQ at about 1.9 ns, after the flush controller's compare of the
-two ids and a wide buffer tree, and the ordering list tails missed by up to
-144 ps. The search slot's decode and the line mux put the line CAM result
-fields up to 77 ps short, and ``flt_walk_ready`` the removal lanes up to
-47 ps. The two kill sources, the one-hot slot and line registers and the
-ready applied last removed those paths. Later runs put the removal lanes
-behind ``cmt_valid`` and then behind the ring head read up to 49 ps short,
-which the head compare on entry slots removed. In the latest run (worst
-slack -95.7 ps in the store buffer) no removal lane, ring tail or kill path
-of the LQ is among the 500 worst end points. The LQ end points in that list
-are 368 rows of the age matrix, up to 90.5 ps short, behind ``alloc_thread``
-and the allocation unit's take bits, which reach every bit of the matrix.
-The rows of earlier picks in a new row were then taken from the picks alone,
-so that each take bit passes one row select or one column clear. In
-``lk_lq`` alone that moved the rows from about 480 ps of slack to past the
-500 worst, but the whole block has not been synthesized again since.
+- The latest paths run from ``lcam_line`` through the line search to its
+  result registers. The run before met them with 115 ps to spare on the
+  same line search RTL.
+- The latest path from ``cmt_valid`` ends at an entry's live bit with
+  436 ps to spare, and that from ``viol_rob`` at an ordering list tail with
+  523 ps.
+- No path from the kill to a ring tail, and none from the take bits of the
+  age matrix, is among the 500 worst, which reach 623 ps of slack.
+
+Earlier syntheses of the whole block (``make synth``) showed four LQ
+misses, each removed by the change named with it:
+
+- The merged kill reached the LQ at about 1.9 ns, after the flush
+  controller's compare of the two ids and a wide buffer tree, and the
+  ordering list tails missed by up to 144 ps. The LQ now takes the two kill
+  sources apart.
+- The search slot's decode and the line mux left the line CAM result
+  fields up to 77 ps short. The slot and line now arrive one-hot and from
+  registers.
+- ``flt_walk_ready`` left the removal lanes up to 47 ps short. The ready is
+  now applied last.
+- The removal lanes behind ``cmt_valid`` and the ring head read were up to
+  49 ps short. The heads are now found by the compare on entry slots.
+
+In the whole-block run with a worst slack of -95.7 ps (in the store
+buffer), no removal lane, ring tail or kill path of the LQ was among the
+500 worst end points. The LQ end points in that list were 368 rows of the
+age matrix, up to 90.5 ps short, behind ``alloc_thread`` and the allocation
+unit's take bits. The rows of earlier picks in a new row are now taken from
+the picks alone, so that each take bit passes one row select or one column
+clear. In ``lk_lq`` alone that moved the rows from about 480 ps of slack to
+past the 500 worst. The figures of the whole block on the final RTL are in
+the README.
 
 Sizes
 -----
@@ -654,55 +677,69 @@ Verification
 
 The unit testbench (``dv/unit/lq``) drives allocation, stage writes,
 commits, kills, parks and wakes, and both CAM ports against a reference
-model of the queue written from this note. Every output is compared in every
-cycle. Stage writes with a stale epoch, kills that cut through a cycle's
-alloc lanes, kills of both threads in one cycle beside commits and
-allocations, a reset in mid-traffic with traffic in the first cycle after
-it, and a random start state are part of the runs. It covers the forwarded-from
-reuse sequence of the design review (finding R9), a kill that leaves the
-other thread untouched, and the removal walk. A directed sequence
-interleaves the loads of both threads and kills both in one cycle at every
-pair of ring positions (or at the cycle's lanes only, or not at all), with a
-commit of each older head and a new load of each thread in the same cycle,
-then commits every survivor through the rolled-back rings. Directed line search cases
-replay, at the LQ ports, the cycles of the pipeline model's cases
-``dir_probe_commit``, ``dir_probe_commit_backward``, ``dir_probe_stage2`` and
-``dir_probe_other_line`` from their events to their searches, and check the
-named load (or that none is named) against the case. Two more cases check
-that an older load in stage 3 at the event counts as having read, and that a
-search names a load ordered by a fence that completed after the event.
-Three cases cover halves that take no data. In the first, the older load of
-a line is in stage 3 at one event and in stage 4 without data at the next,
-and the younger load, which had read, is named by both searches. In the
-second, the older load takes its data in stage 4 and neither search names
-the younger one. In the third, the older load is split, its lower half on
-the line takes its data and its upper half does not, and a later event on
-the line names the younger load.
-Two fence cases follow. In the first, a load between two fences is named
-while the older fence is incomplete and not after it completes, though the
-younger fence is still incomplete. In the second, a fence is allocated in
-every cycle after the load, so the thread always has an incomplete fence.
-The load is not named at an event in whose cycle its fence completes, and
-is named at an event one cycle earlier. A younger load stays ordered by
-the fences before it through a kill of the youngest fences, until each of
-them has completed. A third case fills every slot of a thread's list and
-completes the fences one at a time, with the load behind them named until
-the last one completes. The random traffic allocates fences and acquires on
-the SQ lane, completes them in order, and also sends completions of ops
-that order nothing. It writes all eight snapshot slots, up to three in a
-cycle, and names the halves of the cycle's stage 4 writes on the stage 4
-lanes. The run fails unless every slot was captured, searched and hit, and
-unless halves without data were left out of a capture and moved in the
-following cycle. The bound checker
-(``lk_lq_chk``) asserts ring consistency, that no entry is lost or held
-twice between the free list and the rings, that a commit names the ring
-head, that each thread's kill covers exactly its own entries and lanes in
-its range and rolls back only its own ring, that an entry of a thread
-without a kill keeps its state, that filter inserts come
-only for live entries, and that every half named by the pipes at a line
-event has its PA. For the ordering lists it asserts that a listed op keeps
-``fence_busy`` of its thread high, that a list never overflows, that a
-completion never names a listed op behind the head, and that the ordered
-bit of every live entry equals the list-head compare. It runs at 72, 32, 96 and 8 entries on the seeds in
-the test list, and it also builds and passes in Verilator. Formal proofs of
-these properties have not been run yet.
+model of the queue written from this note. Every output is compared in
+every cycle. The searches give only the ROB id and PC of the load they
+name, so the testbench also registers the one-hot pick inside each search
+and checks the entry it names, and for a line search that entry's thread.
+The random runs include:
+
+- stage writes with a stale epoch and kills that cut through a cycle's
+  alloc lanes,
+- kills of both threads in one cycle beside commits and allocations,
+- a reset in mid-traffic with traffic in the first cycle after it, and a
+  random start state,
+- fences and acquires on the SQ lane, completed in order, and completions
+  of ops that order nothing,
+- all eight snapshot slots written, up to three in a cycle, with the halves
+  of the cycle's stage 4 writes named on the stage 4 lanes.
+
+A run fails unless every slot was captured, searched and hit, and unless
+halves without data were left out of a capture and moved in the following
+cycle.
+
+The directed sequences cover:
+
+- the forwarded-from reuse sequence of the design review (finding R9), a
+  kill that leaves the other thread untouched, and the removal walk,
+- loads of both threads interleaved and killed in one cycle at every pair
+  of ring positions (or at the cycle's lanes only, or not at all), with a
+  commit of each older head and a new load of each thread in the same
+  cycle, then every survivor committed through the rolled-back rings,
+- the cycles of the pipeline model's cases ``dir_probe_commit``,
+  ``dir_probe_commit_backward``, ``dir_probe_stage2`` and
+  ``dir_probe_other_line``, replayed at the LQ ports from their events to
+  their searches, with the named load (or none) checked against the case,
+- an older load in stage 3 at the event, which counts as having read, and a
+  load ordered by a fence that completed after the event, which is named,
+- halves that take no data. The older load of a line is in stage 3 at one
+  event and in stage 4 without data at the next, and the younger load is
+  named by both searches. The older load takes its data in stage 4, and
+  neither search names the younger one. The older load is split, with its
+  lower half on the line taking its data and its upper half not, and a
+  later event on the line names the younger load,
+- fences. A load between two fences is named while the older fence is
+  incomplete and not after it completes, though the younger fence is still
+  incomplete. With a fence allocated in every cycle after the load, the
+  load is not named at an event in whose cycle its fence completes, and is
+  named at an event one cycle earlier. A younger load stays ordered by the
+  fences before it through a kill of the youngest fences, until each has
+  completed. A full list of a thread completes one fence at a time, and the
+  load behind them is named until the last one completes.
+
+The bound checker (``lk_lq_chk``) asserts ring consistency, that no entry
+is lost or held twice between the free list and the rings, that a commit
+names the ring head, that each thread's kill covers exactly its own entries
+and lanes in its range and rolls back only its own ring, and that an entry
+of a thread without a kill keeps its state. It also asserts that filter
+inserts come only for live entries, that every removal lane with a filter
+half frees an entry in the same cycle, and that every half named by the
+pipes at a line event has its PA. For the ordering lists it asserts that a
+listed op keeps ``fence_busy`` of its thread high, that a list never
+overflows, that a completion never names a listed op behind the head, and
+that the ordered bit of every live entry equals the list-head compare.
+
+The testbench runs at 72, 32, 96 and 8 entries on the seeds in the test
+list, and it also builds and passes in Verilator. Two formal proofs at 8
+entries cover the queue (``f_lq_conserved`` for entry conservation and
+``f_flush_isolation_lq`` for flush isolation). Both are bounded at depth 4,
+and the test plan gives what they check.

@@ -8,9 +8,8 @@ page table walker, one walk per thread at a time, and the result is installed
 in one cycle. Entries are tagged with the thread and the ASID, so an address
 space switch needs no flush.
 
-Every lookup in cycle ``c`` sees the state of the unit at the start of that
-cycle: the entries, the held faults and the translation controls of cycle
-``c-1``. Everything that happens in cycle ``c`` (an install, an SFENCE.VMA, a
+Every lookup in cycle ``c`` sees the entries, the held faults and the
+translation controls as they stood at the end of cycle ``c-1``. Everything that happens in cycle ``c`` (an install, an SFENCE.VMA, a
 generation advance, reference bit updates) is seen from cycle ``c+1``.
 
 Entries
@@ -345,8 +344,8 @@ carries no tval.
 Walks
 -----
 
-Each thread keeps, for each lookup port, at most one waiting miss: the VPN
-of the latest miss of that thread on that port that neither started a walk
+Each thread keeps, for each lookup port, at most one waiting miss. It is the
+VPN of the latest miss of that thread on that port that neither started a walk
 nor shares one. A miss shares a walk when its VPN equals the VPN of the
 thread's walk in progress, or of the walk captured in the same cycle.
 
@@ -544,43 +543,59 @@ held fault from a stale walk. Its cases are:
   current tables are the reference for every hit and fault).
 
 The test passes on three seeds, also from a random initial state of the unit.
+The held faults have no port, so the testbench reads them from the unit's
+own held state.
+
+The reference test (``dv/unit/tlb_ref``) runs random lookups, fences and
+walks against state and translation models of its own, written
+independently from this note, on four seeds. In every cycle it checks the
+walk request, ``tlb_walk_done``, the held fault and VPN of each thread, and
+the outcome of every lookup against the models.
+
+The unit is laid out by its parts (one entry, one lookup port, the walk
+control and the replacement), whose figures are in the layout note.
+
+Synthesis
+---------
+
+Two inputs of the replacement state arrive late in the cycle. One is the
+install valid, which waits for an advance of the same cycle from the fence
+or the translation controls, and the other is the fence's own kills. We
+therefore form the next reference bits and limit flags twice, as if the
+victim were installed and as if nothing were, each from the victim, the
+overlap compares and the lookups, and the install valid only selects one of
+the two. Within each, the all-set test is formed as if no entry were fenced,
+and a fenced entry that is not reinstalled only drops out of it at the end.
+A fenced entry of a thread clears that thread's limit flag without a
+recount. This is exact because no thread holds more than 40 entries, so one
+entry less takes it below the limit. The flag is not used in the next cycle
+anyway, because the fence makes the thread's walk stale.
+
 A trial synthesis of the unit alone at the slow corner, with the VA arriving
 80 ps after the clock edge and the PA required 1.3 ns after it, put
-``tlb_pa_s2`` at about 1.1 ns and the lookup outcome at about 1.2 ns, and met
+``tlb_pa_s2`` at about 1.1 ns and the lookup outcome at about 1.2 ns. It met
 the cycle by the synthesis estimate of the layout with a few picoseconds to
 spare. Apart from the PA, the longest paths run from the entry flops through
 the victim select to the reference bits and the per-thread limit flags. The
 victim select finds the lowest entry of every candidate set side by side,
 each by a log-depth OR prefix over the 48 entries, and the set flags only
-pick among them. The unit has not been placed and
-routed.
+pick among them.
 
-Two inputs of the replacement state arrive late in the cycle: the install
-valid, which waits for an advance of the same cycle from the fence or the
-translation controls, and the fence's own kills. We therefore form the next
-reference bits and limit flags twice, as if the victim were installed and
-as if nothing were, each from the victim, the overlap compares and the
-lookups, and the install valid only selects one of the two. Within each, the
-all-set test is formed as if no entry were fenced, and a fenced entry that
-is not reinstalled only drops out of it at the end. A fenced entry of a
-thread clears that thread's limit flag without a recount. This is exact
-because no thread holds more than 40 entries, so one entry less takes it
-below the limit, and that flag is not used in the next cycle anyway, because
-the fence makes the thread's walk stale.
-
-Under the block's port budget (inputs at 40% of the cycle, outputs due at
-60%), a synthesis of the unit alone shows ``tlb_lookup_va_s2`` to
+Under the block's port budget (inputs at 40 % of the cycle, outputs due at
+60 %), a synthesis of the unit alone shows ``tlb_lookup_va_s2`` to
 ``tlb_fault_s2`` and ``tlb_pa_s2`` as input-to-output routes that miss by up
-to about 150 ps. They are not routes of the block: the lookup VA is the AGU's
-stage 2 register, and the outcome is registered by the pipe at the end of
-stage 2, so at the top they are register-to-register paths of a full cycle.
-The paths from the lookup VA into the walk registers, up to 111 ps short
-there, are full-cycle paths in the block for the same reason.
+to about 150 ps. They are not routes of the block, because the lookup VA is
+the AGU's stage 2 register and the outcome is registered by the pipe at the
+end of stage 2. At the top they are register-to-register paths of a full
+cycle. The paths from the lookup VA into the walk registers, up to 111 ps
+short there, are full-cycle paths in the block for the same reason.
+
 In the latest unit run every register of the replacement met the cycle with
 more than 300 ps to spare, its worst path starting at ``sfence_va``. In the
 synthesis of the whole block, the reference bits missed by up to 31 ps on
 paths from ``xlat_satp`` through the install valid while a single outcome
 was formed. With the two outcomes, no path from a block input into the
-replacement state is among the 500 worst end points. With the victim entering the all-set test last, the
-register-to-register path from an entry's valid bit into the reference bits
-has about 250 ps to spare in the synthesis of the whole block.
+replacement state is among the 500 worst end points. With the victim
+entering the all-set test last, the register-to-register path from an
+entry's valid bit into the reference bits has about 250 ps to spare in the
+synthesis of the whole block.

@@ -41,11 +41,9 @@ module lk_lq_age #(
   end
 
   // ROW UPDATE
-  // A new entry is younger than everything held and than earlier lanes of its cycle. Rows of
-  // free entries keep stale bits, which every select masks with its own candidate set. The
-  // picks are distinct whenever one is taken, so an earlier pick that is not taken is not new and
-  // already counts as older. Its bit in the new row can therefore come from the picks alone,
-  // which leaves each take bit one row select and one column clear.
+  // Rows of free entries keep stale bits, which every select masks with its own candidates. An
+  // earlier pick that is not taken is not new and already counts as older, so its bit in a new
+  // row comes from the picks alone and each take bit drives one row select and one column clear.
   reg [ENTRIES-1:0] before_entry;
 
   always @(*) begin

@@ -100,10 +100,9 @@ module lk_lq_lcam #(
   integer pipe;
 
   // Stage 4 halves that take no data
-  // A named stage 3 half learns its outcome only in its stage 4, one cycle after the event. It
-  // is moved to the unread set of every slot captured in the previous cycle, and a stage 4 half
-  // is left out of the capture of its own cycle. The upper half of a split is written as
-  // executed only when the whole load took its data, so its failure discards the lower half too.
+  // A half named in stage 3 at an event learns its outcome one cycle later. A stage 4 half
+  // without data is left out of its own cycle's capture and moved to the unread set of the slots
+  // captured in the cycle before. A failed upper half of a split discards the lower half too.
   reg [2*N-1:0] no_data;
 
   always @(*) begin

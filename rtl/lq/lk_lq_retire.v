@@ -276,11 +276,9 @@ module lk_lq_retire #(
   end
 
   // REMOVAL WALK
-  // Two removing entries per cycle, lowest numbers first. The picks come from registers alone,
-  // and the filter's ready gates only the masks and valids at the end, because it reaches every
-  // entry. Each entry learns whether one or more than one removing entry lies below it from a
-  // prefix network of log2(N) levels, written out so that synthesis cannot fold the picks into
-  // an incrementer chain across the queue.
+  // Two removing entries per cycle, lowest first, picked from registers alone. The filter's ready
+  // reaches every entry, so it gates only the masks and valids at the end. The prefix network is
+  // written out because synthesis folded the lowest-bit picks into a chain across the queue.
   localparam WALK_LEVELS = $clog2(N);
   wire [N-1:0] below_any[0:WALK_LEVELS];
   wire [N-1:0] below_many[0:WALK_LEVELS];
@@ -301,7 +299,7 @@ module lk_lq_retire #(
   assign walk_mask = (walk_first | walk_second) & {N{flt_walk_ready}};
 
   // REMOVAL LANES
-  // One-hot reads of the six heads and the two walk picks
+  // Reads of the heads and walk picks
   localparam READS = HEADS + 2;
   reg [READS-1:0] read_thread;
   reg [READS*2-1:0] read_flt_valid;

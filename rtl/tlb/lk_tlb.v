@@ -1,4 +1,4 @@
-// Data TLB: 48 fully associative entries, three lookup ports and the walker port.
+// Fully associative data TLB shared by both threads.
 module lk_tlb (
     clk,
     rst_n,

@@ -121,19 +121,13 @@ module lk_tlb_repl (
   assign install_onehot = {ENTRIES{install_valid}} & victim_onehot;
 
   // NEXT STATE WITH AND WITHOUT THE INSTALL
-  // The install valid waits for same-cycle advances, which come from the fence and control
-  // inputs late in the cycle. Both outcomes are formed from the victim and the overlap
-  // compares, and the valid only selects one of them. The fence arrives as late, so each
-  // all-set test is formed as if no entry were fenced, and a fenced entry that is not
-  // reinstalled only drops out of it.
+  // The install valid and the fence arrive late in the cycle. Both outcomes are formed from the
+  // victim and the overlap compares, and the valid only selects one. Each all-set test is formed
+  // as if no entry were fenced, and a fenced entry that is not reinstalled drops out at the end.
   //
-  // The limit flags are counted from the entries that stay, and the late
-  // victim select only clears a flag: no thread holds more than the limit,
-  // so one evicted entry takes it below. For the same reason a fenced entry
-  // of the thread clears the flag without a recount, which keeps the fence
-  // off the count. An install is not counted for its own thread, which
-  // cannot install again in the next cycle, and the flags are recounted
-  // every cycle.
+  // The limit flags are recounted every cycle from the entries that stay. The victim and a fence
+  // of the thread only clear a flag, which is exact because no thread holds more than the limit.
+  // An install is not counted for its own thread, which cannot install again in the next cycle.
   reg [ENTRIES-1:0] ref_d[0:1];  // without, with the install
   reg [LK_THREADS-1:0] at_limit_d[0:1];
   reg [ENTRIES-1:0] placed;

@@ -1,4 +1,4 @@
-// Walk control of the data TLB: one walk per thread, held faults and leaf checks.
+// Walk control, held faults and leaf checks of the data TLB.
 module lk_tlb_walk (
     clk,
     rst_n,
@@ -202,8 +202,8 @@ module lk_tlb_walk (
             wait_vpn_q[(thread*PORTS+port)*LK_VPN_W+:LK_VPN_W];
       end
 
-      // Rotating pick: rank ports from the start port, take the first
-      // candidate in that order.
+      // Ports are ranked from the start port, and the first candidate in
+      // that order wins.
       ranked = {PORTS{1'b0}};
       for (step = 0; step < PORTS; step = step + 1) begin
         for (port = 0; port < PORTS; port = port + 1) begin
