@@ -42,7 +42,6 @@ module lk_lq_retire #(
     pop_mask,
     walk_mask,
 
-    rm_valid,
     rm_thread,
     rm_flt_valid,
     rm_flt_idx,
@@ -102,7 +101,6 @@ module lk_lq_retire #(
   output reg [N-1:0] pop_mask;
   output wire [N-1:0] walk_mask;
 
-  output reg [RM_LANES-1:0] rm_valid;
   output reg [RM_LANES-1:0] rm_thread;
   output reg [RM_LANES*2-1:0] rm_flt_valid;
   output reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx;
@@ -278,11 +276,9 @@ module lk_lq_retire #(
   end
 
   // REMOVAL WALK
-  // Two removing entries per cycle, lowest numbers first. The picks come from registers alone,
-  // and the filter's ready gates only the masks and valids at the end, because it reaches every
-  // entry. Each entry learns whether one or more than one removing entry lies below it from a
-  // prefix network of log2(N) levels, written out so that synthesis cannot fold the picks into
-  // an incrementer chain across the queue.
+  // Two removing entries per cycle, lowest first, picked from registers alone. The filter's ready
+  // reaches every entry, so it gates only the masks and valids at the end. The prefix network is
+  // written out because synthesis folded the lowest-bit picks into a chain across the queue.
   localparam WALK_LEVELS = $clog2(N);
   wire [N-1:0] below_any[0:WALK_LEVELS];
   wire [N-1:0] below_many[0:WALK_LEVELS];
@@ -303,7 +299,7 @@ module lk_lq_retire #(
   assign walk_mask = (walk_first | walk_second) & {N{flt_walk_ready}};
 
   // REMOVAL LANES
-  // One-hot reads of the six heads and the two walk picks
+  // Reads of the heads and walk picks
   localparam READS = HEADS + 2;
   reg [READS-1:0] read_thread;
   reg [READS*2-1:0] read_flt_valid;
@@ -339,21 +335,18 @@ module lk_lq_retire #(
   end
 
   // Commit lanes pick their head, walk lanes their pick
-  reg [RM_LANES-1:0] rm_valid_d;
   reg [RM_LANES-1:0] rm_thread_d;
   reg [RM_LANES*2-1:0] rm_flt_valid_d;
   reg [RM_LANES*2*HALF_IDX_W-1:0] rm_flt_idx_d;
   integer walk_read;
 
   always @(*) begin
-    rm_valid_d = {RM_LANES{1'b0}};
     rm_thread_d = {RM_LANES{1'b0}};
     rm_flt_valid_d = {RM_LANES * 2{1'b0}};
     rm_flt_idx_d = {RM_LANES * 2 * HALF_IDX_W{1'b0}};
     for (lane = 0; lane < LK_CMT_LOADS_MAX; lane = lane + 1)
     for (read = 0; read < HEADS; read = read + 1)
     if (lane_head[lane*HEADS+read]) begin
-      rm_valid_d[lane] = 1'b1;
       rm_thread_d[lane] = rm_thread_d[lane] | read_thread[read];
       rm_flt_valid_d[lane*2+:2] = rm_flt_valid_d[lane*2+:2] | read_flt_valid[read*2+:2];
       rm_flt_idx_d[lane*2*HALF_IDX_W+:2*HALF_IDX_W] =
@@ -362,7 +355,6 @@ module lk_lq_retire #(
     end
     for (lane = LK_CMT_LOADS_MAX; lane < RM_LANES; lane = lane + 1) begin
       walk_read = lane - LK_CMT_LOADS_MAX + HEADS;
-      rm_valid_d[lane] = (lane == LK_CMT_LOADS_MAX) ? |walk_first : |walk_second;
       rm_thread_d[lane] = read_thread[walk_read];
       rm_flt_valid_d[lane*2+:2] = read_flt_valid[walk_read*2+:2];
       rm_flt_idx_d[lane*2*HALF_IDX_W+:2*HALF_IDX_W] =
@@ -384,11 +376,9 @@ module lk_lq_retire #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rm_valid <= {RM_LANES{1'b0}};
       rm_flt_valid <= {RM_LANES * 2{1'b0}};
       lq_free <= {N{1'b0}};
     end else begin
-      rm_valid <= rm_valid_d & lane_open;
       rm_flt_valid <= rm_flt_valid_d & lane_open_flt;
       lq_free <= pop_mask | walk_mask;
     end
