@@ -229,14 +229,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        cycle did one thread hold entries of two epochs. That is an argument
        from the specification and one traced run, not a proof. The drain's
        epoch check stays as a guard, as the store buffer note says.
-
-       ``lk_cov.c_probe_full_held`` is not hit either. ``dir_probe_full`` hit
-       it in one cycle on the RTL before the L1 service pipeline and the store
-       buffer's registered drain choice. The simulator's waveform of that case
-       on the current RTL shows at most 7 of the probe queue's 8 slots busy at
-       once, so the case no longer fills the queue. We have not traced which
-       change moved its events, and the case needs one more event in that
-       window to hit the cover again.
    * - Coverage run set
      - The coverage list holds the RAM wrapper benches, six short top-level
        runs and every case file. Under Verilator with the C++ compiled at -O0
