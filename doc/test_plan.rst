@@ -256,6 +256,9 @@ dir_snoop         exists  a snoop meets an UPGRADE in flight, a writeback buffer
                           LR hold is answered after it
 dir_atomics       exists  LR, SC and every AMO operation at both sizes, aq and rl, SC without
                           a reservation and to another line
+dir_rpl_mshr      exists  the MSHR quota of a thread, 12 with its sibling idle and 6 once
+                          the sibling allocates: the first pass of every miss, MISS within
+                          the quota and MSHR past it, and the woken load's data
 ================= ======= ============================================================
 
 The exception paths of the TLB, each cause and tval worked out by hand from the
