@@ -80,7 +80,12 @@ lsu_smoke      exists  bring-up of the wired top with a simple L2 responder: mis
 ============== ======= ============================================================
 
 The MDP has its own test (``mdp``) against a reference model, and its
-training is exercised at the top by every violation. A unit test listed
+training is exercised at the top by every violation. ``top_mdp_train`` runs
+a store-load pair that must violate once and then be predicted in every
+later iteration, and never be predicted with the predictor off. With
+``+SIBLING=1`` thread 1 then runs the same pair from the same PCs, and its
+first iteration must not be predicted from thread 0's training, because the
+SSIT and LFST are tagged by thread. A unit test listed
 as existing is in ``dv/unit/tests.list``. ``make test`` reports whether it
 passes, and a failing one is listed in the known issues.
 

@@ -157,6 +157,7 @@ class lk_env;
   int mdp_iterations = 40;
   int mdp_store_delay = 24;  // cycles from the store's alloc to its sta
   bit mdp_enable = 1;
+  bit mdp_sibling;  // thread 1 runs the same loop after thread 0
 
   // STATE
   bit finished;
@@ -177,8 +178,8 @@ class lk_env;
   longint filter_needless;
   localparam int FILTER_RESIDENT = 36;  // load lines per thread at each measured probe
   int violation_latency = -1;
-  bit mdp_violated[$];  // by iteration
-  bit mdp_predicted[$];
+  bit mdp_violated[2][$];  // by thread and iteration
+  bit mdp_predicted[2][$];
   bit drained;  // the run is over and only the final register reads remain
   // Requests offered in the first cycle after reset: SFENCE.VMA (bit 0), register
   // accesses around the release (bit 1) and a snoop (bit 2).
@@ -310,6 +311,7 @@ class lk_env;
     mdp_iterations = knob("ITERATIONS", mdp_iterations);
     mdp_store_delay = knob("STORE_DELAY", mdp_store_delay);
     mdp_enable = knob("MDP", 1) != 0;
+    mdp_sibling = knob("SIBLING", 0) != 0;
     foreach (trace[t])
     if (trace[t] != null) begin
       trace[t].max_ops = knob("TRACE_OPS", 0);
@@ -735,8 +737,10 @@ class lk_env;
   // DEPENDENCE PREDICTOR TRAINING
   // Thread 0 runs the loop body once per iteration, and each iteration drains
   // before the next, so that every violation and prediction belongs to one.
+  // With +SIBLING=1 thread 1 then runs the same loop from the same PCs on a line
+  // of its own. The predictor's tables are tagged by thread, so thread 0's
+  // training must not predict thread 1's first iteration.
   task mdp_train();
-    lk_op warm;
     bit [31:0] control;
     while (!core.driving && !finished) @(posedge core_vif.clk);
 
@@ -749,75 +753,81 @@ class lk_env;
       fail($sformatf("CONTROL reads 0x%08h with the predictor meant to be %s", control,
                      mdp_enable ? "on" : "off"));
 
-    // Warm the line, so that a load ahead of its store hits rather than waiting
-    // on a fill, and start long after the SSIT sweep that follows reset.
-    warm = gen.fixed(0, LK_KIND_LOAD, gen.mdp_va(), 0);
-    gen.queued[0].push_back(warm);
-    wait_idle();
-    repeat (drain_cycles) @(posedge core_vif.clk);
-
-    for (int i = 0; i < mdp_iterations && !finished; i++) begin
-      lk_op store;
-      lk_op load;
-      gen.mdp_iteration(0, mdp_store_delay, store, load);
+    for (int t = 0; t < (mdp_sibling ? 2 : 1) && !finished; t++) begin
+      // Warm the line, so that a load ahead of its store hits rather than waiting
+      // on a fill, and start long after the SSIT sweep that follows reset.
+      lk_op warm = gen.fixed(t, LK_KIND_LOAD, gen.mdp_va(t), 0);
+      gen.queued[t].push_back(warm);
       wait_idle();
-      if (core.stalled) break;
-      mdp_record(i, store, load);
+      repeat (drain_cycles) @(posedge core_vif.clk);
+
+      for (int i = 0; i < mdp_iterations && !finished; i++) begin
+        lk_op store;
+        lk_op load;
+        gen.mdp_iteration(t, mdp_store_delay, store, load);
+        wait_idle();
+        if (core.stalled) break;
+        mdp_record(t, i, store, load);
+      end
     end
     repeat (drain_cycles) @(posedge core_vif.clk);
     finished = 1;
   endtask
 
   // Follows the load through the copies that ran again after a violation.
-  function void mdp_record(int i, lk_op store, lk_op load);
+  function void mdp_record(int t, int i, lk_op store, lk_op load);
+    string name = $sformatf("t%0d iteration %0d", t, i);
     bit violated = 0;
     int runs = 0;
     for (lk_op run = load; run != null; run = run.rerun) begin
       runs++;
       violated |= run.violated;
       if (run.pred_valid && run.pred_store != store)
-        fail($sformatf("iteration %0d: the load's prediction names SQ %0d, its store holds SQ %0d",
-                       i, run.pred_store == null ? -1 : run.pred_store.sq, store.sq));
+        fail($sformatf("%s: the load's prediction names SQ %0d, its store holds SQ %0d", name,
+                       run.pred_store == null ? -1 : run.pred_store.sq, store.sq));
     end
-    if (!load.ld_done || !store.sta_done) fail($sformatf("iteration %0d did not issue", i));
+    if (!load.ld_done || !store.sta_done) fail($sformatf("%s did not issue", name));
     else if (!load.pred_valid && load.ld_cycle >= store.sta_cycle)
-      fail($sformatf("iteration %0d: the unpredicted load issued after its store's address", i));
+      fail($sformatf("%s: the unpredicted load issued after its store's address", name));
     else if (load.pred_valid && core.follow_pred && load.ld_cycle <= store.sta_cycle)
-      fail($sformatf("iteration %0d: the predicted load issued before its store's address", i));
-    $display("MDP iteration %0d: violated=%0d predicted=%0d runs=%0d ld=%0d sta=%0d", i, violated,
+      fail($sformatf("%s: the predicted load issued before its store's address", name));
+    $display("MDP %s: violated=%0d predicted=%0d runs=%0d ld=%0d sta=%0d", name, violated,
              load.pred_valid, runs, load.ld_cycle - load.alloc_cycle,
              store.sta_cycle - store.alloc_cycle);
-    mdp_violated.push_back(violated);
-    mdp_predicted.push_back(load.pred_valid);
+    mdp_violated[t].push_back(violated);
+    mdp_predicted[t].push_back(load.pred_valid);
   endfunction
 
-  // With the predictor on, the first iteration meets an empty SSIT and violates.
-  // One training then predicts every later iteration, whose load waits for the
-  // store's address and never violates. With the predictor off no iteration is
-  // predicted and every one violates.
+  // With the predictor on, the first iteration of each thread meets no entry of
+  // its own thread and violates. One training then predicts every later
+  // iteration, whose load waits for the store's address and never violates. With
+  // the predictor off no iteration is predicted and every one violates.
   function void mdp_report();
     int half = mdp_iterations / 2;
-    int first_half = 0;
-    int second_half = 0;
-    int predicted = 0;
-    foreach (mdp_violated[i]) begin
-      if (i < half) first_half += mdp_violated[i];
-      else second_half += mdp_violated[i];
-      predicted += mdp_predicted[i];
-    end
-    $display("MDP violations_first_half=%0d violations_second_half=%0d predicted=%0d", first_half,
-             second_half, predicted);
     if (mdp_iterations < 2) fail("the loop needs at least two iterations");
-    if (mdp_violated.size() != mdp_iterations)
-      fail($sformatf("%0d of %0d iterations ran", mdp_violated.size(), mdp_iterations));
-    foreach (mdp_violated[i]) begin
-      bit expect_predicted = mdp_enable && i != 0;
-      if (mdp_predicted[i] != expect_predicted)
-        fail($sformatf("iteration %0d: predicted=%0d, expected %0d", i, mdp_predicted[i],
-                       expect_predicted));
-      if (mdp_violated[i] == expect_predicted)
-        fail($sformatf("iteration %0d: violated=%0d, expected %0d", i, mdp_violated[i],
-                       !expect_predicted));
+    for (int t = 0; t < (mdp_sibling ? 2 : 1); t++) begin
+      int first_half = 0;
+      int second_half = 0;
+      int predicted = 0;
+      foreach (mdp_violated[t][i]) begin
+        if (i < half) first_half += mdp_violated[t][i];
+        else second_half += mdp_violated[t][i];
+        predicted += mdp_predicted[t][i];
+      end
+      $display("MDP t%0d violations_first_half=%0d violations_second_half=%0d predicted=%0d", t,
+               first_half, second_half, predicted);
+      if (mdp_violated[t].size() != mdp_iterations)
+        fail($sformatf("t%0d: %0d of %0d iterations ran", t, mdp_violated[t].size(),
+                       mdp_iterations));
+      foreach (mdp_violated[t][i]) begin
+        bit expect_predicted = mdp_enable && i != 0;
+        if (mdp_predicted[t][i] != expect_predicted)
+          fail($sformatf("t%0d iteration %0d: predicted=%0d, expected %0d", t, i,
+                         mdp_predicted[t][i], expect_predicted));
+        if (mdp_violated[t][i] == expect_predicted)
+          fail($sformatf("t%0d iteration %0d: violated=%0d, expected %0d", t, i,
+                         mdp_violated[t][i], !expect_predicted));
+      end
     end
   endfunction
 

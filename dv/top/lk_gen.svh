@@ -353,18 +353,18 @@ class lk_gen;
   localparam bit [47:0] MDP_STORE_PC = 48'h2_0040;
   localparam bit [47:0] MDP_LOAD_PC = 48'h2_0184;
 
-  function bit [63:0] mdp_va();
-    return pool_page_va(0, 1) + 64'h48;
+  function bit [63:0] mdp_va(int t);
+    return pool_page_va(t, 1) + 64'h48;
   endfunction
 
   // One pass of the loop body: a store whose base comes late and a younger load
   // of the same doubleword, from the same two PCs in every pass.
   function void mdp_iteration(int t, int store_delay, output lk_op store, output lk_op load);
-    store = fixed(t, LK_KIND_STORE, mdp_va(), {$urandom, $urandom});
+    store = fixed(t, LK_KIND_STORE, mdp_va(t), {$urandom, $urandom});
     store.pc = MDP_STORE_PC;
     store.offset = 12'h10;
     store.delay = store_delay;
-    load = fixed(t, LK_KIND_LOAD, mdp_va(), 0);
+    load = fixed(t, LK_KIND_LOAD, mdp_va(t), 0);
     load.pc = MDP_LOAD_PC;
     load.offset = 12'h10;
     // The core model takes a prediction at the end of the cycle after the alloc,
