@@ -264,6 +264,9 @@ dir_atomics       exists  LR, SC and every AMO operation at both sizes, aq and r
 dir_rpl_mshr      exists  the MSHR quota of a thread, 12 with its sibling idle and 6 once
                           the sibling allocates: the first pass of every miss, MISS within
                           the quota and MSHR past it, and the woken load's data
+dir_sb_thread_cap exists  a thread at its 12 store buffer entries with 16 stores waiting
+                          for ownership (``+L2_LAT=100``), while a later store of its
+                          sibling is written at once, which a load reads in a given cycle
 ================= ======= ============================================================
 
 The exception paths of the TLB, each cause and tval worked out by hand from the
