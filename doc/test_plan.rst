@@ -267,6 +267,9 @@ dir_rpl_mshr      exists  the MSHR quota of a thread, 12 with its sibling idle a
 dir_sb_thread_cap exists  a thread at its 12 store buffer entries with 16 stores waiting
                           for ownership (``+L2_LAT=100``), while a later store of its
                           sibling is written at once, which a load reads in a given cycle
+dir_sb_turns      exists  a thread's 12 store buffer writes ready to go and a later
+                          store of its sibling, which the drain writes in its turn before
+                          them, as a load in a given cycle reads
 ================= ======= ============================================================
 
 The exception paths of the TLB, each cause and tval worked out by hand from the
