@@ -516,6 +516,9 @@ no cycle. The walker model then serves these tables:
 
 - ``table t0 sv39 asid=1`` gives the thread its root table and satp, and
   translation is on from the first cycle at the default privilege S.
+- ``table t0 sv39 asid=2 alt`` gives the thread a second table under its own
+  ASID. ``map`` and ``walkfault`` lines with ``alt`` write it, and ``level t0
+  satp=alt`` switches to it.
 - ``map t0 va= pa= flags=0xc7 level=2m`` writes a leaf (4 KiB unless
   ``level=`` says otherwise), and ``pte=`` writes any 64-bit PTE instead,
   malformed ones included.

@@ -5,7 +5,12 @@ class lk_case_xlat;
   lk_ptw_model ptw;
   lk_xlat_faults faults;
   bit [63:0] table_satp[2];
+  bit [43:0] table_root[2];
   bit has_table[2];
+  bit [63:0] alt_satp[2];  // a second table of the thread, under its own ASID
+  bit [43:0] alt_root[2];
+  int alt_mode[2];
+  bit has_alt[2];
   int relearned;  // loads given a new frame by a stale walk
 
   function new(lk_case script);
@@ -35,9 +40,11 @@ class lk_case_xlat;
   endfunction
 
   // SETUP LINES
-  // table tT sv39|sv48 asid=N
-  // map tT va=VA (pa=PA [flags=F] | pte=PTE) [level=4k|2m|1g|512g]
-  // walkfault tT va=VA access|page [level=...]
+  // table tT sv39|sv48 asid=N [alt]
+  // map tT va=VA (pa=PA [flags=F] | pte=PTE) [level=4k|2m|1g|512g] [alt]
+  // walkfault tT va=VA access|page [level=...] [alt]
+  // A table line with alt gives the thread a second table, which a level line
+  // switches to with satp=alt, and map and walkfault lines with alt write it.
   // walker [lenient|strict] [latency=N]
   // A map or walkfault line led by a cycle rewrites the tables in that cycle.
   function string setup(string words[$]);
@@ -46,6 +53,9 @@ class lk_case_xlat;
     int t = script.thread_of(words);
     int level = LK_PG_4K;
     bit [63:0] va;
+    bit alt = script.has_word(words, "alt");
+    bit [43:0] root;
+    int mode = -1;
     if (words[0] == "walker") begin
       odd = script.unknown_word(words, 1, '{"lenient", "strict"}, '{"latency"});
       if (odd != "" || words.size() < 2)
@@ -60,17 +70,26 @@ class lk_case_xlat;
     end
 
     if (words[0] == "table") begin
-      int mode = -1;
       bit [15:0] asid = 0;
-      odd = script.unknown_word(words, 0, '{"table", "t0", "t1", "sv39", "sv48"}, '{"asid"});
+      odd = script.unknown_word(words, 0, '{"table", "t0", "t1", "sv39", "sv48", "alt"},
+                                '{"asid"});
       if (odd != "") return {"unknown word ", odd};
-      if (has_table[t]) return "the thread already has its table";
+      if (!alt && has_table[t]) return "the thread already has its table";
+      if (alt && (has_alt[t] || !has_table[t])) return "an alt table follows the thread's table";
       if (script.has_word(words, "sv39")) mode = LK_SATP_SV39;
       if (script.has_word(words, "sv48")) mode = LK_SATP_SV48;
       if (mode < 0) return "a table needs sv39 or sv48";
       if (script.field(words, "asid", value)) asid = script.number(value);
+      if (alt) begin
+        alt_root[t] = ptw.new_table();
+        alt_mode[t] = mode;
+        alt_satp[t] = ptw.satp(mode, asid, alt_root[t]);
+        has_alt[t]  = 1;
+        return "";
+      end
       core.root[t]  = ptw.new_table();
       core.mode[t]  = mode;
+      table_root[t] = core.root[t];
       table_satp[t] = ptw.satp(mode, asid, core.root[t]);
       core.satp[t]  = table_satp[t];
       has_table[t]  = 1;
@@ -78,15 +97,18 @@ class lk_case_xlat;
     end
 
     if (!has_table[t]) return "no table line names the thread";
+    if (alt && !has_alt[t]) return "no alt table line names the thread";
+    root = alt ? alt_root[t] : table_root[t];
+    mode = alt ? alt_mode[t] : int'(table_satp[t][63:60]);
     if (!script.field(words, "va", value)) return "the line needs va=";
     va = script.number(value);
     if (script.field(words, "level", value)) level = level_of(value);
-    if (level < 0 || level >= ptw.levels_of(core.mode[t])) return "no such level";
+    if (level < 0 || level >= ptw.levels_of(mode)) return "no such level";
 
     if (words[0] == "map") begin
       bit [63:0] pte;
       bit [ 7:0] flags = 8'hc7;
-      odd = script.unknown_word(words, 0, '{"map", "t0", "t1"},
+      odd = script.unknown_word(words, 0, '{"map", "t0", "t1", "alt"},
                                 '{"va", "pa", "flags", "pte", "level"});
       if (odd != "") return {"unknown word ", odd};
       if (script.field(words, "flags", value)) flags = script.number(value);
@@ -98,23 +120,23 @@ class lk_case_xlat;
       end else begin
         return "a map line needs pa= or pte=";
       end
-      ptw.map_pte(core.root[t], core.mode[t], va[47:0], level, pte);
-      ptw.pte_faults.delete(ptw.entry_addr(core.root[t], core.mode[t], va[47:0], level));
+      ptw.map_pte(root, mode, va[47:0], level, pte);
+      ptw.pte_faults.delete(ptw.entry_addr(root, mode, va[47:0], level));
       return "";
     end
 
-    odd = script.unknown_word(words, 0, '{"walkfault", "t0", "t1", "access", "page"},
+    odd = script.unknown_word(words, 0, '{"walkfault", "t0", "t1", "access", "page", "alt"},
                               '{"va", "level"});
     if (odd != "") return {"unknown word ", odd};
     if (script.has_word(words, "access") == script.has_word(words, "page"))
       return "a walk fault is access or page";
-    ptw.pte_faults[ptw.entry_addr(core.root[t], core.mode[t], va[47:0], level)] =
+    ptw.pte_faults[ptw.entry_addr(root, mode, va[47:0], level)] =
         script.has_word(words, "access") ? LK_PTW_ACCESS_FAULT : LK_PTW_PAGE_FAULT;
     return "";
   endfunction
 
   // LEVEL LINES
-  // level tT [priv=u|s|m] [sum=0|1] [mxr=0|1] [satp=bare|table], driven from
+  // level tT [priv=u|s|m] [sum=0|1] [mxr=0|1] [satp=bare|table|alt], driven from
   // the line's cycle on. Levels not named keep their value.
   function string level(string words[$]);
     string value;
@@ -138,8 +160,13 @@ class lk_case_xlat;
       end else if (value == "table" && has_table[t]) begin
         core.mode[t] = int'(table_satp[t][63:60]);
         core.satp[t] = table_satp[t];
+        core.root[t] = table_root[t];
+      end else if (value == "alt" && has_alt[t]) begin
+        core.mode[t] = alt_mode[t];
+        core.satp[t] = alt_satp[t];
+        core.root[t] = alt_root[t];
       end else begin
-        return "satp is bare, or table once the thread has one";
+        return "satp is bare, or table or alt once the thread has them";
       end
     end
     return "";
