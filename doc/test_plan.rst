@@ -270,6 +270,10 @@ dir_sb_thread_cap exists  a thread at its 12 store buffer entries with 16 stores
 dir_sb_turns      exists  a thread's 12 store buffer writes ready to go and a later
                           store of its sibling, which the drain writes in its turn before
                           them, as a load in a given cycle reads
+dir_sb_combine    exists  eight stores to the doublewords of one line that is not owned,
+                          combined in one store buffer entry, as the sibling's filter
+                          probe count and the thread's store count read from the
+                          registers show
 dir_tlb_asid      exists  one page mapped to two frames under two ASIDs of a thread: after
                           each satp change the first pass hits only the entry of the
                           current ASID, and the entry of the other ASID is kept
