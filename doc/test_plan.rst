@@ -83,8 +83,13 @@ lsu_smoke      bring-up of the wired top with a simple L2 responder: misses,
                hits, forwarding, drains, splits, flushes, counters
 ============== ============================================================
 
-The MDP is also trained at the top by every violation, and ``top_mdp_train``
-checks its training there (see Other top-level runs).
+The MDP has its own test (``mdp``) against a reference model, and its
+training is exercised at the top by every violation. ``top_mdp_train`` runs
+a store-load pair that must violate once and then be predicted in every
+later iteration, and never be predicted with the predictor off. With
+``+SIBLING=1`` thread 1 then runs the same pair from the same PCs, and its
+first iteration must not be predicted from thread 0's training, because the
+SSIT and LFST are tagged by thread.
 
 Top-level testbench
 -------------------
@@ -289,6 +294,22 @@ dir_lr_snoop_inv      a SNPINV of a reserved line makes the next SC fail, and a
                       SNPSHARED leaves the reservation
 dir_lr_outside_write  an outside write of a reserved line makes the next SC fail, and one
                       to another line leaves the reservation
+dir_rpl_mshr          the MSHR quota of a thread, 12 with its sibling idle and 6 once
+                      the sibling allocates. The first pass of every miss, MISS
+                      within the quota and MSHR past it, and the woken load's data
+dir_sb_thread_cap     a thread at its 12 store buffer entries with 16 stores waiting
+                      for ownership (``+L2_LAT=100``), while a later store of its
+                      sibling is written at once, which a load reads in a given cycle
+dir_sb_turns          a thread's 12 store buffer writes ready to go and a later
+                      store of its sibling, which the drain writes in its turn before
+                      them, as a load in a given cycle reads
+dir_sb_combine        eight stores to the doublewords of one line that is not owned,
+                      combined in one store buffer entry, as the sibling's filter
+                      probe count and the thread's store count read from the
+                      registers show
+dir_tlb_asid          one page mapped to two frames under two ASIDs of a thread. After
+                      each satp change the first pass hits only the entry of the
+                      current ASID, and the entry of the other ASID is kept
 ===================== ============================================================
 
 The exception paths of the TLB, each cause and tval worked out by hand from the
