@@ -163,16 +163,31 @@ module lk_regs #(
   reg [LK_REG_DATA_W-1:0] value_q;
   reg [LK_REG_DATA_W-1:0] shown_q;
   reg read_q;
-  integer k;
+
+  // The counters fill an aligned block of words, so the read takes its counter straight from the
+  // address bits. A compare per counter made the read decode too deep for the late address.
+  localparam INDEX_W = $clog2(COUNTERS);
+  localparam BLOCK_LSB = INDEX_W + 2;
+
+  generate
+    if (COUNTERS != (1 << INDEX_W) || LK_REG_CNT_STRIDE != 4
+        || LK_REG_CNT_BASE[BLOCK_LSB-1:0] != 0) begin : g_counter_block
+      // counter block not aligned words stops elaboration
+      lk_regs_counter_block_unaligned u_unaligned ();
+    end
+  endgenerate
+
+  wire [INDEX_W-1:0] read_index = reg_addr[BLOCK_LSB-1:2];
+  wire counter_read_hit = reg_addr[LK_REG_ADDR_W-1:BLOCK_LSB]
+      == LK_REG_CNT_BASE[LK_REG_ADDR_W-1:BLOCK_LSB] && reg_addr[1:0] == 2'b00;
+  wire [LK_CNT_W-1:0] counter_read = counter_value[read_index*LK_CNT_W+:LK_CNT_W];
 
   always @(*) begin
     read_value = {LK_REG_DATA_W{1'b0}};
     if (config_hit) read_value = config_value;
     if (control_hit) read_value = control_value;
     if (status_hit) read_value = status_value;
-    for (k = 0; k < COUNTERS; k = k + 1) begin
-      if (counter_hit[k]) read_value = counter_value[k*LK_CNT_W+:LK_CNT_W];
-    end
+    if (counter_read_hit) read_value = counter_read;
   end
 
   always @(posedge clk or negedge rst_n) begin
