@@ -52,5 +52,12 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 endif
 
+# ROUTING
+# The SSIT macros have M4 pins flush with their edge and their own supply rails 0.024 um away. The
+# router dropped vias onto these pins from M5 and its M4 patches reached the rails, so M5 is
+# blocked along the pin edges of the predictor's macros.
+pre_route.lk_mdp = $(LAYOUT_DIR)macro_pin_keepout.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(pre_route.$(DESIGN_NAME))
+
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)layout_signoff.tcl
