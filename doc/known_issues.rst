@@ -126,8 +126,10 @@ the run. A listed test that passes is reported so that its row can be removed.
      - ``make model`` allows each model five minutes. With the machine lightly
        loaded, ``l1_mesi.m`` (5,587,676 states) finished in 165 s and
        ``lsu_pipe.m`` (1,058,084 states) in 154 s, with no error and liveness
-       proved. With a load average of 30 to 45 on 8 cores, ``l1_mesi.m`` ran
-       past the limit, so the margin depends on the machine.
+       proved. In the release run, at a load average of 20 to 46 on
+       8 cores, they took 176 s and 248 s. With a load average of 30 to 45,
+       ``l1_mesi.m`` once ran past the limit, so the margin depends on the
+       machine.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
@@ -208,16 +210,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        same release RTL and SDC, so this is the spread between layout runs.
        Taking the late ready off the field select (a select per thread, then
        a two-way choice) would remove it. The other corners and hold meet.
-   * - Layout of ``lk_mdp``
-     - The detailed route of the predictor does not close in ``make pnr``. It
-       leaves M4 spacing faults in a band along the bottom edge of the core,
-       under the pins, and then stops on unrouted nets, so the unit has no
-       sign-off figures. It routed before its ports gained the violation kill
-       and id. Four layouts were tried, at 45 % utilization (317 faults left),
-       at 30 % with pins on two layers (1,028), at 30 % with a 6 um macro halo
-       (649) and at 45 % with a 5 um core margin (763), and the common settings
-       were kept. Pins on the other edges, or a floorplan that sets the SSIT
-       macros away from the pin edge, are the next things to try.
    * - Unit checkers in the gate-level run
      - ``make gls`` keeps only ``lk_sb`` and ``lk_dc`` as modules of their own,
        for the L1 write monitor. The other units are flattened, so their bound
