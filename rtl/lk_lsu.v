@@ -379,9 +379,6 @@ module lk_lsu #(
   wire [P*LK_ROB_W-1:0] fwd_ld_rob_s2;
   wire [P*INDEX_W-1:0] fwd_ld_word_s2;
   wire [P*LK_WORD_BYTES-1:0] fwd_ld_mask_s2;
-  wire [P*LK_WORD_OFF_W-1:0] fwd_ld_addr_s2;
-  wire [P*LK_SIZE_W-1:0] fwd_ld_size_s2;
-  wire [P-1:0] fwd_ld_signed_s2;
   wire [P*LK_PPN_W-1:0] fwd_ld_frame_s3;
   wire [P-1:0] dc_ld_valid_s1;
   wire [P*INDEX_W-1:0] dc_ld_index_s1;
@@ -856,9 +853,6 @@ module lk_lsu #(
       .fwd_ld_rob_s2       (fwd_ld_rob_s2),
       .fwd_ld_word_s2      (fwd_ld_word_s2),
       .fwd_ld_mask_s2      (fwd_ld_mask_s2),
-      .fwd_ld_addr_s2      (fwd_ld_addr_s2),
-      .fwd_ld_size_s2      (fwd_ld_size_s2),
-      .fwd_ld_signed_s2    (fwd_ld_signed_s2),
       .fwd_ld_frame_s3     (fwd_ld_frame_s3),
       .fwd_valid_s4        (fwd_valid_s4),
       .fwd_outcome_s4      (fwd_outcome_s4),
@@ -1110,9 +1104,6 @@ module lk_lsu #(
       .fwd_ld_rob_s2   (fwd_ld_rob_s2),
       .fwd_ld_word_s2  (fwd_ld_word_s2),
       .fwd_ld_mask_s2  (fwd_ld_mask_s2),
-      .fwd_ld_addr_s2  (fwd_ld_addr_s2),
-      .fwd_ld_size_s2  (fwd_ld_size_s2),
-      .fwd_ld_signed_s2(fwd_ld_signed_s2),
       .fwd_ld_frame_s3 (fwd_ld_frame_s3),
       .sq_fwd_valid    (sq_fwd_valid),
       .sq_fwd_thread   (sq_fwd_thread),

@@ -143,9 +143,6 @@ module lk_agu #(
     fwd_ld_rob_s2,
     fwd_ld_word_s2,
     fwd_ld_mask_s2,
-    fwd_ld_addr_s2,
-    fwd_ld_size_s2,
-    fwd_ld_signed_s2,
     fwd_ld_frame_s3,
     fwd_valid_s4,
     fwd_outcome_s4,
@@ -348,9 +345,6 @@ module lk_agu #(
   output wire [P*LK_ROB_W-1:0] fwd_ld_rob_s2;
   output wire [P*INDEX_W-1:0] fwd_ld_word_s2;
   output wire [P*LK_WORD_BYTES-1:0] fwd_ld_mask_s2;
-  output wire [P*LK_WORD_OFF_W-1:0] fwd_ld_addr_s2;
-  output wire [P*LK_SIZE_W-1:0] fwd_ld_size_s2;
-  output wire [P-1:0] fwd_ld_signed_s2;
   output wire [P*LK_PPN_W-1:0] fwd_ld_frame_s3;
   input wire [P-1:0] fwd_valid_s4;
   input wire [P*LK_OUTCOME_W-1:0] fwd_outcome_s4;
@@ -559,9 +553,6 @@ module lk_agu #(
           .fwd_ld_rob_s2       (fwd_ld_rob_s2[pipe*LK_ROB_W+:LK_ROB_W]),
           .fwd_ld_word_s2      (fwd_ld_word_s2[pipe*INDEX_W+:INDEX_W]),
           .fwd_ld_mask_s2      (fwd_ld_mask_s2[pipe*LK_WORD_BYTES+:LK_WORD_BYTES]),
-          .fwd_ld_addr_s2      (fwd_ld_addr_s2[pipe*LK_WORD_OFF_W+:LK_WORD_OFF_W]),
-          .fwd_ld_size_s2      (fwd_ld_size_s2[pipe*LK_SIZE_W+:LK_SIZE_W]),
-          .fwd_ld_signed_s2    (fwd_ld_signed_s2[pipe]),
           .fwd_ld_frame_s3     (fwd_ld_frame_s3[pipe*LK_PPN_W+:LK_PPN_W]),
           .dc_ld_valid_s2      (dc_ld_valid_s2[pipe]),
           .dc_ld_thread_s2     (dc_ld_thread_s2[pipe*LK_TID_W+:LK_TID_W]),

@@ -56,9 +56,6 @@ module lk_agu_ld_pipe #(
     fwd_ld_rob_s2,
     fwd_ld_word_s2,
     fwd_ld_mask_s2,
-    fwd_ld_addr_s2,
-    fwd_ld_size_s2,
-    fwd_ld_signed_s2,
     fwd_ld_frame_s3,
 
     dc_ld_valid_s2,
@@ -176,9 +173,6 @@ module lk_agu_ld_pipe #(
   output wire [LK_ROB_W-1:0] fwd_ld_rob_s2;
   output wire [INDEX_W-1:0] fwd_ld_word_s2;
   output wire [LK_WORD_BYTES-1:0] fwd_ld_mask_s2;
-  output wire [LK_WORD_OFF_W-1:0] fwd_ld_addr_s2;
-  output wire [LK_SIZE_W-1:0] fwd_ld_size_s2;
-  output wire fwd_ld_signed_s2;
   output wire [LK_PPN_W-1:0] fwd_ld_frame_s3;
 
   output wire dc_ld_valid_s2;
@@ -374,9 +368,6 @@ module lk_agu_ld_pipe #(
   assign fwd_ld_rob_s2 = rob_s2;
   assign fwd_ld_word_s2 = va_s2[LK_PAGE_OFF_W-1:LK_WORD_OFF_W];
   assign fwd_ld_mask_s2 = mask_s2;
-  assign fwd_ld_addr_s2 = addr_s2;
-  assign fwd_ld_size_s2 = size_s2;
-  assign fwd_ld_signed_s2 = signed_s2;
 
   assign dc_ld_valid_s2 = valid_s2;
   assign dc_ld_thread_s2 = thread_s2;

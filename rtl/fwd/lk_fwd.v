@@ -12,9 +12,6 @@ module lk_fwd #(
     fwd_ld_rob_s2,
     fwd_ld_word_s2,
     fwd_ld_mask_s2,
-    fwd_ld_addr_s2,
-    fwd_ld_size_s2,
-    fwd_ld_signed_s2,
     fwd_ld_frame_s3,
 
     sq_fwd_valid,
@@ -74,12 +71,6 @@ module lk_fwd #(
   input wire [P*LK_ROB_W-1:0] fwd_ld_rob_s2;
   input wire [P*WORD_IDX_W-1:0] fwd_ld_word_s2;
   input wire [P*LK_WORD_BYTES-1:0] fwd_ld_mask_s2;
-  // Not used, because the write-back aligns the load value.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [P*LK_WORD_OFF_W-1:0] fwd_ld_addr_s2;
-  input wire [P*LK_SIZE_W-1:0] fwd_ld_size_s2;
-  input wire [P-1:0] fwd_ld_signed_s2;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [P*LK_PPN_W-1:0] fwd_ld_frame_s3;
 
   // STORE QUEUE

@@ -150,9 +150,6 @@ module tb;
   wire [15:0] fwd_ld_rob_s2;
   wire [17:0] fwd_ld_word_s2;
   wire [15:0] fwd_ld_mask_s2;
-  wire [5:0] fwd_ld_addr_s2;
-  wire [3:0] fwd_ld_size_s2;
-  wire [1:0] fwd_ld_signed_s2;
   wire [55:0] fwd_ld_frame_s3;
   logic [1:0] fwd_valid_s4;
   logic [5:0] fwd_outcome_s4;
@@ -324,9 +321,6 @@ module tb;
       .fwd_ld_rob_s2       (fwd_ld_rob_s2),
       .fwd_ld_word_s2      (fwd_ld_word_s2),
       .fwd_ld_mask_s2      (fwd_ld_mask_s2),
-      .fwd_ld_addr_s2      (fwd_ld_addr_s2),
-      .fwd_ld_size_s2      (fwd_ld_size_s2),
-      .fwd_ld_signed_s2    (fwd_ld_signed_s2),
       .fwd_ld_frame_s3     (fwd_ld_frame_s3),
       .fwd_valid_s4        (fwd_valid_s4),
       .fwd_outcome_s4      (fwd_outcome_s4),

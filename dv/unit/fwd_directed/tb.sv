@@ -22,9 +22,6 @@ module tb;
   logic [15:0] fwd_ld_rob_s2;
   logic [17:0] fwd_ld_word_s2;
   logic [15:0] fwd_ld_mask_s2;
-  logic [5:0] fwd_ld_addr_s2;
-  logic [3:0] fwd_ld_size_s2;
-  logic [1:0] fwd_ld_signed_s2;
   logic [55:0] fwd_ld_frame_s3;
   wire [1:0] fwd_valid_s4;
   wire [5:0] fwd_outcome_s4;
@@ -146,9 +143,6 @@ module tb;
       .fwd_ld_rob_s2   (fwd_ld_rob_s2),
       .fwd_ld_word_s2  (fwd_ld_word_s2),
       .fwd_ld_mask_s2  (fwd_ld_mask_s2),
-      .fwd_ld_addr_s2  (fwd_ld_addr_s2),
-      .fwd_ld_size_s2  (fwd_ld_size_s2),
-      .fwd_ld_signed_s2(fwd_ld_signed_s2),
       .fwd_ld_frame_s3 (fwd_ld_frame_s3),
       .sq_fwd_valid    (sq_fwd_valid),
       .sq_fwd_thread   (sq_fwd_thread),
@@ -337,21 +331,14 @@ module tb;
     fwd_ld_rob_s2 = '0;
     fwd_ld_word_s2 = '0;
     fwd_ld_mask_s2 = '0;
-    fwd_ld_addr_s2 = '0;
-    fwd_ld_size_s2 = '0;
-    fwd_ld_signed_s2 = '0;
   endtask
 
-  task automatic drive(int pipe, bit thread, bit [7:0] rob, bit [8:0] word, bit [7:0] mask,
-                       bit [2:0] addr, bit [1:0] size, bit sign);
+  task automatic drive(int pipe, bit thread, bit [7:0] rob, bit [8:0] word, bit [7:0] mask);
     fwd_ld_valid_s2[pipe] = 1'b1;
     fwd_ld_thread_s2[pipe] = thread;
     fwd_ld_rob_s2[pipe*8+:8] = rob;
     fwd_ld_word_s2[pipe*9+:9] = word;
     fwd_ld_mask_s2[pipe*8+:8] = mask;
-    fwd_ld_addr_s2[pipe*3+:3] = addr;
-    fwd_ld_size_s2[pipe*2+:2] = size;
-    fwd_ld_signed_s2[pipe] = sign;
   endtask
 
   task automatic compare(int pipe, result_t expected, string name);
@@ -397,7 +384,7 @@ module tb;
     expected = reference(thread, rob, offset[11:3], mask, frame);
     @(negedge clk);
     idle();
-    drive(pipe, thread, rob, offset[11:3], mask, offset[2:0], size, sign);
+    drive(pipe, thread, rob, offset[11:3], mask);
     @(negedge clk);
     idle();
     fwd_ld_frame_s3[pipe*28+:28] = frame;
@@ -435,10 +422,10 @@ module tb;
     expected1 = reference(thread, rob, word1, mask1, frame1);
     @(negedge clk);
     idle();
-    drive(pipe, thread, rob, offset[11:3], mask0, offset[2:0], size, sign);
+    drive(pipe, thread, rob, offset[11:3], mask0);
     @(negedge clk);
     idle();
-    drive(pipe, thread, rob, word1, mask1, offset[2:0], size, sign);
+    drive(pipe, thread, rob, word1, mask1);
     fwd_ld_frame_s3[pipe*28+:28] = frame0;
     @(negedge clk);
     idle();
@@ -728,7 +715,7 @@ module tb;
       expected = '{LK_OUT_HIT, 0, 0, 8'd0, 64'd0, 1'b0};
       @(negedge clk);
       idle();
-      drive(0, 0, 8'h40, 9'(12'h878 >> 3), 8'hf0, 3'd4, 2'd2, 1'b0);
+      drive(0, 0, 8'h40, 9'(12'h878 >> 3), 8'hf0);
       @(negedge clk);
       idle();
       fwd_ld_frame_s3[27:0] = FRAME_A;
@@ -747,7 +734,7 @@ module tb;
     add_line(6, 0, {FRAME_A, 6'h21}, {64{1'b1}}, data, 0, 8'h11);
     @(negedge clk);
     idle();
-    drive(1, 0, 8'h40, 9'(12'h878 >> 3), 8'hf0, 3'd4, 2'd2, 1'b0);
+    drive(1, 0, 8'h40, 9'(12'h878 >> 3), 8'hf0);
     @(negedge clk);
     idle();
     fwd_ld_frame_s3[55:28] = FRAME_A;
@@ -833,7 +820,7 @@ module tb;
           s_offset[slot(21)] = 12'h6a0;
         end
         if (now >= s1_cycle + 2) s_pav0[slot(21)] = 1;
-        if (now == 0) drive(0, 0, 8'h81, 9'(12'h6a0 >> 3), 8'hff, 3'd0, 2'd3, 1'b0);
+        if (now == 0) drive(0, 0, 8'h81, 9'(12'h6a0 >> 3), 8'hff);
         if (now == 1) fwd_ld_frame_s3[27:0] = FRAME_A;
         if (now == 2) begin
           outcome = fwd_outcome_s4[2:0];
@@ -886,8 +873,8 @@ module tb;
     expected[1] = reference(1, 8'h11, 9'(12'h700 >> 3), 8'hff, FRAME_A);
     @(negedge clk);
     idle();
-    drive(0, 0, 8'h11, 9'(12'h700 >> 3), 8'hff, 3'd0, 2'd3, 1'b0);
-    drive(1, 1, 8'h11, 9'(12'h700 >> 3), 8'hff, 3'd0, 2'd3, 1'b0);
+    drive(0, 0, 8'h11, 9'(12'h700 >> 3), 8'hff);
+    drive(1, 1, 8'h11, 9'(12'h700 >> 3), 8'hff);
     @(negedge clk);
     idle();
     fwd_ld_frame_s3 = {FRAME_A, FRAME_A};

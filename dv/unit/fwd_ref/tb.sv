@@ -21,9 +21,6 @@ module tb;
   logic [15:0] fwd_ld_rob_s2;
   logic [17:0] fwd_ld_word_s2;
   logic [15:0] fwd_ld_mask_s2;
-  logic [5:0] fwd_ld_addr_s2;
-  logic [3:0] fwd_ld_size_s2;
-  logic [1:0] fwd_ld_signed_s2;
   logic [55:0] fwd_ld_frame_s3;
   logic [N-1:0] sq_fwd_valid;
   logic [N-1:0] sq_fwd_thread;
@@ -70,9 +67,6 @@ module tb;
       .fwd_ld_rob_s2(fwd_ld_rob_s2),
       .fwd_ld_word_s2(fwd_ld_word_s2),
       .fwd_ld_mask_s2(fwd_ld_mask_s2),
-      .fwd_ld_addr_s2(fwd_ld_addr_s2),
-      .fwd_ld_size_s2(fwd_ld_size_s2),
-      .fwd_ld_signed_s2(fwd_ld_signed_s2),
       .fwd_ld_frame_s3(fwd_ld_frame_s3),
       .sq_fwd_valid(sq_fwd_valid),
       .sq_fwd_thread(sq_fwd_thread),
@@ -599,11 +593,9 @@ module tb;
   endfunction
 
   function automatic void drive();
-    logic [1:0] valid, thread, sign;
+    logic [1:0] valid, thread;
     logic [15:0] rob, mask;
     logic [17:0] word;
-    logic [ 5:0] addr;
-    logic [ 3:0] size;
     logic [55:0] frame;
     for (int p = 0; p < 2; p++) begin
       access_t a;
@@ -613,9 +605,6 @@ module tb;
       rob[8*p+:8] = a.valid ? a.rob : 8'($urandom);
       word[9*p+:9] = a.valid ? a.word : 9'($urandom);
       mask[8*p+:8] = a.valid ? a.mask : 8'($urandom);
-      addr[3*p+:3] = a.valid ? a.addr : 3'($urandom);
-      size[2*p+:2] = a.valid ? 2'(a.size_log2) : 2'($urandom);
-      sign[p] = a.valid ? a.sign : 1'($urandom);
       frame[28*p+:28] = acc_s3[p].valid ? acc_s3[p].frame : 28'($urandom);
     end
     rst_n <= (in_reset == 0);
@@ -624,9 +613,6 @@ module tb;
     fwd_ld_rob_s2 <= rob;
     fwd_ld_word_s2 <= word;
     fwd_ld_mask_s2 <= mask;
-    fwd_ld_addr_s2 <= addr;
-    fwd_ld_size_s2 <= size;
-    fwd_ld_signed_s2 <= sign;
     fwd_ld_frame_s3 <= frame;
     drive_image();
   endfunction
