@@ -459,10 +459,6 @@ Forwarding network
      - 2 x 9, 2 x 8
      - out
      - VA[11:3] of the half and its bytes
-   * - ``fwd_ld_addr_s2``, ``fwd_ld_size_s2``, ``fwd_ld_signed_s2``
-     - 2 x 3, 2 x 2, 2
-     - out
-     - first-byte VA[2:0], size and sign of the load
    * - ``fwd_ld_frame_s3``
      - 2 x 28
      - out

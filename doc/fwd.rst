@@ -19,8 +19,8 @@ the data SRAM read:
   confirmed store and muxes its bytes. The result is registered and
   presented in stage 4.
 
-The write-back aligns and extends the load value from the forwarded
-doubleword, so the unit does not use the load's size or sign.
+The unit has no input for the load's size or sign, because the write-back
+aligns and extends the load value from the forwarded doubleword.
 
 Access
 ------
@@ -243,11 +243,6 @@ port is sampled or valid.
      - 2 x 8
      - in
      - bytes of the doubleword the access reads
-     - 2
-   * - ``fwd_ld_addr_s2``, ``fwd_ld_size_s2``, ``fwd_ld_signed_s2``
-     - 2 x 3, 2 x 2, 2
-     - in
-     - VA[2:0] of the load's first byte, log2 size, signed load (not used)
      - 2
    * - ``fwd_ld_frame_s3``
      - 2 x 28

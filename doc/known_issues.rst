@@ -62,13 +62,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        minutes before. At 512 counters the step is covered by simulation
        (``a_dec_count``) only, so the assumption of ``f_filter_complete`` is
        proved in full at 2 counters only.
-   * - Forwarding inputs of size, sign and address
-     - ``lk_fwd`` keeps ``fwd_ld_addr_s2``, ``fwd_ld_size_s2`` and
-       ``fwd_ld_signed_s2`` as ports, unused and waived from the unused-signal
-       lint, because the write-back aligns the load value from
-       ``fwd_word_s4``. The address pipes still drive them, and they leave
-       together with those outputs of ``lk_agu`` and their connections in
-       ``lk_lsu``.
    * - Store buffer proof depth
      - ``f_sb_order`` is a bounded proof of depth 15, the depth that fills the
        buffer and then reuses an entry (the arithmetic is in the test plan,
