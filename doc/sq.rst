@@ -26,8 +26,8 @@ Entries
      - 1
      - release
      - released in the previous cycle, still visible to the forwarding search
-   * - thread, kind, AMO op, aq, rl, ROB id
-     - 1, 3, 4, 1, 1, 8
+   * - thread, kind, AMO op, aq, ROB id
+     - 1, 3, 4, 1, 8
      - allocation
      - from the alloc lane
    * - committed
@@ -75,8 +75,10 @@ Allocation
 
 The allocation unit asserts ``alloc_sq_we`` on at most one lane per cycle
 and names the entry on ``alloc_sq``. The entry becomes valid with the lane's
-thread, kind, AMO op, aq, rl and ROB id, its flags clear, it becomes the
-youngest in the age matrix and it is pushed at its thread's ring tail.
+thread, kind, AMO op, aq and ROB id, its flags clear, it becomes the
+youngest in the age matrix and it is pushed at its thread's ring tail. The
+SQ does not read ``alloc_rl``, because no unit after it orders on the rl
+bit.
 
 Store-address pipe
 ------------------
@@ -234,7 +236,7 @@ thread 0 in the low bits and per-entry vectors entry 0 in bit 0. ``N`` is
    * - ``alloc_valid``, ``alloc_thread``, ``alloc_kind``, ``alloc_amo_op``, ``alloc_aq``, ``alloc_rl``, ``alloc_rob``
      - 4 lanes
      - in
-     - top alloc lanes
+     - top alloc lanes (``alloc_rl`` is not read)
      - c
    * - ``alloc_sq_we``, ``alloc_sq``
      - 4, 4 x I
@@ -322,8 +324,8 @@ thread 0 in the low bits and per-entry vectors entry 0 in bit 0. ``N`` is
      - in
      - per thread, the store buffer has room for two entries (register)
      - r
-   * - ``sq_rel_thread``, ``sq_rel_sq``, ``sq_rel_kind``, ``sq_rel_amo_op``, ``sq_rel_aq``, ``sq_rel_rl``, ``sq_rel_rob``
-     - 1, I, 3, 4, 1, 1, 8
+   * - ``sq_rel_thread``, ``sq_rel_kind``, ``sq_rel_amo_op``, ``sq_rel_aq``, ``sq_rel_rob``
+     - 1, 3, 4, 1, 8
      - out
      - op fields
      - r
@@ -404,11 +406,14 @@ Every output is a register except the release port, ``sq_order_busy`` and
 the ``sq_fwd_*`` entry state, which are entry registers or a mux of them.
 Each ring keeps its head entry decoded in a register, updated from the slot
 after the head on a pop and from the push when the push lands in the head
-slot. The release path starts from that one-hot, selects the head entry's
-flags and two-line bit, gates them with the readies, alternates the threads
-and muxes the entry, so the fields arrive late in the cycle and the store
-buffer must register them before any compare. Each entry's two-line bit is a compare
-of its own two frames, which runs beside the head select. The flush path is
+slot. The release path starts from that one-hot. Each thread's port fields
+(the head entry's fields, its data turned into place, and the zeroing for a
+fence or an LR) are built from its own one-hot, while its flags and two-line
+bit are gated with the readies. The thread choice then drives only the last
+2:1 mux of the fields, because the pair ready is a late input. The fields
+still arrive late in the cycle, and the store buffer must register them
+before any compare. Each entry's two-line bit is a compare of its own two
+frames, which runs beside the head select. The flush path is
 the per-entry ROB compare and the kill mask, which is registered. The
 population count per thread and the tail rollback run from that register in
 the next cycle. The re-issue pick finds the oldest waiting entry of each
@@ -439,24 +444,25 @@ register, so the adder drives one register instead of every entry. Only
 re-issue reads the page number, and an entry can wait for re-issue only
 after its S2 miss and the end of a walk, which is later still.
 
-We synthesized ``lk_sq`` alone at 56 entries with the slow-corner RVT
-libraries of the PDK and the block's port budget (inputs at 40% of the
-cycle, outputs due at 60%). Every path into a register met 3.125 ns, the
-flush paths from ``kill_rob`` with more than 200 ps to spare. The only
-failing paths were the input-to-output routes from ``sq_rel_pair_ready`` to
-the release fields, by up to 313 ps (76,000 cells, 16,000 registers). In
-the block that ready is a store buffer register and the fields end in store
-buffer registers, so the route is a full cycle there.
+We synthesized ``lk_sq`` alone at 56 entries (``make synth
+SYNTH_TOP=lk_sq``) with the slow-corner RVT libraries of the PDK and the
+block's port budget (inputs at 40% of the cycle, outputs due at 60%). Every
+path met 3.125 ns. The worst had 42.5 ps to spare and was a route of seven
+cell levels from ``sq_rel_ready`` to the release fields (78,918 cells,
+15,991 registers). Synthesis spends spare time on area, so the slack says
+little about the depth. With a mux for the thread choice, synthesis merged
+the two next-word adders into one behind it, which put 12 levels on
+``sq_rel_word1``, so that field's choice is an AND-OR of the two threads. In
+the block the readies are store buffer registers and the fields end in
+store buffer registers, so the route is a full cycle there.
 
-In the synthesis of the whole block the merged kill arrived at about
-1.9 ns. Before the changes above, the allocation kill reached the ring
-heads, the entries' state and the age matrix up to 189 ps late, and the
-high VA bits every entry's VA 17 ps late. With them, the re-issue grant
-still took the merged kill into the entries' re-issue and address state up
-to 131 ps late. Since the SQ compares its ops with the core flush and the
-violation apart, the only SQ end points among the 500 worst of the latest
-``make synth`` are the page number register behind the AGU's address add
-(25 ps to spare), and the list reaches 207 ps of slack.
+In the synthesis of the whole block the merged kill arrives at about
+1.9 ns. The allocation kill, the high VA bits and the re-issue grant were
+kept off the entries' state as described above. In the last ``make synth``
+of the whole block, which came before the release select was split by
+thread, the only SQ end points among the 500 worst paths were the page
+number register behind the AGU's address add (25 ps to spare), and the list
+reached 207 ps of slack.
 
 Files
 -----
@@ -487,17 +493,21 @@ ready, and a store across two lines held back by its pair ready. It checks
 every release, free, wake and re-issue, a page-crossing store that keeps
 both frames, the tail rollback, and committed entries whose reused ROB id
 falls in a kill range. Long store buffer stalls let committed stores fall
-more than 128 ids behind. The bound checker (``lk_sq_chk``) asserts ring
-consistency, that no entry is lost or held twice, that releases leave in
-ring order at most one per cycle, that an offer comes only with its thread's
-ready (and pair ready for a store across two lines) and is taken, and that a
-kill changes only its thread.
+more than 128 ids behind. The port carries no entry index, so the
+testbench compares the released entry with the release one-hot inside the
+queue. ``alloc_rl`` is still driven at random.
 
-Before the per-thread readies, the testbench passed in the simulator on
-seeds 1 to 24 at 56 entries and on six seeds at each of 24, 64 and 6
-entries, with the checker bound. With them, it passes the five lines of the
-test list. The split into ``lk_sq_release`` and ``lk_sq_reissue`` was
-checked by running those five lines before and after it, which printed the
-same summary lines. Before the per-thread readies it also built and passed
-in Verilator, which has not been repeated since. No formal proof has been
-run on this unit.
+The bound checker (``lk_sq_chk``) asserts ring consistency, that no entry is
+lost or held twice, that releases leave in ring order at most one per cycle,
+that an offer comes only with its thread's ready (and pair ready for a store
+across two lines) and is taken, and that a kill changes only its thread. It
+takes the released entry from the release one-hot and asserts that exactly
+one entry leaves with each release.
+
+Two formal proofs read the unit, ``f_sq_conserved`` and
+``f_flush_isolation_sq`` (see the test plan). The isolation proof compares
+the release one-hots of its two copies.
+
+On this version we ran the five test lines of the unit, the top-level smoke
+test, the top-level random test on seeds 1 and 2 and at LQ 32 with SQ 24
+and LQ 96 with SQ 64, ``lsu_smoke`` and both proofs, and every run passed.

@@ -444,11 +444,9 @@ module lk_lsu #(
   wire [LK_ROB_W-1:0] sq_wake_std_rob;
   wire sq_rel_valid;
   wire [LK_TID_W-1:0] sq_rel_thread;
-  wire [JW-1:0] sq_rel_sq;
   wire [LK_KIND_W-1:0] sq_rel_kind;
   wire [LK_AMO_OP_W-1:0] sq_rel_amo_op;
   wire sq_rel_aq;
-  wire sq_rel_rl;
   wire [LK_ROB_W-1:0] sq_rel_rob;
   wire [LK_SIZE_W-1:0] sq_rel_size;
   wire [WORD_W-1:0] sq_rel_word0;
@@ -634,7 +632,7 @@ module lk_lsu #(
   // Outputs that no unit takes
   /* verilator lint_off UNUSEDSIGNAL */
   wire unused_outputs = ^{
-    tlb_fault_held, tlb_fault_vpn, fwd_data_s4, sq_rel_sq, sq_rel_rl,
+    tlb_fault_held, tlb_fault_vpn, fwd_data_s4,
     lq_rm_valid, lq_scam_lq, lq_lcam_thread, lq_lcam_lq, dis_viol_store_rob
   };
   /* verilator lint_on UNUSEDSIGNAL */
@@ -1056,11 +1054,9 @@ module lk_lsu #(
       .sq_rel_ready        (sq_rel_ready),
       .sq_rel_pair_ready   (sq_rel_pair_ready),
       .sq_rel_thread       (sq_rel_thread),
-      .sq_rel_sq           (sq_rel_sq),
       .sq_rel_kind         (sq_rel_kind),
       .sq_rel_amo_op       (sq_rel_amo_op),
       .sq_rel_aq           (sq_rel_aq),
-      .sq_rel_rl           (sq_rel_rl),
       .sq_rel_rob          (sq_rel_rob),
       .sq_rel_size         (sq_rel_size),
       .sq_rel_word0        (sq_rel_word0),

@@ -31,7 +31,6 @@ module lk_sq_chk #(
     input logic [1:0] sq_rel_ready,
     input logic [1:0] sq_rel_pair_ready,
     input logic sq_rel_thread,
-    input logic [$clog2(SQ_ENTRIES)-1:0] sq_rel_sq,
     input logic [7:0] sq_rel_rob,
     input logic [36:0] sq_rel_word0,
     input logic [36:0] sq_rel_word1,
@@ -47,6 +46,7 @@ module lk_sq_chk #(
     input logic [SQ_ENTRIES-1:0] rei_grant,
     input logic rei_load,
     input logic [SQ_ENTRIES-1:0] alloc_we_entry,
+    input logic [SQ_ENTRIES-1:0] release_onehot,
     input logic [SQ_ENTRIES-1:0] release_we_entry,
     input logic [SQ_ENTRIES-1:0] commit_we_entry,
     input logic [SQ_ENTRIES-1:0] sq_fwd_thread,
@@ -171,17 +171,25 @@ module lk_sq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) sq_rel_valid |-> sq_rel_ready[sq_rel_thread]);
   assert property (@(posedge clk) disable iff (!rst_n)
       sq_rel_valid && two_lines |-> sq_rel_pair_ready[sq_rel_thread]);
+
+  // Released entry
+  int release_index;
+  always_comb begin
+    release_index = 0;
+    for (int e = 0; e < N; e++) if (release_onehot[e]) release_index = e;
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_rel_valid |-> release_we_entry[sq_rel_sq]);
+      sq_rel_valid |-> $onehot(release_onehot) && release_we_entry == release_onehot);
   assert property (@(posedge clk) disable iff (!rst_n)
-      sq_rel_valid |-> valid[sq_rel_sq] && committed[sq_rel_sq] &&
-                       sq_fwd_thread[sq_rel_sq] == sq_rel_thread);
+      sq_rel_valid |-> valid[release_index] && committed[release_index] &&
+                       sq_fwd_thread[release_index] == sq_rel_thread);
 
   // A release is the oldest entry of its thread by allocation order.
   function automatic logic release_oldest();
     for (int j = 0; j < N; j++) begin
-      if (valid[j] && j != int'(sq_rel_sq) && sq_fwd_thread[j] == sq_rel_thread &&
-          !sq_fwd_younger[j*N+int'(sq_rel_sq)])
+      if (valid[j] && j != release_index && sq_fwd_thread[j] == sq_rel_thread &&
+          !sq_fwd_younger[j*N+release_index])
         return 1'b0;
     end
     return 1'b1;

@@ -53,11 +53,9 @@ module lk_sq #(
     sq_rel_ready,
     sq_rel_pair_ready,
     sq_rel_thread,
-    sq_rel_sq,
     sq_rel_kind,
     sq_rel_amo_op,
     sq_rel_aq,
-    sq_rel_rl,
     sq_rel_rob,
     sq_rel_size,
     sq_rel_word0,
@@ -119,7 +117,10 @@ module lk_sq #(
   input wire [LK_ALLOC_LANES*LK_KIND_W-1:0] alloc_kind;
   input wire [LK_ALLOC_LANES*LK_AMO_OP_W-1:0] alloc_amo_op;
   input wire [LK_ALLOC_LANES-1:0] alloc_aq;
+  // The rl bit is not read, because no unit after the SQ orders on it.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LK_ALLOC_LANES-1:0] alloc_rl;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_ALLOC_LANES*LK_ROB_W-1:0] alloc_rob;
   input wire [LK_ALLOC_LANES-1:0] alloc_sq_we;
   input wire [LK_ALLOC_LANES*IW-1:0] alloc_sq;
@@ -167,11 +168,9 @@ module lk_sq #(
   input wire [LK_THREADS-1:0] sq_rel_ready;  // per thread, room for one entry
   input wire [LK_THREADS-1:0] sq_rel_pair_ready;  // per thread, room for two
   output wire [LK_TID_W-1:0] sq_rel_thread;
-  output wire [IW-1:0] sq_rel_sq;
   output wire [LK_KIND_W-1:0] sq_rel_kind;
   output wire [LK_AMO_OP_W-1:0] sq_rel_amo_op;
   output wire sq_rel_aq;
-  output wire sq_rel_rl;
   output wire [LK_ROB_W-1:0] sq_rel_rob;
   output wire [LK_SIZE_W-1:0] sq_rel_size;
   output wire [PA_WORD_W-1:0] sq_rel_word0;
@@ -222,7 +221,6 @@ module lk_sq #(
   wire [LK_KIND_W-1:0] kind[0:N-1];
   wire [LK_AMO_OP_W-1:0] amo_op[0:N-1];
   wire [N-1:0] aq;
-  wire [N-1:0] rl;
   wire [LK_ROB_W-1:0] rob[0:N-1];
   wire [N-1:0] committed;
   // Walk wait, exception and ring counts are read only by the bound checker.
@@ -278,7 +276,6 @@ module lk_sq #(
   reg [LK_KIND_W-1:0] alloc_lane_kind;
   reg [LK_AMO_OP_W-1:0] alloc_lane_amo_op;
   reg alloc_lane_aq;
-  reg alloc_lane_rl;
   reg [LK_ROB_W-1:0] alloc_lane_rob;
   reg [LK_TID_W-1:0] lane_thread;
   reg alloc_killed;
@@ -292,7 +289,6 @@ module lk_sq #(
     alloc_lane_kind = {LK_KIND_W{1'b0}};
     alloc_lane_amo_op = {LK_AMO_OP_W{1'b0}};
     alloc_lane_aq = 1'b0;
-    alloc_lane_rl = 1'b0;
     alloc_lane_rob = {LK_ROB_W{1'b0}};
     for (lane = 0; lane < LK_ALLOC_LANES; lane = lane + 1) begin
       lane_thread = alloc_thread[lane*LK_TID_W+:LK_TID_W];
@@ -313,7 +309,6 @@ module lk_sq #(
       alloc_lane_amo_op = alloc_lane_amo_op |
           ({LK_AMO_OP_W{alloc_lane_we[lane]}} & alloc_amo_op[lane*LK_AMO_OP_W+:LK_AMO_OP_W]);
       alloc_lane_aq = alloc_lane_aq | (alloc_lane_we[lane] & alloc_aq[lane]);
-      alloc_lane_rl = alloc_lane_rl | (alloc_lane_we[lane] & alloc_rl[lane]);
       alloc_lane_rob = alloc_lane_rob |
           ({LK_ROB_W{alloc_lane_we[lane]}} & alloc_rob[lane*LK_ROB_W+:LK_ROB_W]);
     end
@@ -463,7 +458,6 @@ module lk_sq #(
       .entry_kind       (sq_fwd_kind),
       .entry_amo_op     (entry_amo_op),
       .entry_aq         (aq),
-      .entry_rl         (rl),
       .entry_rob        (sq_fwd_rob),
       .entry_size       (entry_size),
       .entry_offset     (entry_offset),
@@ -479,11 +473,9 @@ module lk_sq #(
       .sq_rel_ready     (sq_rel_ready),
       .sq_rel_pair_ready(sq_rel_pair_ready),
       .sq_rel_thread    (sq_rel_thread),
-      .sq_rel_sq        (sq_rel_sq),
       .sq_rel_kind      (sq_rel_kind),
       .sq_rel_amo_op    (sq_rel_amo_op),
       .sq_rel_aq        (sq_rel_aq),
-      .sq_rel_rl        (sq_rel_rl),
       .sq_rel_rob       (sq_rel_rob),
       .sq_rel_size      (sq_rel_size),
       .sq_rel_word0     (sq_rel_word0),
@@ -614,7 +606,6 @@ module lk_sq #(
           .alloc_kind  (alloc_lane_kind),
           .alloc_amo_op(alloc_lane_amo_op),
           .alloc_aq    (alloc_lane_aq),
-          .alloc_rl    (alloc_lane_rl),
           .alloc_rob   (alloc_lane_rob),
           .kill        (kill[index]),
           .commit_we   (commit_we_entry[index]),
@@ -639,7 +630,6 @@ module lk_sq #(
           .kind        (kind[index]),
           .amo_op      (amo_op[index]),
           .aq          (aq[index]),
-          .rl          (rl[index]),
           .rob         (rob[index]),
           .committed   (committed[index]),
           .va          (va[index]),

@@ -13,7 +13,6 @@ module lk_sq_entry #(
     alloc_kind,
     alloc_amo_op,
     alloc_aq,
-    alloc_rl,
     alloc_rob,
 
     kill,
@@ -42,7 +41,6 @@ module lk_sq_entry #(
     kind,
     amo_op,
     aq,
-    rl,
     rob,
     committed,
     va,
@@ -77,7 +75,6 @@ module lk_sq_entry #(
   input wire [LK_KIND_W-1:0] alloc_kind;
   input wire [LK_AMO_OP_W-1:0] alloc_amo_op;
   input wire alloc_aq;
-  input wire alloc_rl;
   input wire [LK_ROB_W-1:0] alloc_rob;
 
   input wire kill;
@@ -110,7 +107,6 @@ module lk_sq_entry #(
   output reg [LK_KIND_W-1:0] kind;
   output reg [LK_AMO_OP_W-1:0] amo_op;
   output reg aq;
-  output reg rl;
   output reg [LK_ROB_W-1:0] rob;
   output reg committed;
   output reg [LK_VA_W-1:0] va;
@@ -155,7 +151,6 @@ module lk_sq_entry #(
       thread    <= {LK_TID_W{1'b0}};
       kind      <= LK_KIND_STORE;
       aq        <= 1'b0;
-      rl        <= 1'b0;
       rob       <= {LK_ROB_W{1'b0}};
       committed <= 1'b0;
       offv      <= 1'b0;
@@ -177,7 +172,6 @@ module lk_sq_entry #(
         thread    <= alloc_thread;
         kind      <= alloc_kind;
         aq        <= alloc_aq;
-        rl        <= alloc_rl;
         rob       <= alloc_rob;
         committed <= 1'b0;
         offv      <= 1'b0;

@@ -143,11 +143,9 @@ module f_flush_isolation_sq #(
         .sq_rel_ready        (sq_rel_ready),
         .sq_rel_pair_ready   (sq_rel_pair_ready),
         .sq_rel_thread       (),
-        .sq_rel_sq           (),
         .sq_rel_kind         (),
         .sq_rel_amo_op       (),
         .sq_rel_aq           (),
-        .sq_rel_rl           (),
         .sq_rel_rob          (),
         .sq_rel_size         (),
         .sq_rel_word0        (),
@@ -303,7 +301,7 @@ module f_flush_isolation_sq #(
       entry_alike[entry] = `SAME(g_entry[entry].u_entry.valid) &&
           `SAME(g_entry[entry].u_entry.linger) && `SAME(g_entry[entry].u_entry.thread) &&
           `SAME(g_entry[entry].u_entry.kind) && `SAME(g_entry[entry].u_entry.amo_op) &&
-          `SAME(g_entry[entry].u_entry.aq) && `SAME(g_entry[entry].u_entry.rl) &&
+          `SAME(g_entry[entry].u_entry.aq) &&
           `SAME(g_entry[entry].u_entry.rob) && `SAME(g_entry[entry].u_entry.committed) &&
           `SAME(g_entry[entry].u_entry.va) && `SAME(g_entry[entry].u_entry.size) &&
           `SAME(g_entry[entry].u_entry.mask0) && `SAME(g_entry[entry].u_entry.mask1_low) &&
@@ -427,7 +425,7 @@ module f_flush_isolation_sq #(
       entry_same[entry] = g_copy[0].u.valid[entry] == g_copy[1].u.valid[entry] &&
           g_copy[0].u.linger[entry] == g_copy[1].u.linger[entry] && g_copy[0].u.thread[entry] == g_copy[1].u.thread[entry] &&
           g_copy[0].u.kind[entry] == g_copy[1].u.kind[entry] && g_copy[0].u.amo_op[entry] == g_copy[1].u.amo_op[entry] &&
-          g_copy[0].u.aq[entry] == g_copy[1].u.aq[entry] && g_copy[0].u.rl[entry] == g_copy[1].u.rl[entry] &&
+          g_copy[0].u.aq[entry] == g_copy[1].u.aq[entry] &&
           g_copy[0].u.rob[entry] == g_copy[1].u.rob[entry] && g_copy[0].u.committed[entry] == g_copy[1].u.committed[entry] &&
           g_copy[0].u.offv[entry] == g_copy[1].u.offv[entry] && g_copy[0].u.pav0[entry] == g_copy[1].u.pav0[entry] &&
           g_copy[0].u.pav1[entry] == g_copy[1].u.pav1[entry] && g_copy[0].u.walk_wait[entry] == g_copy[1].u.walk_wait[entry] &&
@@ -477,7 +475,7 @@ module f_flush_isolation_sq #(
     release_same = !((g_copy[0].u.sq_rel_valid && g_copy[0].u.sq_rel_thread == other_q) ||
                      (g_copy[1].u.sq_rel_valid && g_copy[1].u.sq_rel_thread == other_q)) ||
         (g_copy[0].u.sq_rel_valid == g_copy[1].u.sq_rel_valid && g_copy[0].u.sq_rel_thread == g_copy[1].u.sq_rel_thread &&
-         g_copy[0].u.sq_rel_sq == g_copy[1].u.sq_rel_sq && g_copy[0].u.sq_rel_kind == g_copy[1].u.sq_rel_kind &&
+         g_copy[0].u.release_onehot == g_copy[1].u.release_onehot && g_copy[0].u.sq_rel_kind == g_copy[1].u.sq_rel_kind &&
          g_copy[0].u.sq_rel_rob == g_copy[1].u.sq_rel_rob && g_copy[0].u.sq_rel_mask0 == g_copy[1].u.sq_rel_mask0 &&
          g_copy[0].u.sq_rel_mask1 == g_copy[1].u.sq_rel_mask1 && g_copy[0].u.sq_rel_data == g_copy[1].u.sq_rel_data &&
          (g_copy[0].u.sq_rel_mask0 == '0 ||

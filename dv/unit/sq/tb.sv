@@ -62,11 +62,9 @@ module tb;
   logic [1:0] sq_rel_ready;
   logic [1:0] sq_rel_pair_ready;
   wire sq_rel_thread;
-  wire [IW-1:0] sq_rel_sq;
   wire [2:0] sq_rel_kind;
   wire [3:0] sq_rel_amo_op;
   wire sq_rel_aq;
-  wire sq_rel_rl;
   wire [7:0] sq_rel_rob;
   wire [1:0] sq_rel_size;
   wire [36:0] sq_rel_word0;
@@ -166,11 +164,9 @@ module tb;
       .sq_rel_ready        (sq_rel_ready),
       .sq_rel_pair_ready   (sq_rel_pair_ready),
       .sq_rel_thread       (sq_rel_thread),
-      .sq_rel_sq           (sq_rel_sq),
       .sq_rel_kind         (sq_rel_kind),
       .sq_rel_amo_op       (sq_rel_amo_op),
       .sq_rel_aq           (sq_rel_aq),
-      .sq_rel_rl           (sq_rel_rl),
       .sq_rel_rob          (sq_rel_rob),
       .sq_rel_size         (sq_rel_size),
       .sq_rel_word0        (sq_rel_word0),
@@ -216,7 +212,6 @@ module tb;
   bit [2:0] m_kind[N];
   bit [3:0] m_op[N];
   bit m_aq[N];
-  bit m_rl[N];
   bit [7:0] m_rob[N];
   longint m_seq[N];
   bit m_committed[N];
@@ -426,20 +421,20 @@ module tb;
     if (expected_valid && sq_rel_valid === 1'b1) begin
       thread = release_thread_model();
       e = order[thread][0];
-      if (sq_rel_thread !== thread || sq_rel_sq !== e[IW-1:0] || sq_rel_rob !== m_rob[e] ||
+      // The entry index left the port, so the released entry is read inside the queue.
+      if (sq_rel_thread !== thread || dut.release_onehot !== (N'(1) << e) || sq_rel_rob !== m_rob[e] ||
           sq_rel_kind !== m_kind[e])
         fail($sformatf(
-             "release t%0b sq%0d rob %0h expected t%0b sq%0d rob %0h",
+             "release t%0b entries %h rob %0h expected t%0b sq%0d rob %0h",
              sq_rel_thread,
-             sq_rel_sq,
+             dut.release_onehot,
              sq_rel_rob,
              thread,
              e,
              m_rob[e]
              ));
-      else if (sq_rel_aq !== m_aq[e] || sq_rel_rl !== m_rl[e] ||
-               (m_kind[e] == LK_KIND_AMO && sq_rel_amo_op !== m_op[e]))
-        fail("release aq, rl or AMO op");
+      else if (sq_rel_aq !== m_aq[e] || (m_kind[e] == LK_KIND_AMO && sq_rel_amo_op !== m_op[e]))
+        fail("release aq or AMO op");
       else if (m_kind[e] == LK_KIND_FENCE) begin
         if (sq_rel_mask0 !== 8'h00 || sq_rel_mask1 !== 8'h00 || sq_rel_data !== 64'd0)
           fail("fence release carries a mask or data");
@@ -960,7 +955,6 @@ module tb;
         m_kind[e] = alloc_kind[lane_alloc*3+:3];
         m_op[e] = alloc_amo_op[lane_alloc*4+:4];
         m_aq[e] = alloc_aq[lane_alloc];
-        m_rl[e] = alloc_rl[lane_alloc];
         m_rob[e] = alloc_rob[lane_alloc*8+:8];
         m_seq[e] = seq_counter++;
         m_committed[e] = 0;
