@@ -162,26 +162,30 @@ Flush
 
 A kill comes from two sources. The core flush arrives on ``kill_valid[t]``
 with ``kill_rob``, a single id because the core flushes one thread per
-cycle at most, and the LSU's own violation on
-``viol_kill[t]`` with ``viol_rob``. Both threads can be killed in one cycle,
-and one thread can be killed by both sources at once, in which case the
-older id decides. A kill of thread ``t`` removes, in the cycle it is seen,
-every valid uncommitted entry of that thread whose ROB id is at or after
-either id of the thread, where at or after ``k`` means
-``(rob - k) mod 256 < 128``. Each entry compares its id with both, so the
-SQ never waits for the flush controller to merge them. Committed
-entries are never killed, whatever their ROB id, because a committed store
-can wait in the SQ while the core reuses its id. The killed entries are the
-youngest of the thread's ring, so its tail moves back by their number. The
-kill mask is registered, and the ring counts it and moves the tail back in
-the next cycle, before the slot write of any push in that cycle, so an op
-allocated right after the flush lands on the rolled-back tail. In that cycle
-the ring's count already leaves the killed slots out. A killed entry keeps
-its thread field until it is handed out again, which is two cycles after the
-kill at the earliest. An alloc lane of a killed thread in that cycle
-whose ROB id falls in the range is allocated and killed at once. Killed entries, and such a lane's entry,
-are freed on ``sq_free`` in the next cycle. A kill of one thread never
-changes the entries, ring, re-issue state or release of the other.
+cycle at most. The LSU's own violation arrives on ``viol_kill[t]`` with
+``viol_rob``. Both threads can be killed in one cycle, and one thread can be
+killed by both sources at once, in which case the older id decides.
+
+A kill of thread ``t`` removes, in the cycle it is seen, every valid
+uncommitted entry of that thread whose ROB id is at or after either id of
+the thread, where at or after ``k`` means ``(rob - k) mod 256 < 128``. Each
+entry compares its id with both, so the SQ never waits for the flush
+controller to merge them. Committed entries are never killed, whatever their
+ROB id, because a committed store can wait in the SQ while the core reuses
+its id.
+
+The killed entries are the youngest of the thread's ring, so its tail moves
+back by their number. The kill mask is registered, and the ring counts it
+and moves the tail back in the next cycle, before the slot write of any push
+in that cycle, so an op allocated right after the flush lands on the
+rolled-back tail. In that cycle the ring's count already leaves the killed
+slots out. A killed entry keeps its thread field until it is handed out
+again, which is two cycles after the kill at the earliest.
+
+An alloc lane of a killed thread in the kill cycle whose ROB id falls in the
+range is allocated and killed at once. Killed entries, and such a lane's
+entry, are freed on ``sq_free`` in the next cycle. A kill of one thread
+never changes the entries, ring, re-issue state or release of the other.
 
 Events
 ------
@@ -413,16 +417,18 @@ bit are gated with the readies. The thread choice then drives only the last
 2:1 mux of the fields, because the pair ready is a late input. The fields
 still arrive late in the cycle, and the store buffer must register them
 before any compare. Each entry's two-line bit is a compare of its own two
-frames, which runs beside the head select. The flush path is
-the per-entry ROB compare and the kill mask, which is registered. The
-population count per thread and the tail rollback run from that register in
-the next cycle. The re-issue pick finds the oldest waiting entry of each
-thread from registers, with one AND-OR over N bits per entry through the age
-matrix, and muxes both picks' fields. The choice between the two picks is
-made from registers alone. The chosen pick is then compared with its
-thread's kill by its own ROB id and committed bit, as its entry would be, so
-the kill only gates the grant and the load, and the per-entry kill mask stays
-off both.
+frames, which runs beside the head select.
+
+The flush path is the per-entry ROB compare and the kill mask, which is
+registered. The population count per thread and the tail rollback run from
+that register in the next cycle.
+
+The re-issue pick finds the oldest waiting entry of each thread from
+registers, with one AND-OR over N bits per entry through the age matrix,
+and muxes both picks' fields. The choice between the two picks is made from
+registers alone. The chosen pick is then compared with its thread's kill by
+its own ROB id and committed bit, as its entry would be. The kill thus only
+gates the grant and the load, and the per-entry kill mask stays off both.
 
 The allocation lane takes its fields by an AND-OR over the four lanes with
 their write enables, because at most one lane writes the SQ. Every lane is

@@ -1,4 +1,4 @@
-// Store queue: entries, per-thread order rings and release to the store buffer.
+// Store queue with its entries, per-thread order rings and release to the store buffer.
 module lk_sq #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,
@@ -266,7 +266,7 @@ module lk_sq #(
   genvar index;
 
   // ALLOCATION LANE
-  // At most one lane writes the SQ, so its fields are an AND-OR of the lanes, and each lane is
+  // The fields are an AND-OR of the lanes, because at most one lane writes the SQ. Each lane is
   // checked against its thread's kill before the write enables arrive.
   reg [LK_ALLOC_LANES-1:0] alloc_lane_we;
   reg [LK_ALLOC_LANES-1:0] alloc_lane_killed;
@@ -428,9 +428,8 @@ module lk_sq #(
   assign commit_index = ring_commit_index[commit_thread];
 
   // PAGE NUMBER OF THE S1 VA
-  // The high VA bits leave the address adder last and only re-issue reads them, which comes
-  // after the S2 miss and the walk. They are written into the entry from a register one cycle
-  // after S1, so the adder does not drive every entry.
+  // The page number is written into the entries from a register one cycle after S1, because
+  // the high VA bits leave the address adder last. Only re-issue reads it, after the walk.
   reg [N-1:0] page_we_q;
   reg [LK_VA_W-LK_PAGE_OFF_W-1:0] page_va_q;
 
@@ -659,7 +658,7 @@ module lk_sq #(
       assign entry_va[index*LK_VA_W+:LK_VA_W] = va[index];
       assign entry_offset[index*LK_PAGE_OFF_W+:LK_PAGE_OFF_W] = va[index][LK_PAGE_OFF_W-1:0];
 
-      // Export
+      // Forwarding export
       assign sq_fwd_valid[index] = valid[index] || linger[index];
       assign sq_fwd_thread[index*LK_TID_W+:LK_TID_W] = thread[index];
       assign sq_fwd_kind[index*LK_KIND_W+:LK_KIND_W] = kind[index];

@@ -1,4 +1,4 @@
-// One store queue entry: op fields, address and data state.
+// One store queue entry with its op fields, address and data state.
 module lk_sq_entry #(
     parameter LQ_ENTRIES   = 72,
     parameter SQ_ENTRIES   = 56,

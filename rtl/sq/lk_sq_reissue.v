@@ -103,10 +103,9 @@ module lk_sq_reissue #(
   endgenerate
 
   // RE-ISSUE PICK
-  // The oldest waiting entry of each thread is picked from registers alone. A kill of a thread
-  // covers the youngest of its uncommitted entries, so when it takes that thread's pick it takes
-  // every later waiter of the thread as well. The kill then only chooses between the two picks,
-  // which gives the oldest waiter that survives it.
+  // Each thread's oldest waiter is picked from registers alone. A kill that takes a thread's
+  // pick also takes every later waiter of that thread, so choosing between the two picks under
+  // the kill still gives the oldest surviving waiter.
   wire [N-1:0] rei_waiting;
   wire [N-1:0] thread_one;
   wire [N-1:0] rei_oldest;
@@ -168,9 +167,8 @@ module lk_sq_reissue #(
     end
   end
 
-  // The thread is chosen before the kill is applied, and a killed choice leaves the register
-  // empty for the cycle. A flush of one thread then never moves the other thread's pick into
-  // the register earlier than it would have gone.
+  // The thread is chosen before the kill, and a killed choice leaves the register empty for the
+  // cycle. A flush of one thread thus never moves the other thread's pick in early.
   wire zero_first = |(rei_oldest & ~thread_one);
   wire take1 = (|pick_hot[1]) && (!zero_first || !(|pick_hot[0]));
   wire take_live = pick_live[take1];

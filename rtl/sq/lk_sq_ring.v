@@ -100,11 +100,9 @@ module lk_sq_ring #(
   assign commit_index = commit_read;
 
   // HEAD ENTRY
-  // The head entry is kept decoded in a register, so the release offer starts from flops. Both
-  // next values are decoded from the slots before the pop picks one, and a push into the slot
-  // that becomes the head is taken from the push one-hot. The slot write and the head select
-  // take the push before the kill, which lands a killed push only beyond the tail or in the
-  // head of an empty ring, where nothing reads it.
+  // The head entry is kept decoded in a register, so the release offer starts from flops. The
+  // slot write and the head select take the push before its kill, since a killed push lands only
+  // beyond the tail or in the head of an empty ring, where nothing reads it.
   reg [SQ_ENTRIES-1:0] head_read_onehot;
   reg [SQ_ENTRIES-1:0] after_read_onehot;
   integer entry;
