@@ -152,7 +152,11 @@ module lk_lsu #(
   input wire [LK_ALLOC_LANES*LK_KIND_W-1:0] alloc_kind;
   input wire [LK_ALLOC_LANES*LK_AMO_OP_W-1:0] alloc_amo_op;
   input wire [LK_ALLOC_LANES-1:0] alloc_aq;
+  // An atomic runs only once no older entry of its thread is left in the store buffer, so the
+  // release bit has nothing more to order.
+  /* verilator lint_off UNUSEDSIGNAL */
   input wire [LK_ALLOC_LANES-1:0] alloc_rl;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_ALLOC_LANES*LK_ROB_W-1:0] alloc_rob;
   input wire [LK_ALLOC_LANES*LK_PC_W-1:0] alloc_pc;
   output wire [LK_THREADS-1:0] alloc_ready;
@@ -991,7 +995,6 @@ module lk_lsu #(
       .alloc_kind          (alloc_kind),
       .alloc_amo_op        (alloc_amo_op),
       .alloc_aq            (alloc_aq),
-      .alloc_rl            (alloc_rl),
       .alloc_rob           (alloc_rob),
       .alloc_sq_we         (alloc_sq_we),
       .alloc_sq            (alloc_sq),

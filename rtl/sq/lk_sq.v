@@ -12,7 +12,6 @@ module lk_sq #(
     alloc_kind,
     alloc_amo_op,
     alloc_aq,
-    alloc_rl,
     alloc_rob,
     alloc_sq_we,
     alloc_sq,
@@ -117,10 +116,6 @@ module lk_sq #(
   input wire [LK_ALLOC_LANES*LK_KIND_W-1:0] alloc_kind;
   input wire [LK_ALLOC_LANES*LK_AMO_OP_W-1:0] alloc_amo_op;
   input wire [LK_ALLOC_LANES-1:0] alloc_aq;
-  // The rl bit is not read, because no unit after the SQ orders on it.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [LK_ALLOC_LANES-1:0] alloc_rl;
-  /* verilator lint_on UNUSEDSIGNAL */
   input wire [LK_ALLOC_LANES*LK_ROB_W-1:0] alloc_rob;
   input wire [LK_ALLOC_LANES-1:0] alloc_sq_we;
   input wire [LK_ALLOC_LANES*IW-1:0] alloc_sq;

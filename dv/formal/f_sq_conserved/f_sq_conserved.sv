@@ -117,7 +117,6 @@ module f_sq_conserved #(
       .alloc_kind          (alloc_kind),
       .alloc_amo_op        (16'd0),
       .alloc_aq            (4'd0),
-      .alloc_rl            (4'd0),
       .alloc_rob           (alloc_rob),
       .alloc_sq_we         (alloc_sq_we),
       .alloc_sq            (alloc_sq),

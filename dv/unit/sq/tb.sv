@@ -25,7 +25,6 @@ module tb;
   logic [11:0] alloc_kind;
   logic [15:0] alloc_amo_op;
   logic [3:0] alloc_aq;
-  logic [3:0] alloc_rl;
   logic [31:0] alloc_rob;
   logic [3:0] alloc_sq_we;
   logic [4*IW-1:0] alloc_sq;
@@ -127,7 +126,6 @@ module tb;
       .alloc_kind          (alloc_kind),
       .alloc_amo_op        (alloc_amo_op),
       .alloc_aq            (alloc_aq),
-      .alloc_rl            (alloc_rl),
       .alloc_rob           (alloc_rob),
       .alloc_sq_we         (alloc_sq_we),
       .alloc_sq            (alloc_sq),
@@ -372,7 +370,6 @@ module tb;
     alloc_kind = '0;
     alloc_amo_op = '0;
     alloc_aq = '0;
-    alloc_rl = '0;
     alloc_rob = '0;
     alloc_sq_we = '0;
     alloc_sq = '0;
@@ -634,7 +631,6 @@ module tb;
         alloc_kind[lane_alloc*3+:3] = kind;
         alloc_amo_op[lane_alloc*4+:4] = $urandom_range(8);
         alloc_aq[lane_alloc] = $urandom_range(3) == 0;
-        alloc_rl[lane_alloc] = $urandom_range(3) == 0;
         alloc_rob[lane_alloc*8+:8] = next_rob[alloc_thread_pick];
         alloc_sq[lane_alloc*IW+:IW] = alloc_entry[IW-1:0];
         alloc_killed_now = kill_valid[alloc_thread_pick] &&
@@ -797,21 +793,22 @@ module tb;
     // Linger lasts one cycle
     for (int i = 0; i < N; i++) m_linger[i] = 0;
 
-    // Re-issue register, judged on this cycle's state
+    // Re-issue register, judged on this cycle's state. The oldest waiter is chosen before the
+    // kill, a killed choice loads nothing, and a killed register stays empty for the cycle.
     rei_request = '0;
     for (int i = 0; i < N; i++)
-      rei_request[i] = m_rei[i] && m_valid[i] && !m_pass[i] && !kill_now[i];
+      rei_request[i] = m_rei[i] && m_valid[i] && !m_pass[i];
+    oldest = -1;
+    for (int i = 0; i < N; i++)
+      if (rei_request[i] && (oldest < 0 || m_seq[i] < m_seq[oldest])) oldest = i;
     rei_killed = e_rei_valid && kill_valid[e_rei_thread] &&
         at_or_after(e_rei_rob, kill_rob[e_rei_thread*8+:8]);
     if (e_rei_valid && sq_rei_ready && !rei_killed) begin
       reissue_pending.push_back(e_rei_sq);
       reissues++;
     end
-    rei_load = (rei_request != 0) && (!e_rei_valid || sq_rei_ready || rei_killed);
+    rei_load = oldest >= 0 && !kill_now[oldest] && (!e_rei_valid || sq_rei_ready);
     if (rei_load) begin
-      oldest = -1;
-      for (int i = 0; i < N; i++)
-      if (rei_request[i] && (oldest < 0 || m_seq[i] < m_seq[oldest])) oldest = i;
       e_rei_valid = 1;
       e_rei_thread = m_thread[oldest];
       e_rei_sq = oldest;
