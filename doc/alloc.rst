@@ -53,7 +53,7 @@ index decode, and only the three take bits depend on the alloc lanes.
 
 A lane writes its queue (``alloc_lq_we`` or ``alloc_sq_we``) only when it is
 valid, of the right kind and its thread's ready is high. The LQ and SQ take
-the op's fields (thread, kind, aq, rl, ROB id, PC) from the top's alloc
+the op's fields (thread, kind, aq, ROB id, PC) from the top's alloc
 ports and the index from this unit.
 
 Reservations, shared pool and caps

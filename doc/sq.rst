@@ -77,8 +77,8 @@ The allocation unit asserts ``alloc_sq_we`` on at most one lane per cycle
 and names the entry on ``alloc_sq``. The entry becomes valid with the lane's
 thread, kind, AMO op, aq and ROB id, its flags clear, it becomes the
 youngest in the age matrix and it is pushed at its thread's ring tail. The
-SQ does not read ``alloc_rl``, because no unit after it orders on the rl
-bit.
+SQ does not take ``alloc_rl``. An atomic runs only once no older entry of
+its thread is left in the store buffer, so the release bit orders nothing.
 
 Store-address pipe
 ------------------
