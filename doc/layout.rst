@@ -44,6 +44,8 @@ pins per cell also take a second pin layer at each edge and a larger core,
 20 %, and ``lk_sq``, ``lk_tlb_port``, ``lk_sb_entry``, ``lk_sb_release``,
 ``lk_dc_arb``, ``lk_dc_drain``, ``lk_dc_lookup``, ``lk_dc_snoop``,
 ``lk_dc_wb``, ``lk_lq_reissue``, ``lk_lq_scam`` and ``lk_lq_lcam`` at 30 %.
+For the predictor alone, a hook before global route blocks M5 along the
+pin edges of its RAM macros (see Results).
 
 Pass rule
 ---------
@@ -124,24 +126,25 @@ Results
 -------
 
 These figures come from one ``make pnr`` over every unit of ``PNR_UNITS``,
-started on the RTL of this release with the SDC's clock uncertainty. The
-run was stopped once and started again with four layouts side by side for
-the units it had not finished, and three units were laid out again with
-``make pnr-unit`` after their RTL or settings changed in the same work: the
-store buffer's atomic unit and release part (a prefix adder and registered
-line hits) and the predictor. Every figure below is of the RTL and config now
-in the repository.
+started on the RTL after the timing work with the SDC's clock uncertainty,
+and from ``make pnr-unit`` runs of each unit and part whose RTL or settings
+changed after it. Those are the store buffer's atomic unit and release part,
+and for this release ``lk_regs``, ``lk_agu``, ``lk_mdp``, ``lk_fwd.sq24``,
+``lk_sq.sq24``, ``lk_dis_store``, ``lk_dis_viol`` and the LQ's retire, store
+CAM and line CAM parts. The other units changed only in comments and
+formatting after their run, so their netlists were not made again. Every
+figure below is of the logic and config now in the repository.
 
-The predictor's detailed route did not close. It left M4 spacing faults in
-a band along the bottom edge, under the pins, and so has no sign-off figures.
-We tried it at 45 % utilization (317 faults left), at 30 % with pins on two
-layers (1,028), at 30 % with a 6 um macro halo (649) and at 45 % with a 5 um
-core margin (763), and kept the common settings. Every other layout routes
-with no unrouted net and no DRC violation, and every routed netlist was
-proved equal to its RTL. The four parts that missed setup before
-(``lk_dc_svc``, ``lk_sb_drain``, ``lk_sb_atomic`` and ``lk_lq_retire``) now
-pass. ``lk_sq.sq24`` misses setup at the slow corner on a path from a part
-input to a part output. The known issues list gives both.
+The predictor's SSIT macros have their M4 pins flush with the macro edge,
+0.024 um from the macro's own supply rails. With the common settings the
+router dropped vias from M5 onto these pins, and its M4 patches came within
+spacing of the rails or shorted to them (12 faults on this RTL, 317 on the
+RTL before). For ``lk_mdp`` alone, ``syn/macro_pin_keepout.tcl`` therefore
+blocks M5 along the pin edges of the macros before global route, leaving
+the supply straps that cross them clear, and the route then closes. A 4 um
+macro halo instead left 589 faults. Every layout routes with no unrouted net
+and no DRC violation, meets setup and hold at both corners, and every routed
+netlist was proved equal to its RTL.
 Cells are those of the netlist from synthesis and of the routed netlist,
 slacks are the worst of each corner in ps, and the time is that of the flow
 alone, on two or four cores of a machine shared with other runs.
@@ -174,28 +177,28 @@ alone, on two or four cores of a machine shared with other runs.
      - 6 min 05 s
      - pass
    * - ``lk_regs``
-     - 5,924
-     - 6,539
+     - 6,137
+     - 6,711
      - 0
      - 0
-     - 1170.1
-     - 66.4
-     - 1512.9
-     - 28.9
+     - 1171.5
+     - 68.5
+     - 1514.6
+     - 29.1
      - pass
-     - 5 min 18 s
+     - 1 min 12 s
      - pass
    * - ``lk_agu``
-     - 9,202
-     - 12,969
+     - 9,216
+     - 13,000
      - 0
      - 0
-     - 18.1
-     - 37.5
-     - 302.6
-     - 10.4
+     - 16.2
+     - 35.7
+     - 296.2
+     - 9.9
      - pass
-     - 12 min 18 s
+     - 2 min 26 s
      - pass
    * - ``lk_rpl``
      - 11,672
@@ -210,28 +213,28 @@ alone, on two or four cores of a machine shared with other runs.
      - 15 min 09 s
      - pass
    * - ``lk_mdp``
-     - 13,779
-     - none
-     - route not closed
-     - 317 after 7 rounds
-     - none
-     - none
-     - none
-     - none
-     - not run
-     - 2 min 04 s
-     - route fails
-   * - ``lk_fwd.sq24``
-     - 25,701
-     - 44,428
+     - 13,794
+     - 15,378
      - 0
      - 0
-     - 359.9
-     - 51.1
-     - 1110.2
-     - 18.6
+     - 226.9
+     - 52.2
+     - 492.6
+     - 16.0
      - pass
-     - 19 min 07 s
+     - 1 min 47 s
+     - pass
+   * - ``lk_fwd.sq24``
+     - 24,946
+     - 43,053
+     - 0
+     - 0
+     - 451.2
+     - 58.3
+     - 1132.3
+     - 21.5
+     - pass
+     - 3 min 39 s
      - pass
    * - ``lk_sq.sq24``
      - 27,482
@@ -330,28 +333,28 @@ alone, on two or four cores of a machine shared with other runs.
      - 2 min 06 s
      - pass
    * - ``lk_dis_store``
-     - 502
-     - 725
+     - 487
+     - 701
      - 0
      - 0
-     - 158.0
-     - 51.3
-     - 374.1
-     - 17.0
+     - 153.0
+     - 52.4
+     - 371.9
+     - 17.8
      - pass
-     - 1 min 03 s
+     - 1 min 25 s
      - pass
    * - ``lk_dis_viol``
-     - 720
-     - 970
+     - 695
+     - 931
      - 0
      - 0
-     - 34.9
-     - 78.6
-     - 308.1
-     - 30.8
+     - 30.2
+     - 78.1
+     - 312.1
+     - 30.6
      - pass
-     - 1 min 05 s
+     - 1 min 50 s
      - pass
    * - ``lk_sb_hold``
      - 1,207
@@ -462,40 +465,40 @@ alone, on two or four cores of a machine shared with other runs.
      - 2 min 02 s
      - pass
    * - ``lk_lq_retire.lq32``
-     - 12,393
-     - 15,060
+     - 12,184
+     - 14,936
      - 0
      - 0
-     - 6.9
-     - 96.0
-     - 292.3
-     - 54.1
+     - 12.7
+     - 101.9
+     - 296.4
+     - 47.1
      - pass
-     - 3 min 02 s
+     - 3 min 09 s
      - pass
    * - ``lk_lq_scam.lq32``
-     - 12,111
-     - 19,341
+     - 12,066
+     - 19,301
      - 0
      - 0
-     - 511.0
-     - 153.6
-     - 1201.9
-     - 75.5
+     - 576.4
+     - 155.8
+     - 1247.3
+     - 79.4
      - pass
-     - 2 min 38 s
+     - 3 min 25 s
      - pass
    * - ``lk_lq_lcam.lq32``
-     - 13,219
-     - 19,961
+     - 12,873
+     - 19,593
      - 0
      - 0
-     - 450.6
-     - 72.7
-     - 1166.8
-     - 28.4
+     - 475.0
+     - 93.9
+     - 1182.2
+     - 39.1
      - pass
-     - 2 min 06 s
+     - 1 min 46 s
      - pass
    * - ``lk_lq_entries.lq8``
      - 17,482
