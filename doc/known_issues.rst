@@ -242,16 +242,20 @@ the run. A listed test that passes is reported so that its row can be removed.
        collision they aim at happens. The case language checks an L2 request
        only in an exact cycle, and has no check of PUTM or ACKDATA data, of
        the kind of a snoop answer, of GRANTACK order or of a cover point.
-       ``lk_cov`` has no cover of a drain that finds its line leaving or of a
-       fill that finds its set pinned. We read the collisions in the L2
-       channel trace of one run of each: rounds 10 to 16 of
-       ``dir_drain_leaving``, rounds 11 to 17 and 36 to 42 of
-       ``dir_drain_leaving_snoop``, and all four UPGRADEs open when the fill's
-       DATA arrives in ``dir_fill_pinned_set``, whose LR part we compared
-       with a run that loads the line instead and loses it to the fill. A
-       change of the design's timing can move them out of the sweep unseen.
-       Ways pinned by a read-modify-write lock are not tested at the top
-       level.
+       The collisions are shown by the covers of the L1 service port instead.
+       In the coverage runs of the three cases (seed 1),
+       ``lk_cov_svc.c_drain_leaving`` (a drain or atomic lock that hits a way
+       marked leaving) counted 7 in ``dir_drain_leaving``, 12 in
+       ``dir_drain_leaving_snoop`` and 1 in ``dir_fill_pinned_set``.
+       ``lk_cov_svc.c_fill_pinned_set`` (a victim choice with all four ways
+       pinned) counted 2 and ``lk_cov_svc.c_fill_lr_pinned`` (the PLRU way
+       passed over for an LR hold) counted 1, both in
+       ``dir_fill_pinned_set`` alone. The counts are lookups, not rounds, so
+       they do not tell which rounds of a sweep collide. A change of the
+       design's timing that moves the collisions out of these cases still
+       passes them, and fails ``make coverage`` only if no other run of the
+       coverage list hits the cover. Ways pinned by a read-modify-write lock
+       are not tested at the top level.
    * - Held request channel at the top level
      - ``dir_grantack_channel`` passes, but it does not produce the deadlock
        of the L1 protocol model's GrantAck channel check. That needs the L2

@@ -632,6 +632,33 @@ module lk_cov_tlb_entry #(
   cover property (@(posedge clk) valid_q && entry_match != '0 && mask_q == 3'b111);
 endmodule
 
+// Victim choice and lock lookup of the L1 service port, in its stage 1.
+module lk_cov_svc #(
+    parameter WAYS = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic fill_choice,
+    input logic lock_lookup,
+    input logic hit,
+    input logic [$clog2(WAYS)-1:0] hit_way,
+    input logic [WAYS-1:0] leaving,
+    input logic [WAYS-1:0] held,
+    input logic [WAYS-1:0] candidate,
+    input logic [WAYS-1:0] way_valid,
+    input logic [$clog2(WAYS)-1:0] plru_way
+);
+  // A snoop waiting on the line also answers LEAVING, so the mark itself is taken.
+  c_drain_leaving :
+  cover property (@(posedge clk) disable iff (!rst_n) lock_lookup && hit && leaving[hit_way]);
+  c_fill_pinned_set :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_choice && candidate == '0);
+  // The PLRU way matters only when no free way is taken first.
+  c_fill_lr_pinned :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    fill_choice && held[plru_way] && candidate != '0 && (candidate & ~way_valid) == '0);
+endmodule
+
 bind lk_lsu lk_cov #(
     .LQ_ENTRIES  (LQ_ENTRIES),
     .SQ_ENTRIES  (SQ_ENTRIES),
@@ -743,4 +770,20 @@ bind lk_tlb_entry lk_cov_tlb_entry u_lk_cov_tlb_entry (
     .valid_q    (valid_q),
     .mask_q     (mask_q),
     .entry_match(entry_match)
+);
+
+bind lk_dc_svc lk_cov_svc #(
+    .WAYS(WAYS)
+) u_lk_cov_svc (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .fill_choice(kind_q == KIND_FILL && !finish_q),
+    .lock_lookup(kind_q == KIND_LOCK),
+    .hit        (hit),
+    .hit_way    (hit_way),
+    .leaving    (leaving),
+    .held       (held),
+    .candidate  (candidate),
+    .way_valid  (way_valid),
+    .plru_way   (plru_way)
 );
