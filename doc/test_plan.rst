@@ -791,7 +791,7 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are cover properties in ``dv/sva/lk_cov.sv``, bound to
-``lk_lsu``, ``lk_agu_wb``, ``lk_sb_resv`` and ``lk_tlb_entry`` like the other
+``lk_lsu``, ``lk_agu_wb``, ``lk_sb_resv``, ``lk_tlb_entry`` and ``lk_dc_svc`` like the other
 checkers. They run in every simulation, and ``make coverage`` reads their
 counts from the merged data and reports each as hit or not hit. A cover point
 that is not hit must be named in the known issues row of cover points not

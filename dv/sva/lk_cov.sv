@@ -653,7 +653,7 @@ module lk_cov_svc #(
   cover property (@(posedge clk) disable iff (!rst_n) lock_lookup && hit && leaving[hit_way]);
   c_fill_pinned_set :
   cover property (@(posedge clk) disable iff (!rst_n) fill_choice && candidate == '0);
-  // The PLRU way matters only when no free way is taken first.
+  // The PLRU way matters only when no invalid way is taken first.
   c_fill_lr_pinned :
   cover property (@(posedge clk) disable iff (!rst_n)
     fill_choice && held[plru_way] && candidate != '0 && (candidate & ~way_valid) == '0);
