@@ -571,6 +571,16 @@ over the same matrix, and they end in the registered choices. In the cycle
 of the pick only the line hits of the release against the two choices, the
 thread alternation and the index select remain.
 
+The pick of a cycle also decides the next choice, because the picked entry,
+the entries of its line and, for an atomic, every atomic leave the next
+pool. A new yield likewise takes every LR out. Feeding the pick into the
+conditions put the release register, the line hits, the thread alternation
+and the oldest pick in one path of 38 levels. The next choice of each thread
+is therefore made for each of the three pick outcomes (no pick, or the
+choice of either thread) and for a new yield or none, 12 choices in all,
+and the pick and then the yield only select among them. This costs about
+2,600 cells and leaves the cycle behaviour unchanged.
+
 Two cycles were added for timing, and neither costs a stated figure:
 
 - An entry becomes eligible for the pick one cycle after it becomes IDLE,

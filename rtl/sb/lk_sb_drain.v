@@ -176,19 +176,27 @@ module lk_sb_drain #(
   integer t;
   genvar e;
   genvar f;
+  genvar p;
+  genvar y;
 
   // DRAIN CONDITIONS
   // Each condition is an AND-OR of one matrix row, so that no line compare sits in the select.
-  // The conditions are evaluated for the next cycle with this cycle's pick applied, and the
-  // oldest eligible entry of each thread is registered. Any other state change can only delay
-  // an entry, except a merge by the next release, which is checked against the registered choice.
-  wire [B-1:0] ready_next;
-  wire [B-1:0] preferred_next;
+  // The conditions are evaluated for the next cycle, and the oldest eligible entry of each
+  // thread is registered. Any other state change can only delay an entry, except a merge by
+  // the next release, which is checked against the registered choice.
+  reg [B-1:0] choice_q[0:LK_THREADS-1];
+  wire [B-1:0] ready_base;
+  wire [B-1:0] bank_free;
   wire [B-1:0] older_thread[0:B-1];
-  wire pick_atomic = |(pick & ent_atomic);
+  wire [B-1:0] taken[0:LK_THREADS-1];
+  wire [LK_THREADS-1:0] choice_atomic;
   wire yield_new = |yield_set;
 
   generate
+    for (e = 0; e < LK_THREADS; e = e + 1) begin : g_choice_atomic
+      assign choice_atomic[e] = |(choice_q[e] & ent_atomic);
+    end
+
     for (e = 0; e < B; e = e + 1) begin : g_cond
       wire [B-1:0] same_thread = ent_thread[e] ? ent_thread : ~ent_thread;
       wire [B-1:0] other_epoch;
@@ -207,13 +215,14 @@ module lk_sb_drain #(
       wire atomic_ok = ent_atomic[e] && !(|older_thread[e]) && (!amo_busy || amo_entry == e) &&
           !(ent_lr[e] && yielded);
 
-      // The pick locks its line and starts its atomic, and a new yield may cover any LR.
-      wire taken_next = pick[e] || (|(pick & same_line[e*B+:B])) ||
-          (ent_atomic[e] && pick_atomic) || (ent_lr[e] && yield_new);
+      assign ready_base[e] = ent_idle[e] && line_free && (store_ok || atomic_ok);
+      assign bank_free[e]  = !(|(ent_banks[e*LK_BANKS+:LK_BANKS] & dc_sb_bank_busy));
 
-      assign ready_next[e] = ent_idle[e] && line_free && (store_ok || atomic_ok) && !taken_next;
-      assign preferred_next[e] = ready_next[e] &&
-          !(|(ent_banks[e*LK_BANKS+:LK_BANKS] & dc_sb_bank_busy));
+      // A pick of either thread's choice locks its line and starts its atomic.
+      for (f = 0; f < LK_THREADS; f = f + 1) begin : g_taken
+        assign taken[f][e] = choice_q[f][e] || (|(choice_q[f] & same_line[e*B+:B])) ||
+            (ent_atomic[e] && choice_atomic[f]);
+      end
 
       // A store that arrived while the line was being requested took a younger entry,
       // which stays the open one.
@@ -226,45 +235,105 @@ module lk_sb_drain #(
     end
   endgenerate
 
+  // CHOICE FOR EACH PICK OUTCOME
+  // The next choice of each thread is made for each outcome of this cycle's pick (none, or
+  // the choice of either thread) and for a new yield or none, and the late pick and yield only
+  // select among them. This keeps the release line hits, the lock ready and the write done
+  // that ends a hold off the oldest compare. A new yield may cover any LR.
+  localparam OUTCOMES = LK_THREADS + 1;  // outcome 0 is no pick, outcome p+1 picks thread p
+  localparam YIELDS = 2;
+  localparam ALTS = OUTCOMES * YIELDS * LK_THREADS;
+
+  wire [ALTS*B-1:0] alt_choice;
+  wire [ALTS-1:0] alt_valid;
+  reg [ALTS*BW-1:0] alt_index;
+
+  generate
+    for (p = 0; p < OUTCOMES; p = p + 1) begin : g_outcome
+      wire [B-1:0] outcome_ready;
+      if (p == 0) begin : g_none
+        assign outcome_ready = ready_base;
+      end else begin : g_pick
+        assign outcome_ready = ready_base & ~taken[p-1];
+      end
+
+      for (y = 0; y < YIELDS; y = y + 1) begin : g_yield
+        wire [B-1:0] yield_ready = (y == 0) ? outcome_ready : outcome_ready & ~ent_lr;
+        for (e = 0; e < LK_THREADS; e = e + 1) begin : g_thread
+          localparam ALT = (p * YIELDS + y) * LK_THREADS + e;
+          wire [B-1:0] in_thread = (e == 0) ? ~ent_thread : ent_thread;
+          wire [B-1:0] thread_ready = yield_ready & in_thread;
+          wire [B-1:0] thread_pref = thread_ready & bank_free;
+          wire [B-1:0] pool = (|thread_pref) ? thread_pref : thread_ready;
+          for (f = 0; f < B; f = f + 1) begin : g_oldest
+            assign alt_choice[ALT*B+f] = pool[f] && !(|(pool & older[f*B+:B]));
+          end
+          assign alt_valid[ALT] = |thread_ready;
+        end
+      end
+    end
+  endgenerate
+
+  always @(*) begin
+    alt_index = {ALTS * BW{1'b0}};
+    for (t = 0; t < ALTS; t = t + 1) begin
+      for (i = 0; i < B; i = i + 1) begin
+        if (alt_choice[t*B+i]) alt_index[t*BW+:BW] = alt_index[t*BW+:BW] | i[BW-1:0];
+      end
+    end
+  end
+
   // DRAIN SELECT
   // Within a thread the oldest eligible entry whose banks were free by the last bank hint is
   // chosen, else the oldest eligible entry. A choice whose line the release updates in this
   // cycle gives the turn to the other thread.
   reg pick_rr_q;
-  reg [B-1:0] choice_q[0:LK_THREADS-1];
   reg [BW-1:0] choice_index_q[0:LK_THREADS-1];
   reg [LK_THREADS-1:0] choice_valid_q;
-  wire [B-1:0] choice_next[0:LK_THREADS-1];
-  reg [BW-1:0] choice_index_next[0:LK_THREADS-1];
-  wire [LK_THREADS-1:0] choice_valid_next;
   wire [LK_THREADS-1:0] pick_ok;
 
   generate
     for (e = 0; e < LK_THREADS; e = e + 1) begin : g_thread_pick
-      wire [B-1:0] in_thread = (e == 0) ? ~ent_thread : ent_thread;
-      wire [B-1:0] thread_pref = preferred_next & in_thread;
-      wire [B-1:0] thread_ready = ready_next & in_thread;
-      wire [B-1:0] pool = (|thread_pref) ? thread_pref : thread_ready;
-      for (f = 0; f < B; f = f + 1) begin : g_oldest
-        assign choice_next[e][f] = pool[f] && !(|(pool & older[f*B+:B]));
-      end
-      assign choice_valid_next[e] = |thread_ready;
       assign pick_ok[e] = choice_valid_q[e] && !(|(choice_q[e] & r1_hit));
     end
   endgenerate
 
-  always @(*) begin
-    for (t = 0; t < LK_THREADS; t = t + 1) begin
-      choice_index_next[t] = {BW{1'b0}};
-      for (i = 0; i < B; i = i + 1) begin
-        if (choice_next[t][i]) choice_index_next[t] = choice_index_next[t] | i[BW-1:0];
-      end
-    end
-  end
-
   wire pick_thread = (pick_ok[0] && pick_ok[1]) ? !pick_rr_q : pick_ok[1];
   wire lock_load = (|pick_ok) && (!sb_dc_lock_valid || dc_sb_lock_ready);
   wire [B-1:0] pick_choice = choice_q[pick_thread];
+
+  // OUTCOME AND YIELD SELECT
+  // The yield selects last, because the write done that ends a hold comes latest.
+  localparam SELS = YIELDS * LK_THREADS;  // thread t with yield y is y*LK_THREADS+t
+
+  wire [SELS*B-1:0] sel_choice;
+  wire [SELS*BW-1:0] sel_index;
+  wire [SELS-1:0] sel_valid;
+  wire [B-1:0] choice_next[0:LK_THREADS-1];
+  wire [BW-1:0] choice_index_next[0:LK_THREADS-1];
+  wire [LK_THREADS-1:0] choice_valid_next;
+
+  generate
+    for (p = 0; p < SELS; p = p + 1) begin : g_sel
+      localparam NONE = p;
+      localparam PICK_0 = SELS + p;
+      localparam PICK_1 = 2 * SELS + p;
+      assign sel_choice[p*B+:B] = !lock_load ? alt_choice[NONE*B+:B] :
+          pick_thread ? alt_choice[PICK_1*B+:B] : alt_choice[PICK_0*B+:B];
+      assign sel_index[p*BW+:BW] = !lock_load ? alt_index[NONE*BW+:BW] :
+          pick_thread ? alt_index[PICK_1*BW+:BW] : alt_index[PICK_0*BW+:BW];
+      assign sel_valid[p] = !lock_load ? alt_valid[NONE] :
+          pick_thread ? alt_valid[PICK_1] : alt_valid[PICK_0];
+    end
+
+    for (e = 0; e < LK_THREADS; e = e + 1) begin : g_next
+      localparam KEEP = e;
+      localparam YIELD = LK_THREADS + e;
+      assign choice_next[e] = yield_new ? sel_choice[YIELD*B+:B] : sel_choice[KEEP*B+:B];
+      assign choice_index_next[e] = yield_new ? sel_index[YIELD*BW+:BW] : sel_index[KEEP*BW+:BW];
+      assign choice_valid_next[e] = yield_new ? sel_valid[YIELD] : sel_valid[KEEP];
+    end
+  endgenerate
 
   assign pick = lock_load ? pick_choice : {B{1'b0}};
   assign pick_index = choice_index_q[pick_thread];
