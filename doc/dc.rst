@@ -745,6 +745,8 @@ The unit is too large for one layout, so it is laid out by its twelve parts,
 each part top at full size. Every part routes with no unrouted net and no
 DRC violation, meets setup and hold at both corners and is proved equal to
 its RTL, and *Layout*, section Results, gives the figures. In ``make synth``
-of the whole block no L1 end point misses the clock, and
-``make synth SYNTH_TOP=lk_dc`` reports the slack and worst paths of the unit
-alone.
+of the whole block two end points of the service state
+(``u_state.svc_states``) miss the clock by up to 162.1 ps, on a path of 46
+levels from the snoop engine's copy slot through a net of fan-out 328 that
+synthesis leaves unbuffered (see the known issues). ``make synth
+SYNTH_TOP=lk_dc`` reports the slack and worst paths of the unit alone.

@@ -663,8 +663,10 @@ age matrix, up to 90.5 ps short, behind ``alloc_thread`` and the allocation
 unit's take bits. The rows of earlier picks in a new row are now taken from
 the picks alone, so that each take bit passes one row select or one column
 clear. In ``lk_lq`` alone that moved the rows from about 480 ps of slack to
-past the 500 worst. The figures of the whole block on the final RTL are in
-the README.
+past the 500 worst. In ``make synth`` of the whole block on the release RTL
+no LQ end point misses the clock. The closest are the entries' slot
+registers behind ``alloc_thread``, with 5.3 ps to spare, among 151 LQ end
+points within 150 ps.
 
 Sizes
 -----

@@ -429,9 +429,11 @@ load queue uses.
 ``lk_rpl`` is placed and routed at full size. It routes with no unrouted net
 and no DRC violation, meets setup and hold at both corners and is proved
 equal to its RTL, and *Layout*, section Results, gives its figures. In
-``make synth`` of the whole block no end point of the unit misses the clock,
-and ``make synth SYNTH_TOP=lk_rpl`` reports the slack and worst paths of the
-unit alone.
+``make synth`` of the whole block 58 bits of the re-issue VA registers miss
+the clock by 91.5 ps, on a path of 13 levels from the core's ``ld_valid``
+through the AGU's re-issue ready and nets of fan-out 74 to 101 that
+synthesis leaves unbuffered (see the known issues). ``make synth
+SYNTH_TOP=lk_rpl`` reports the slack and worst paths of the unit alone.
 
 Reset
 -----

@@ -612,9 +612,10 @@ The store buffer is laid out by its six parts (one entry, the release, the
 drain, the atomic unit, the hold and the order), each part top at full size.
 Every part routes with no unrouted net and no DRC violation, meets setup and
 hold at both corners and is proved equal to its RTL, and *Layout*, section
-Results, gives the figures. In ``make synth`` of the whole block no store
-buffer end point misses the clock, and ``make synth SYNTH_TOP=lk_sb`` reports
-the slack and worst paths of the unit alone.
+Results, gives the figures. In ``make synth`` of the whole block on the
+release RTL no store buffer end point comes within 150 ps of the clock, and
+``make synth SYNTH_TOP=lk_sb`` reports the slack and worst paths of the unit
+alone.
 
 Reset
 -----

@@ -462,13 +462,12 @@ the two next-word adders into one behind it, which put 12 levels on
 the block the readies are store buffer registers and the fields end in
 store buffer registers, so the route is a full cycle there.
 
-In the synthesis of the whole block the merged kill arrives at about
-1.9 ns. The allocation kill, the high VA bits and the re-issue grant were
-kept off the entries' state as described above. In the last ``make synth``
-of the whole block, which came before the release select was split by
-thread, the only SQ end points among the 500 worst paths were the page
-number register behind the AGU's address add (25 ps to spare), and the list
-reached 207 ps of slack.
+The allocation kill, the high VA bits and the re-issue grant are kept off
+the entries' state as described above. In ``make synth`` of the whole block
+on the release RTL no SQ end point misses the clock. The closest are the re-
+issue flags behind the store address input ``sta_base`` (89.2 ps to spare)
+and age matrix rows behind ``alloc_kind`` (95.1 ps), 30 SQ end points in all
+within 150 ps.
 
 Files
 -----
