@@ -464,10 +464,10 @@ store buffer registers, so the route is a full cycle there.
 
 The allocation kill, the high VA bits and the re-issue grant are kept off
 the entries' state as described above. In ``make synth`` of the whole block
-on the release RTL no SQ end point misses the clock. The closest are the re-
-issue flags behind the store address input ``sta_base`` (89.2 ps to spare)
-and age matrix rows behind ``alloc_kind`` (95.1 ps), 30 SQ end points in all
-within 150 ps.
+on the release RTL no SQ end point misses the clock. The closest are the
+re-issue flags behind the store address input ``sta_base`` (89.2 ps to
+spare) and age matrix rows behind ``alloc_kind`` (95.1 ps), 30 SQ end points
+in all within 150 ps.
 
 Files
 -----
