@@ -12,23 +12,28 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Test or item
      - Reason
    * - Timing at 320 MHz with clock uncertainty
-     - ``make synth`` of the whole block on the final RTL misses the clock at
-       the slow corner, with the SDC's 50 ps setup uncertainty, by 18.2 ps at
-       one end point (total negative slack -18.2 ps, 695,683 cells). The path
-       runs from the predictor's registered SSIT write row (``wr_row_q``)
-       through the write bypass of the SSIT read to the output ``pred_valid``,
-       29 levels, which must arrive by 60 % of the period. The best figure
-       of the two rounds of RTL fixes was +34.3 ps with no failing end point,
-       on the RTL before the SQ re-issue fix and the store buffer's second
-       round; those changes did not touch the predictor, and the same path
-       measured +34.3, +16.4, +6.0 and -18.2 ps in four runs. Runs of nearly
-       the same RTL still differ by up to 150 ps, because synthesis picks
-       structures by heuristics that a change elsewhere can flip. The
-       structures that moved most (the LQ removal lanes behind ``cmt_valid``,
-       the allocation lane decode, the LQ age matrix update, the violation's
-       thread, the store buffer's line hits and its AMO adder) are now written
-       out or decoded from registers. Registering the bypass compare of the
-       SSIT read ahead of ``pred_valid`` would remove this path.
+     - ``make synth`` of the whole block on the release RTL misses the clock at
+       the slow corner, with the SDC's 50 ps setup uncertainty, by 162.1 ps at
+       60 end points (total negative slack -4,419.3 ps, 704,490 cells). Two end
+       points of the L1 service state (``u_dc.u_state.svc_states``) miss by up
+       to 162.1 ps, 46 levels from the snoop engine's copy slot, and 58 bits of
+       the replay queue's re-issue VA registers miss by 91.5 ps, 13 levels from
+       the core's ``ld_valid`` through the AGU's re-issue ready. Both paths run
+       through nets of fan-out 74 to 328, which synthesis leaves to layout to
+       buffer and times with wires by fan-out. Its own estimate of the layout,
+       which buffers them, meets the clock with 15 ps to spare. The whole-block
+       figure moves with changes far from the failing paths. The last seven
+       runs, on the RTL of the timing work and of this release, gave +34.3,
+       -103.3, -18.2, -143.2, +30.8, -12.3 and -162.1 ps. In this release each
+       failing group was removed by the RTL change that followed it, and the
+       next run failed elsewhere, in a unit whose logic had not changed. The
+       estimate of the layout met the clock in all seven (0 to 17 ps to spare).
+       The best figure is +34.3 ps with no failing end point, from the timing
+       work. In this release it was +30.8 ps, on the RTL before the forwarding,
+       store queue and store buffer changes. Taking ``ld_valid`` off the load
+       of the re-issue VA (load whenever the register is free, with only its
+       valid behind the ready) and registering the copy slot's decode ahead of
+       the service state are the next fixes to try.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
@@ -192,17 +197,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        unit top and the wires between its parts are not laid out, and each
        part's ports are timed with the block's port budget of the SDC, which
        is not their real budget.
-   * - Layout of ``lk_sq`` at 24 entries
-     - ``make pnr`` routes ``lk_sq.sq24`` with no DRC violation and proves it
-       equal to its RTL, but misses setup at the slow corner by 43.8 ps, from
-       the input ``sq_rel_pair_ready`` to the output ``sq_rel_data``. That
-       path runs from the store buffer's pair ready through the release
-       thread choice and the one-hot field select to the data output, and the
-       port budget leaves a path through a part 575 ps. The release RTL did not
-       change in this work, and the same part met with 12.5 ps earlier on the
-       same release RTL and SDC, so this is the spread between layout runs.
-       Taking the late ready off the field select (a select per thread, then
-       a two-way choice) would remove it. The other corners and hold meet.
    * - Unit checkers in the gate-level run
      - ``make gls`` keeps only ``lk_sb`` and ``lk_dc`` as modules of their own,
        for the L1 write monitor. The other units are flattened, so their bound
