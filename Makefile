@@ -431,7 +431,8 @@ GLS_RESET_TEST := $(GLS_TEST) +RESETS=2
 
 .PHONY: gls gls-reset gls-top
 
-$(GLS_NETLIST):
+# The netlist is made again whenever a source of the block, the SDC or the synthesis script changes.
+$(GLS_NETLIST): $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f') $(SYNTH_SDC) $(SYNTH_SCRIPT)
 	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP) SYNTH_KEEP="$(GLS_KEEP)" SYNTH_DIR=$(GLS_SYNTH_DIR)
 
 gls-top: $(GLS_NETLIST)
