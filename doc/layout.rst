@@ -130,8 +130,8 @@ started on the RTL after the timing work with the SDC's clock uncertainty,
 and from ``make pnr-unit`` runs of each unit and part whose RTL or settings
 changed after it. Those are the store buffer's atomic unit and release part,
 and for this release ``lk_regs``, ``lk_agu``, ``lk_mdp``, ``lk_fwd.sq24``,
-``lk_sq.sq24``, ``lk_dis_store``, ``lk_dis_viol`` and the LQ's retire, store
-CAM and line CAM parts. The other units changed only in comments and
+``lk_sq.sq24``, ``lk_dis_store``, ``lk_dis_viol``, ``lk_sb_drain`` and the
+LQ's retire, store CAM and line CAM parts. The other units changed only in comments and
 formatting after their run, so their netlists were not made again. Every
 figure below is of the logic and config now in the repository.
 
@@ -237,17 +237,17 @@ alone, on two or four cores of a machine shared with other runs.
      - 3 min 39 s
      - pass
    * - ``lk_sq.sq24``
-     - 27,482
-     - 35,598
+     - 29,264
+     - 37,199
      - 0
      - 0
-     - -43.8
-     - 25.6
-     - 257.0
-     - 28.3
+     - 158.0
+     - 19.2
+     - 362.1
+     - 33.1
      - pass
-     - 15 min 10 s
-     - setup miss
+     - 2 min 15 s
+     - pass
    * - ``lk_tlb_entry``
      - 664
      - 1,014
@@ -405,16 +405,16 @@ alone, on two or four cores of a machine shared with other runs.
      - 2 min 02 s
      - pass
    * - ``lk_sb_drain``
-     - 13,833
-     - 26,717
+     - 16,496
+     - 29,767
      - 0
      - 0
-     - 156.0
-     - 81.8
-     - 373.6
-     - 30.6
+     - 104.3
+     - 70.0
+     - 340.7
+     - 27.0
      - pass
-     - 5 min 01 s
+     - 2 min 27 s
      - pass
    * - ``lk_sb_atomic``
      - 3,350
@@ -681,11 +681,10 @@ testbench, the same run flagged 6 of its loads and the missing writes, in RTL
 and on this netlist alike. The unit checkers are still left out.
 
 Because nothing is optimized across the two kept borders, this netlist times
-differently from the flat one. On the final RTL its ``summary.txt`` gives a
-worst setup slack of -53.3 ps (698,234 cells, from the store buffer's release
-register to its entry data), and the estimate of the layout meets the clock
-with 8 ps to spare. The timing figures of the block remain those of the flat
-``make synth``.
+differently from the flat one. On the release RTL its ``summary.txt`` gives
+a worst setup slack of +57.3 ps (710,617 cells), and the estimate of the
+layout meets the clock with 5 ps to spare. The timing figures of the block
+remain those of the flat ``make synth``.
 
 ``make gls-reset`` runs the same test with two more resets in mid-run. The
 checker ``dv/gls/lk_reset_x_chk.sv`` is bound to the top in both runs and
@@ -705,12 +704,12 @@ found no unknown bit.
      - smoke test, seed 1, 472 cycles, 42 loads checked by the reference
        model, 29 L1 writes seen by the monitor
      - pass
-     - 30 s
+     - 20 s
    * - ``make gls-reset``
      - the same test with two resets, seed 1, 407 cycles, 27 loads checked,
        3 L1 writes seen, 132 cycles checked after the releases
      - pass, no unknown control output
-     - 14 s
+     - 17 s
 
 The reset check can fail. With one bit of ``pred_valid`` driven to X in a
 copy of the wrapper, it flagged all 132 cycles.
