@@ -80,7 +80,8 @@ the run. A listed test that passes is reported so that its row can be removed.
        and 1051 s with yices (31 to 60). Should a change to ``lk_sb`` or the
        harness make the assumptions contradict each other, the proof would
        pass without checking anything, so a run with the check is due after
-       every such change. ABC's bmc3 could not be run, because the model that
+       every such change. After the drain choice change of this release it
+       passed with the check in 149 s with bitwuzla. ABC's bmc3 could not be run, because the model that
        the proof tool writes for ABC keeps undefined constants after its
        memory mapping. Tying off the store and line data changes nothing: the
        tool already drops them, as they lie outside the property's cone. At
