@@ -756,33 +756,32 @@ on missing data, a missing figure or an RTL file with procedural code and no
 points, on a cover point that is neither hit nor named in the known issues,
 and when the line or branch figure of rtl/ is under ``COVERAGE_MIN`` (90 %).
 
-The figures of ``make coverage`` on the current RTL, with no exclusions, are:
+The figures of ``make coverage`` on the release RTL, with no exclusions, are:
 
 ============ ================ ==================
 Folder       Lines            Branches
 ============ ================ ==================
-rtl/ (all)   99.6 % of 4,490  98.6 % of 1,388
+rtl/ (all)   99.7 % of 4,468  98.6 % of 1,404
 agu          100.0 % of 396   100.0 % of 62
 alloc        100.0 % of 173   100.0 % of 44
 common       100.0 % of 20    100.0 % of 16
-dc           99.3 % of 1,265  98.8 % of 406
-dis          100.0 % of 348   99.0 % of 96
-fwd          100.0 % of 117   100.0 % of 20
-lq           100.0 % of 528   98.1 % of 160
-mdp          99.5 % of 191    98.4 % of 64
+dc           99.4 % of 1,265  98.8 % of 406
+dis          100.0 % of 345   98.9 % of 94
+fwd          100.0 % of 111   100.0 % of 20
+lq           100.0 % of 516   98.1 % of 158
+mdp          99.5 % of 190    98.4 % of 64
 rpl          99.4 % of 351    97.9 % of 96
-rtl (top)    100.0 % of 77    96.4 % of 28
-sb           99.8 % of 452    97.7 % of 216
-sq           100.0 % of 304   100.0 % of 112
+rtl (top)    100.0 % of 76    96.4 % of 28
+sb           99.8 % of 462    97.9 % of 236
+sq           100.0 % of 295   100.0 % of 112
 tlb          98.8 % of 255    97.1 % of 68
 ============ ================ ==================
 
-101 of the 103 cover points are hit, and the two that are not are listed in
+105 of the 106 cover points are hit, and the one that is not is listed in
 the known issues. Verilator counts a line only inside procedural code, so
 eleven RTL files of continuous assignments and instances alone carry no
-point. From an empty coverage build folder, the whole target took 4 min 9 s
-at ``make -j6`` with 77 runs in the list and 18 CPU minutes, on a machine
-whose load average fell from about 5 to under 1 during the run.
+point. The figures come from the ``make coverage`` of the release CI run,
+83 runs at ``make -j8`` alongside the other targets of ``make ci``.
 
 ``make mutants`` runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.

@@ -1,7 +1,8 @@
 # Lyskamm-LSQ
 
 Lyskamm-LSQ is the load-store unit of a two-thread RV64 out-of-order core, written in Verilog-2005 for one 320 MHz clock in ASAP7.
-It is designed to carry two loads and one store per cycle with a 4-cycle load-to-use latency, keep both threads correct under RVWMO, and keep one thread's misses and violations from costing the other thread its throughput.
+It carries two loads and one store per cycle with a 4-cycle load-to-use latency, keeps both threads correct under RVWMO, and keeps one thread's misses and violations from costing the other thread its throughput.
+This is release 1.0.
 
 ```
    core: alloc  ld x2  sta  std  commit  flush          violation  writeback  completions
@@ -25,7 +26,23 @@ It is designed to carry two loads and one store per cycle with a 4-cycle load-to
       walker <-- lk_tlb                       lk_regs <-- register port ----------+
 ```
 
-## Status
+## Features
+
+- Two hardware threads, RV64, RVWMO, one clock domain and one active-low asynchronous reset.
+- Allocation of LQ and SQ entries at rename with 16 LQ and 12 SQ entries reserved per thread, a shared pool, and a per-thread cap that shrinks while a thread holds more than three pending misses.
+- Two load pipes, one store-address pipe and one store-data pipe. The load pipe runs address generation, TLB and tag lookup, data read and forwarding select, and align and write-back. Misaligned accesses split into two micro-accesses, also across a page.
+- A 72-entry load queue with an age matrix and per-thread head and tail, and a 56-entry store queue with 8-byte data and byte masks that releases to the store buffer at commit.
+- Store-to-load forwarding from the youngest older same-thread store that covers the load's bytes, from the SQ or the store buffer, with sub-word extraction and sign extension. A partial overlap replays, and no byte crosses threads.
+- Per-thread counting Bloom filters (512 counters of 3 bits, two H3 hashes over line addresses), probed by the thread's store-address resolution, snoop invalidations and L1 evictions, and the sibling's store buffer writes. A hit starts the LQ search, and a saturated counter holds a sticky full-search mode until it drains.
+- A store-set predictor with a 1,024-entry SSIT and a 64-entry LFST, both tagged by thread.
+- A 16-entry replay queue woken by TLB miss, bank conflict, full MSHRs, store data and partial overlap, and a partial flush of the offending thread alone from its oldest stale load, with tail rollback and in-flight fills dropped by epoch.
+- A 16-line committed store buffer with write combining per 64-byte line, round-robin drain capped at 12 entries per thread, fences, LR/SC reservations and AMOs executed at the L1.
+- A 48-entry fully associative DTLB with ASID tags, Sv39 and Sv48 with every page size, misses to an external walker, and precise exceptions with cause and tval.
+- A 64 KiB, 4-way, write-back L1 with MESI, 8 banks by address bits 5:3, 12 MSHRs and a 256-bit refill over request, response and snoop channels to the L2.
+- A register port with a control register, configuration and status, and 16 event counters per thread, with a C header (sw/lk_lsu_regs.h).
+- Size variants checked in CI: LQ 32 and 96, SQ 24 and 64, filter 256 and 2,048 counters.
+
+## Units and tests
 
 Every unit is built and wired into `lk_lsu`, and the block carries loads, stores, fences and atomics from allocation to commit through the L1 and the store buffer.
 Ordering violations are found by the per-thread filters and the LQ searches and recovered by a partial flush of the offending thread, and the store-set predictor trains on them.
@@ -52,35 +69,39 @@ The top-level tests (`top` in dv/unit/tests.list, bench in dv/top/) are:
 |---|---|
 | `top_smoke`, `top_random` | both threads with random delays, L2 back-pressure, snoops and outside writes, hot lines and repeated load addresses, flushes, resets, Sv39 and Sv48 translation with every fault cause and level changes with accesses in flight, fences and atomics with a bound on their completion, register reads, at the default sizes and at LQ 32 / SQ 24 and LQ 96 / SQ 64 |
 | `top_reset` | resets in mid-traffic and an access of every port in the first cycle after reset |
-| `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples, the design review cases, the exception matrix of the TLB paths (`dir_xcpt_*`, `dir_page_cross_*`), loads replaying in a line event's cycle (`dir_snap_*`), ordered completions under a stream of line events and fenced litmus tests (`dir_fence_*`), and the rules where requests meet, atomics and resets (`dir_bank`, `dir_fwd_rules`, `dir_flush_rules`, `dir_alloc_limits`, `dir_atomics`, `dir_acquire_amo`, `dir_reset`) |
+| `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples, the design review cases, the exception matrix of the TLB paths (`dir_xcpt_*`, `dir_page_cross_*`), loads replaying in a line event's cycle (`dir_snap_*`), ordered completions under a stream of line events and fenced litmus tests (`dir_fence_*`), the rules where requests meet, atomics and resets (`dir_bank`, `dir_fwd_rules`, `dir_flush_rules`, `dir_alloc_limits`, `dir_atomics`, `dir_acquire_amo`, `dir_reset`), and the sharing rules of the MSHRs, the store buffer and the TLB (`dir_rpl_mshr`, `dir_sb_thread_cap`, `dir_sb_turns`, `dir_sb_combine`, `dir_tlb_asid`) |
 | `top_trace` | memory streams of RV64 programs run in QEMU user mode, reissued out of order on both threads |
-| `top_mdp_train` | a store-load pair that violates until the predictor has trained, and keeps violating with the predictor disabled |
+| `top_mdp_train` | a store-load pair that violates until the predictor has trained, keeps violating with the predictor disabled, and is not predicted on the sibling thread from the other thread's training |
 | `top_perf`, `top_isolation`, `top_filter` | the measured targets below |
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on the default build. The run-to-run figures are those of seeds 1 and 2 where two are given.
+Each figure comes from the make target named beside it, on the default build of release 1.0. Where two figures are given they are those of seeds 1 and 2.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
 | Both threads, random L1 hits free of bank conflicts, 20,000 cycles | at least 1.85 loads and 0.9 stores per cycle | 1.957 loads and 0.978 stores per cycle | `make perf` (`top_perf`) |
 | Load-to-use latency on an idle pipe | 4 cycles | 4 cycles | `make perf` (`top_perf`) |
 | Thread 0 while thread 1 misses on every load at 40-cycle L2 latency | at least 85 % of its solo throughput | 92.5 % and 92.4 % | `make perf` (`top_isolation`) |
-| Thread 0 while thread 1 runs L1 hits of which 75 % are stores | no figure stated; held to the 85 % of the miss-heavy run | 51.8 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
-| Filter probes that trigger a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
+| Thread 0 while thread 1 runs L1 hits of which 75 % are stores | no figure stated, held to the 85 % of the miss-heavy run | 51.8 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
+| Filter probes that start a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
-| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | -18.2 ps at one end point, the predictor's SSIT bypass to `pred_valid` (695,683 cells; missed, see doc/known_issues.rst); +34.3 ps on the RTL before the last two fixes | `make synth` |
-| Layout of every unit, slow and fast corners | every net routed, no DRC violation, no negative setup or hold slack | laid out unit by unit and by parts (see below), with the SDC's clock uncertainty: 39 of 41 units and parts pass; `lk_sq.sq24` misses setup at the slow corner by 43.8 ps on a path through the part, and the detailed route of `lk_mdp` does not close (both listed in doc/known_issues.rst) | `make pnr` |
-| Routed netlists equal to their RTL | every unit | 40 of 41 units and parts (`lk_mdp` has no routed netlist) | `make pnr` (`equiv`) |
+| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | -162.1 ps at 60 end points (704,490 cells), on paths through wide nets that synthesis leaves unbuffered; its estimate of the layout meets the clock with 15 ps to spare; best +34.3 ps (missed, see doc/known_issues.rst) | `make synth` |
+| Layout, slow corner (WC) | every net routed, no DRC violation, no negative setup or hold slack | all 41 units and parts pass; worst setup +12.7 ps (`lk_lq_retire.lq32`), worst hold +15.5 ps (`lk_dc_banks`) | `make pnr` |
+| Layout, fast corner (BC) | as above | all 41 pass; worst setup +296.2 ps, worst hold +9.9 ps (both `lk_agu`) | `make pnr` |
+| Routed netlists equal to their RTL | every unit | 41 of 41 units and parts | `make pnr` (`equiv`) |
 | Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` (hot lines, 40 ops per thread) passes with 42 loads checked and 29 L1 writes seen, and 132 cycles after resets show no unknown control output (netlist with `lk_sb` and `lk_dc` kept, see doc/layout.rst) | `make gls`, `make gls-reset` |
-| Line and branch coverage of rtl/ | 90 % each | 99.6 % of lines and 98.6 % of branches, with no exclusion, and 101 of the 103 cover points hit (the other two are listed in doc/known_issues.rst) | `make coverage` |
+| Line and branch coverage of rtl/ | 90 % each | 99.7 % of lines (4,454 of 4,468) and 98.6 % of branches (1,384 of 1,404), with no exclusion, and 105 of the 106 cover points hit (the other is listed in doc/known_issues.rst) | `make coverage` |
+| Mutants | 30 one-line faults, each caught, proved equivalent or one of at most two waivers | 30 rows: 23 caught, 5 proved equivalent, 2 waived with a reason, none survived | `make mutants` |
 | Formal proofs at LQ 8 and SQ 6 | every listed property | 15 proofs pass, 9 of them unbounded and 6 bounded (depths in doc/test_plan.rst, the shortfalls in doc/known_issues.rst) | `make formal` |
+| RV64 programs run in QEMU, their memory streams reissued out of order | every load value equal to the program's | three programs (pointer chase, command ring, mixed) with 5,006, 5,990 and 4,323 loads checked against QEMU, each alone on thread 0 and two pairs on both threads, one with flushes and L2 stalls | `make test` (`top_trace`) |
+| Murphi models of the L1 protocol and the load pipe | no error, no deadlock, liveness | `l1_mesi.m` 5,587,676 states and `lsu_pipe.m` 1,058,084 states, no error | `make model` |
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
-The whole-block slack comes from one synthesis run, and runs of nearly the same RTL have differed by up to 150 ps.
+The whole-block slack comes from one synthesis run, which times wide nets as synthesis leaves them and not as layout buffers them, and runs of nearly the same RTL have differed by up to 200 ps.
 The block is far past the 40,000 cells that one layout may take, so `make pnr` lays out each unit top, at a smaller size variant where one brings it under the limit and by its sub-module tops where none does, from one flow config and the SDC of `make synth`.
-Each part's ports are then timed with the whole block's port budget. The figures come from one `make pnr` over every unit on the final RTL, and doc/layout.rst gives each unit's figures and names the three units laid out again within that work.
+Each part's ports are timed with the whole block's port budget. doc/layout.rst gives each unit's figures and names the units laid out again after the full `make pnr` run.
 Every failing test, missed target and known weakness is listed in doc/known_issues.rst.
 
 ## Documents
@@ -90,7 +111,7 @@ Every failing test, missed target and known weakness is listed in doc/known_issu
 - doc/l1_protocol.rst and doc/ordering_model.rst: the two Murphi models and what they settled.
 - doc/design_review.rst: the review findings, their fixes and the tests that cover them.
 - doc/layout.rst: the layout flow, what is laid out and each unit's figures.
-- doc/test_plan.rst: every planned and existing test.
+- doc/test_plan.rst: every test, cover point and proof, and what each checks.
 - One note per unit (doc/alloc.rst, doc/lq.rst and so on) and doc/memories.rst for the RAM wrappers.
 
 The independent instruction traces that the requirements ask of Spike come from QEMU user mode (`qemu-riscv64`), because no package registry reachable here serves Spike.
@@ -124,7 +145,7 @@ make ci
 
 A run passes only if the simulator exits 0 and its log holds the line `TEST PASSED` and no error line.
 A test listed in doc/known_issues.rst still runs and is reported, but its failure does not fail `make test`.
-`make test ONLY=<test>` runs the first line of one test, where a top-level test is named by its `+TEST` and `+CASE` values (`top_random`, `top_case_dir_sta_ld_race`).
+`make test ONLY=<test>` runs the first line of one test, where a top-level test is named by its `+TEST` and `+CASE` values (`top_random`, `top_case_dir_sta_ld_race`), and `make build/test/<id>/status` runs one line by its id from `make test-ids`.
 
 The mutant table holds deliberate one-line test bugs, drawn once per unit with `dv/mutants/draw.sh UNIT COUNT` when the unit's own tests first pass.
 A mutant counts as killed only when its test fails; a build error or a time-out fails the target.
