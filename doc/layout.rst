@@ -76,10 +76,10 @@ What is laid out
      - full size
    * - ``lk_fwd``
      - 40,574
-     - ``SQ_ENTRIES`` = 24 (variant ``sq24``), 26,158 cells
+     - ``SQ_ENTRIES`` = 24 (variant ``sq24``), 24,946 cells
    * - ``lk_sq``
      - 76,081
-     - ``SQ_ENTRIES`` = 24 (variant ``sq24``), 27,570 cells
+     - ``SQ_ENTRIES`` = 24 (variant ``sq24``), 29,264 cells
    * - ``lk_dc``
      - 92,524
      - by parts, each part top at full size
