@@ -129,8 +129,8 @@ Plan review
        still hold, because a store resolving at the end of cycle t probes in
        t+1.
      - timing of the whole block under ``make synth`` (the filter path
-       meets the clock, and the one end point that misses is in the
-       predictor, see the known issues), pipeline model
+       meets the clock, and the end points that miss are in the L1 service
+       state and the replay queue, see the known issues), pipeline model
 
 Second reading
 --------------
