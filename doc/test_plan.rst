@@ -740,7 +740,7 @@ measurements are left out for time (see the known issues). Six case files
 were written for cover points that the short runs miss. They are
 ``dir_rpl_fill`` (the replay queue at 16 loads of one thread, and at 8 while
 the sibling is active), ``dir_probe_full`` (the probe queue full with its
-source held, which it no longer reaches, see the known issues),
+source held),
 ``dir_wbuf_pair``, ``dir_viol_eviction``, ``dir_split_both_fault`` and
 ``dir_tlb_many`` (40 TLB entries of one thread, and hits on 1 GiB and 512 GiB
 leaves).
