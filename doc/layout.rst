@@ -2,7 +2,7 @@ Layout
 ======
 
 The block is placed and routed in ASAP7 by the stock OpenROAD flow, one unit
-at a time. The whole block synthesizes to about 688,000 cells, far past the
+at a time. The whole block synthesizes to about 704,000 cells, far past the
 40,000 cells that one layout may take, so we lay out each unit top on its own,
 at a smaller size variant where that brings it under the limit, and by its
 parts where no size variant does. Each layout starts from the unit's netlist
@@ -72,7 +72,7 @@ What is laid out
      - Cells at full size
      - Size laid out
    * - ``lk_alloc``, ``lk_regs``, ``lk_agu``, ``lk_rpl``, ``lk_mdp``
-     - 5,905 to 13,011
+     - 6,099 to 13,794
      - full size
    * - ``lk_fwd``
      - 40,574
