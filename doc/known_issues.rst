@@ -193,9 +193,9 @@ the run. A listed test that passes is reported so that its row can be removed.
      - ``lk_dc`` (92,524 cells), ``lk_sb`` (78,722), ``lk_tlb`` (40,486),
        ``lk_dis`` (104,627) and ``lk_lq`` (196,500) are laid out as their part
        tops by ``make pnr``, the filter of ``lk_dis`` at ``FLT_COUNTERS`` =
-       256 and the LQ's entry array at ``LQ_ENTRIES`` = 8. No layout holds the
-       whole block. The logic of each
-       unit top and the wires between its parts are not laid out, and each
+       256, the LQ's entry-sized parts at ``LQ_ENTRIES`` = 32 and its entry
+       array at ``LQ_ENTRIES`` = 8. No layout holds the whole block. The logic
+       of each unit top and the wires between its parts are not laid out, and each
        part's ports are timed with the block's port budget of the SDC, which
        is not their real budget.
    * - Unit checkers in the gate-level run
