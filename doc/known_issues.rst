@@ -37,8 +37,8 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
-       failures were traced to it. That change was written by the unit's
-       designer, so this one rule of the model is not independent.
+       failures were traced to it. The model took that rule in the same
+       change as the note, so this one rule of the model is not independent.
    * - Store buffer write report for one line
      - A probe queue entry of a store buffer write stays until the store
        buffer reports the write complete on ``sb_lev_*``, and a report clears
