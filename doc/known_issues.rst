@@ -70,7 +70,7 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Store buffer proof depth
      - ``f_sb_order`` is a bounded proof of depth 15, the depth that fills the
        buffer and then reuses an entry (the arithmetic is in the test plan,
-       section Formal properties). It is not a full proof: the ABC PDR engine
+       section Formal properties). It is not a full proof. The ABC PDR engine
        ran for 11 minutes without deciding any of its 360 outputs (load
        average 60 to 75), and k-induction has no invariants for the buffer
        yet. It passes in 229 s (load average 40 to 56) only because the solver
@@ -81,22 +81,22 @@ the run. A listed test that passes is reported so that its row can be removed.
        harness make the assumptions contradict each other, the proof would
        pass without checking anything, so a run with the check is due after
        every such change. After the drain choice change of this release it
-       passed with the check in 149 s with bitwuzla. ABC's bmc3 could not be run, because the model that
-       the proof tool writes for ABC keeps undefined constants after its
-       memory mapping. Tying off the store and line data changes nothing: the
-       tool already drops them, as they lie outside the property's cone. At
-       depth 15 the proof finds a drain select that ignores the epoch (at
-       cycle 13).
+       passed with the check in 149 s with bitwuzla. ABC's bmc3 could not be
+       run, because the model that the proof tool writes for ABC keeps
+       undefined constants after its memory mapping. Tying off the store and
+       line data changes nothing, because the tool already drops them as they
+       lie outside the property's cone. At depth 15 the proof finds a drain
+       select that ignores the epoch (at cycle 13).
    * - Replay progress proof
      - ``f_replay_progress`` reads ``lk_rpl`` with the formal tool's own
        Verilog reader rather than the SystemVerilog one (``read_slang``), which
-       elaborates ``lk_rpl_entries`` with conflicting drivers: the loop
+       elaborates ``lk_rpl_entries`` with conflicting drivers. The loop
        variables shared by several always blocks and the static variables of
        its event and ROB age functions become latches that, once flattened,
        also drive ``entry_rob`` and ``ins_reason_s4``. The proof is bounded at
        depth 7, where the re-issue bound one cycle shorter already fails. It
        needs depth 11 to fill the queue and reuse an entry (test plan, section
-       Formal properties), but no run got there: the ABC PDR engine stopped
+       Formal properties), but no run got there. The ABC PDR engine stopped
        after 25 minutes in frame 5 (load average 50 to 80), ABC's bmc3 spent 16
        minutes in step 6, and the SMT solver was still in step 8 when it
        stopped at 30 minutes, after 25 minutes on that step (load average 8 to
@@ -151,7 +151,7 @@ the run. A listed test that passes is reported so that its row can be removed.
        (see the test plan), but the check of cycle 4 alone took about 15 CPU
        minutes, against 58 CPU seconds for all of depth 4. The harness
        carries the invariants for induction and the base case passes, but the
-       induction step at depth 1 stayed undecided: Yices and the PDR engine
+       induction step at depth 1 stayed undecided. Yices and the PDR engine
        ran 20 minutes each on an earlier form of the harness with the machine
        loaded to 45 to 80 on its eight cores, and Bitwuzla ran 15 minutes (28
        CPU minutes, load 8 to 18) on the current one. The conservation

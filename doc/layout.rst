@@ -102,7 +102,7 @@ Cell counts are those of the netlist from synthesis, to which the limit
 applies. The routed netlist has more, mostly the buffers that the flow puts on
 every port and on long wires. A size variant is one of the sizes that
 ``make lint`` and ``make elab`` already check, and the smallest that brings a
-unit under the limit is used. The LQ's entry array is the exception: it has
+unit under the limit is used. The LQ's entry array is the exception. It has
 44,087 cells at 32 entries, so it is laid out at 8 entries, the size of the
 LQ unit test and of the formal proofs, which ``make lint`` does not build.
 
