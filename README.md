@@ -87,9 +87,9 @@ Each figure comes from the make target named beside it, on the default build of 
 | Filter probes that start a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
 | Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | -162.1 ps at 60 end points (704,490 cells), on paths through wide nets that synthesis leaves unbuffered. Its estimate of the layout meets the clock with 15 ps to spare. Best run +34.3 ps (missed, see doc/known_issues.rst) | `make synth` |
-| Layout, slow corner (WC) | every net routed, no DRC violation, no negative setup or hold slack | all 41 units and parts pass, with worst setup +12.7 ps (`lk_lq_retire.lq32`) and worst hold +15.5 ps (`lk_dc_banks`) | `make pnr` |
-| Layout, fast corner (BC) | as above | all 41 pass, with worst setup +296.2 ps and worst hold +9.9 ps (both `lk_agu`) | `make pnr` |
-| Routed netlists equal to their RTL | every unit | 41 of 41 units and parts | `make pnr` (`equiv`) |
+| Layout, slow corner (WC) | every net routed, no DRC violation, no negative setup or hold slack | all 41 units and parts pass, with worst setup +12.7 ps (`lk_lq_retire.lq32`) and worst hold +15.5 ps (`lk_dc_banks`) | `make pnr`, `make pnr-unit` |
+| Layout, fast corner (BC) | as above | all 41 pass, with worst setup +296.2 ps and worst hold +9.9 ps (both `lk_agu`) | `make pnr`, `make pnr-unit` |
+| Routed netlists equal to their RTL | every unit | 41 of 41 units and parts | `make pnr`, `make pnr-unit` (equivalence step) |
 | Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` (hot lines, 40 ops per thread) passes with 42 loads checked and 29 L1 writes seen, and 132 cycles after resets show no unknown control output (netlist with `lk_sb` and `lk_dc` kept, see doc/layout.rst) | `make gls`, `make gls-reset` |
 | Line and branch coverage of rtl/ | 90 % each | 99.7 % of lines (4,454 of 4,468) and 98.6 % of branches (1,384 of 1,404), with no exclusion, and 105 of the 106 cover points hit (the other is listed in doc/known_issues.rst) | `make coverage` |
 | Mutants | 30 one-line faults, each caught, proved equivalent or one of at most two waivers | 30 rows: 23 caught, 5 proved equivalent, 2 waived with a reason, none survived | `make mutants` |
