@@ -68,7 +68,7 @@ The top-level tests (`top` in dv/unit/tests.list, bench in dv/top/) are:
 | Test | What it runs |
 |---|---|
 | `top_smoke`, `top_random` | both threads with random delays, L2 back-pressure, snoops and outside writes, hot lines and repeated load addresses, flushes, resets, Sv39 and Sv48 translation with every fault cause and level changes with accesses in flight, fences and atomics with a bound on their completion, register reads, at the default sizes and at LQ 32 / SQ 24 and LQ 96 / SQ 64 |
-| `top_reset` | resets in mid-traffic and an access of every port in the first cycle after reset |
+| `top_reset` | resets in mid-traffic, with an alloc, an SFENCE.VMA, a register read and a snoop in the first cycle after each |
 | `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples, the design review cases, the exception matrix of the TLB paths (`dir_xcpt_*`, `dir_page_cross_*`), loads replaying in a line event's cycle (`dir_snap_*`), ordered completions under a stream of line events and fenced litmus tests (`dir_fence_*`), the rules where requests meet, atomics and resets (`dir_bank`, `dir_fwd_rules`, `dir_flush_rules`, `dir_alloc_limits`, `dir_atomics`, `dir_acquire_amo`, `dir_reset`), and the sharing rules of the MSHRs, the store buffer and the TLB (`dir_rpl_mshr`, `dir_sb_thread_cap`, `dir_sb_turns`, `dir_sb_combine`, `dir_tlb_asid`) |
 | `top_trace` | memory streams of RV64 programs run in QEMU user mode, reissued out of order on both threads |
 | `top_mdp_train` | a store-load pair that violates until the predictor has trained, keeps violating with the predictor disabled, and is not predicted on the sibling thread from the other thread's training |
