@@ -417,9 +417,11 @@ to spare. The path through the filter update into the mode register has
 The slot counts are registered a cycle ahead because, formed in the update
 cycle, they made the path from the removal registers into the mode registers
 miss by 81 ps in the synthesis of the whole block with the setup
-uncertainty. Since then no end point of the unit has come within 150 ps of
-the clock in the two syntheses of the whole block, and neither have the
-violation paths from the S5 store result into the predictor and the queues.
+uncertainty. The whole-block figure moves with changes far from a unit (see
+the timing row of the known issues), and one later synthesis of the whole
+block, on RTL that was not kept, missed at the mode registers by up to
+85.8 ps. The release synthesis (``make synth``) has no failing end point in
+the unit.
 The mode is taken from the sum and the decrement count because, from the net
 count, the unit at 2,048 counters (710,101 cells, 13,118 flops) missed the
 clock by 21 ps in the layout estimate.

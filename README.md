@@ -147,6 +147,6 @@ A run passes only if the simulator exits 0 and its log holds the line `TEST PASS
 A test listed in doc/known_issues.rst still runs and is reported, but its failure does not fail `make test`.
 `make test ONLY=<test>` runs the first line of one test, where a top-level test is named by its `+TEST` and `+CASE` values (`top_random`, `top_case_dir_sta_ld_race`), and `make build/test/<id>/status` runs one line by its id from `make test-ids`.
 
-The mutant table holds deliberate one-line faults in the RTL, drawn once per unit with `dv/mutants/draw.sh UNIT COUNT` when the unit's own tests first pass.
+The mutant table holds deliberate one-line test bugs, each applied to a copy of the RTL and drawn once per unit with `dv/mutants/draw.sh UNIT COUNT` when the unit's own tests first pass.
 A mutant counts as killed only when its test fails, and a build error or a time-out fails the target.
 A survivor needs a new test, an equivalence proof (rows in `dv/mutants/equivalent.tsv`, proved by EQY in the run) or one of at most two waivers with a reason.
