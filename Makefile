@@ -257,7 +257,9 @@ coverage: $(COVERAGE_IDS:%=$(COV_DIR)/run/%/status) | check-coverage-list
 	  --min $(COVERAGE_MIN) --out $(COV_DIR)/report.txt
 
 # A build is redone when any source changes. Its C++ make takes its compiler jobs from
-# the make -j slots.
+# the make -j slots through the named-pipe jobserver of GNU make 4.4. It is called as
+# COVERAGE_CXX_MAKE, not $(MAKE), so that a dry run prints it rather than running it.
+COVERAGE_CXX_MAKE = $(MAKE)
 COVERAGE_SOURCES := $(wildcard rtl/*.v rtl/*.f rtl/*/*.v rtl/*/*.vh rtl/*/*.f dv/macros/* dv/sva/*.sv dv/top/* dv/unit/*/*)
 
 $(COV_DIR)/build/%/stamp: $(COVERAGE_CONFIG) $(COVERAGE_SOURCES)
@@ -267,7 +269,7 @@ $(COV_DIR)/build/%/stamp: $(COVERAGE_CONFIG) $(COVERAGE_SOURCES)
 	if timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) verilator --cc --exe --main --timing --assert --coverage-line --coverage-user \
 	     -Wno-fatal -Wno-lint -Wno-style $(COVERAGE_WARN) --top-module tb $(COVERAGE_CONFIG) -f $$files \
 	     $(addprefix -G,$(call cov_build_params,$*)) -Mdir $$dir > $$dir/build.log 2>&1 \
-	   && timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) $(MAKE) --no-print-directory -C $$dir -f Vtb.mk \
+	   && timeout -k 10 $(COVERAGE_BUILD_TIMEOUT) $(COVERAGE_CXX_MAKE) --no-print-directory -C $$dir -f Vtb.mk \
 	     OPT_FAST=$(COVERAGE_OPT) OPT_GLOBAL=$(COVERAGE_OPT) >> $$dir/build.log 2>&1; then \
 	  touch $@; echo "built       coverage $*"; \
 	else \
@@ -315,8 +317,7 @@ SYNTH_DIR = $(BUILD)/synth/$(SYNTH_TOP)
 
 .PHONY: synth
 
-synth: | check-units
-	@for file in $(SYNTH_LIBS) $(SYNTH_LEFS) $(SYNTH_SDC) $(or $(SYNTH_FILES),"the file list of $(SYNTH_TOP)"); do \
+synth_recipe = for file in $(SYNTH_LIBS) $(SYNTH_LEFS) $(SYNTH_SDC) $(or $(SYNTH_FILES),"the file list of $(SYNTH_TOP)"); do \
 	  [ -f "$$file" ] || { echo "FAILED      synth $(SYNTH_TOP) ($$file is missing)"; exit 1; }; \
 	done; \
 	dir=$(SYNTH_DIR); rm -rf $$dir; mkdir -p $$dir; \
@@ -327,6 +328,9 @@ synth: | check-units
 	  || { echo "FAILED      synth $(SYNTH_TOP) (no figures in $$dir/summary.txt)"; exit 1; }; \
 	grep -E '$(SYNTH_NOTE_RE)' $$dir/synth.log | sed -e 's/^[A-Za-z]*: //' > $$dir/estimate_notes.txt; \
 	cat $$dir/summary.txt $$dir/estimate_notes.txt
+
+synth: | check-units
+	@$(synth_recipe)
 
 # LAYOUT
 # The whole block is far past the size that one layout may take, so each unit top is synthesized,
@@ -362,11 +366,21 @@ PNR_NETLIST = $(PNR_DIR)/flow/results/asap7/$(PNR_MODULE)/base/6_final.v
 .PHONY: pnr pnr-unit pnr-check equiv equiv-unit
 
 pnr: | check-units
-	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I {} $(MAKE) --no-print-directory pnr-unit PNR_UNIT={} || true; \
-	python3 $(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
+	@printf '%s\n' $(PNR_UNITS) | xargs -P $(PNR_JOBS) -I {} $(MAKE) --no-print-directory pnr-unit PNR_UNIT={} || true
+	@python3 $(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
 
 pnr-check:
 	@python3 $(PNR_CHECK) $(BUILD)/pnr $(PNR_UNITS)
+
+# Only the checker's exit 0 passes, and its code is kept for the layout check.
+equiv_recipe = dir=$(PNR_DIR); rm -rf $$dir/equiv; start=$$(date +%s); \
+	if [ ! -f $(PNR_NETLIST) ]; then echo "FAILED      equiv $(PNR_UNIT) ($(PNR_NETLIST) is missing)"; exit 1; fi; \
+	if $(call equiv_run,$(PNR_MODULE),$(PNR_FILES),$(PNR_NETLIST),$$dir/synth/stages,$$dir/equiv,$(SYNTH_LIBS),$(INCDIRS)) > $$dir/equiv.log 2>&1; then \
+	  echo "ok          equiv $(PNR_UNIT) ($$(( $$(date +%s) - start )) s)"; \
+	else \
+	  tail -n 5 $$dir/equiv.log; \
+	  echo "FAILED      equiv $(PNR_UNIT) (exit $$(cat $$dir/equiv/exit_code 2> /dev/null || echo none), log $$dir/equiv.log)"; exit 1; \
+	fi
 
 # The flow is a make of its own, so this make's flags and variables are kept from it.
 pnr-unit: SYNTH_PARAMS = $(PNR_PARAMS)
@@ -389,8 +403,8 @@ pnr-unit: | check-units
 	  tail -n 20 $$dir/flow.log; echo "FAILED      pnr $(PNR_UNIT) layout (log $$dir/flow.log)"; \
 	fi; \
 	echo $$(( $$(date +%s) - start )) > $$dir/layout_seconds; \
-	echo "laid out $(PNR_UNIT) in $$(cat $$dir/layout_seconds) s"; \
-	$(MAKE) --no-print-directory equiv-unit PNR_UNIT=$(PNR_UNIT)
+	echo "laid out $(PNR_UNIT) in $$(cat $$dir/layout_seconds) s"
+	@$(equiv_recipe)
 
 equiv:
 	@failed=0; \
@@ -399,17 +413,9 @@ equiv:
 	done; \
 	[ $$failed = 0 ]
 
-# Only the checker's exit 0 passes, and its code is kept for the layout check.
 equiv-unit: SYNTH_PARAMS = $(PNR_PARAMS)
 equiv-unit: | check-units
-	@dir=$(PNR_DIR); rm -rf $$dir/equiv; start=$$(date +%s); \
-	if [ ! -f $(PNR_NETLIST) ]; then echo "FAILED      equiv $(PNR_UNIT) ($(PNR_NETLIST) is missing)"; exit 1; fi; \
-	if $(call equiv_run,$(PNR_MODULE),$(PNR_FILES),$(PNR_NETLIST),$$dir/synth/stages,$$dir/equiv,$(SYNTH_LIBS),$(INCDIRS)) > $$dir/equiv.log 2>&1; then \
-	  echo "ok          equiv $(PNR_UNIT) ($$(( $$(date +%s) - start )) s)"; \
-	else \
-	  tail -n 5 $$dir/equiv.log; \
-	  echo "FAILED      equiv $(PNR_UNIT) (exit $$(cat $$dir/equiv/exit_code 2> /dev/null || echo none), log $$dir/equiv.log)"; exit 1; \
-	fi
+	@$(equiv_recipe)
 
 # GATE-LEVEL SIMULATION
 # The netlist of the whole block runs one top-level test in four states, every flop starting at
@@ -432,8 +438,12 @@ GLS_RESET_TEST := $(GLS_TEST) +RESETS=2
 .PHONY: gls gls-reset gls-top
 
 # The netlist is made again whenever a source of the block, the SDC or the synthesis script changes.
-$(GLS_NETLIST): $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f') $(SYNTH_SDC) $(SYNTH_SCRIPT)
-	@$(MAKE) --no-print-directory synth SYNTH_TOP=$(TOP) SYNTH_KEEP="$(GLS_KEEP)" SYNTH_DIR=$(GLS_SYNTH_DIR)
+# The overrides keep a SYNTH_TOP, SYNTH_KEEP or SYNTH_DIR of the command line away from this netlist.
+$(GLS_NETLIST): override SYNTH_TOP = $(TOP)
+$(GLS_NETLIST): override SYNTH_KEEP = $(GLS_KEEP)
+$(GLS_NETLIST): override SYNTH_DIR = $(GLS_SYNTH_DIR)
+$(GLS_NETLIST): $(shell find rtl -name '*.v' -o -name '*.vh' -o -name '*.f') $(SYNTH_SDC) $(SYNTH_SCRIPT) | check-units
+	@$(synth_recipe)
 
 gls-top: $(GLS_NETLIST)
 	@mkdir -p $(GLS_DIR); \
