@@ -97,8 +97,11 @@ test_label = $(strip $(call test_key,$1) seed $(call test_seed,$1) $(call test_p
 test_known = $(filter $(call test_key,$1) $(call test_key,$1)_s$(call test_seed,$1),$(KNOWN_TESTS))
 known_note = $(if $(call test_known,$1), (known issue))
 
+# $(call pick_run,NAME,IDS) is the first run of IDS with that id, test or key.
+pick_run = $(or $(firstword $(filter $1 $1.%,$2)),$(firstword $(foreach id,$2,$(if $(filter $1,$(call test_key,$(id))),$(id)))))
+
 ifdef ONLY
-TEST_IDS := $(firstword $(filter $(ONLY) $(ONLY).%,$(TEST_IDS)) $(foreach id,$(TEST_IDS),$(if $(filter $(ONLY),$(call test_key,$(id))),$(id))))
+TEST_IDS := $(call pick_run,$(ONLY),$(TEST_IDS))
 endif
 TEST_STATUS := $(TEST_IDS:%=$(BUILD)/test/%/status)
 
@@ -147,8 +150,9 @@ test-ids:
 
 # MUTANTS
 # Rows of the mutant table run once their unit is listed. Each needs the clean run of
-# its catching test, so all test runs come first.
+# its catching test, which is the line that ONLY= picks for that test.
 MUTANT_IDS := $(shell awk -F'\t' 'FILENAME == ARGV[1] {sub(/$(HASH).*/, ""); if (NF) unit[$$1] = 1; next} /^$(HASH)/ || $$1 == "id" {next} $$2 in unit {print $$1}' $(MUTANT_UNITS) $(MUTANT_TABLE) 2>/dev/null)
+MUTANT_TESTS := $(shell awk -F'\t' '/^$(HASH)/ || $$1 == "id" {next} $$8 != "" && $$8 != "-" {print $$1 ":" $$8}' $(MUTANT_TABLE) 2>/dev/null)
 WAIVED_MUTANTS := $(shell sed -e 's/$(HASH).*//' $(MUTANT_WAIVERS) 2>/dev/null | awk -F'\t' 'NF {print $$1}')
 
 mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/status) | $(MUTANT_TABLE) $(MUTANT_UNITS) $(MUTANT_WAIVERS)
@@ -166,7 +170,10 @@ mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/status) | $(MUTANT_TABLE) $(MUTANT_UN
 	if [ $(words $(MUTANT_IDS)) = 0 ]; then echo "no mutant row belongs to a unit listed in $(MUTANT_UNITS)"; fi; \
 	[ $$survived = 0 ] && [ $$other = 0 ]
 
-$(BUILD)/mutants/%/status: $(if $(MUTANT_IDS),$(TEST_STATUS)) FORCE
+mutant_baseline = $(addprefix $(BUILD)/test/,$(addsuffix /status,$(call pick_run,$1,$(ALL_TEST_IDS))))
+$(foreach pair,$(MUTANT_TESTS),$(eval $(BUILD)/mutants/$(firstword $(subst :, ,$(pair)))/status: $(call mutant_baseline,$(lastword $(subst :, ,$(pair))))))
+
+$(BUILD)/mutants/%/status: FORCE
 	@BUILD=$(BUILD) dv/mutants/run.sh $*
 
 # FORMAL

@@ -150,3 +150,4 @@ A test listed in doc/known_issues.rst still runs and is reported, but its failur
 The mutant table holds deliberate one-line test bugs, drawn once per unit with `dv/mutants/draw.sh UNIT COUNT` when the unit's own tests first pass.
 A mutant counts as killed only when its test fails, and a build error or a time-out fails the target.
 A survivor needs a new test, an equivalence proof (rows in `dv/mutants/equivalent.tsv`, proved by EQY in the run) or one of at most two waivers with a reason.
+`make build/mutants/<id>/status` runs one row on its own, and of the test list only the clean run of its catching test.
