@@ -243,10 +243,157 @@ def race_bytes():
     return case
 
 
+# FILL INTO A SET PINNED BY AN ATOMIC
+# Ops get their ROB ids and the case's load and store numbers in alloc order, once
+# every op of the case is in.
+class Program:
+    def __init__(self):
+        self.ops = []
+        self.lines = []
+
+    def alloc(self, cycle, thread, kind, extra=""):
+        op = {"cycle": cycle, "thread": thread, "kind": kind, "extra": extra, "order": len(self.ops)}
+        self.ops.append(op)
+        return op
+
+    def at(self, cycle, text):
+        self.lines.append((cycle, text))
+
+    def load(self, cycle, op, address):
+        self.at(cycle, lambda: f"issue t{op['thread']} ld lq={op['index']} va={pa(address)} sz=8")
+
+    def store(self, cycle, op, address, data=None):
+        if data is not None:
+            self.at(cycle, lambda: f"issue t{op['thread']} std sq={op['index']} data={data}")
+        self.at(cycle, lambda: f"issue t{op['thread']} sta sq={op['index']} va={pa(address)} sz=8")
+
+    def commit(self, cycle, op):
+        self.at(cycle, lambda: f"commit t{op['thread']} rob={op['rob']}")
+
+    def into(self, case):
+        rob = [0x10, 0x10]
+        count = {"lq": 0, "sq": 0}
+        for op in sorted(self.ops, key=lambda item: (item["cycle"], item["order"])):
+            queue = "lq" if op["kind"] == "ld" else "sq"
+            op["rob"] = f"0x{rob[op['thread']] & 0xFF:02x}"
+            op["index"] = count[queue]
+            rob[op["thread"]] += 1
+            count[queue] += 1
+            extra = f" {op['extra']}" if op["extra"] else ""
+            case.at(op["cycle"], f"alloc t{op['thread']} {op['kind']} rob={op['rob']}{extra}")
+        for cycle, text in self.lines:
+            case.at(cycle, text() if callable(text) else text)
+
+
+PINNED_REGION = 0x8_0004_0000
+PINNED_SETTLE = 160  # commits of the setup reads
+PINNED_FIRST = 220  # cycle of the first attempt
+PINNED_PERIOD = 80
+PINNED_GETS = [24, 21, 18, 15, 12, 9]  # load of line 4, cycles into each attempt
+PINNED_COMMIT = 26  # commits of the LR, stores and AMO, cycles into each attempt
+PINNED_ADDEND = 0x1000
+
+
+# Value of line K of attempt N when the attempt starts, and the value that its
+# store (lines 1 and 2) or AMO (line 3) leaves there.
+def initial(k, number):
+    return 0xa0 + 0x10 * k + number
+
+
+def written(k, number):
+    if k == 3:
+        return initial(k, number) + PINNED_ADDEND
+    return 0x100 * (0xa + k) + number
+
+
+def fill_pinned_rmw():
+    case = Case()
+    program = Program()
+    checks = []
+    sets = [[PINNED_REGION + 0x40 * number + k * WAY for k in range(5)]
+            for number in range(len(PINNED_GETS))]
+
+    # SETUP
+    # Thread 0 reads line 0 into E and writes line 3, which it then holds dirty.
+    # Another core reads lines 1 and 2 first, so that thread 1 reads them in S.
+    reads = []
+    for number, lines in enumerate(sets):
+        for k in range(3):
+            case.at(0, f"l2 data pa={pa(lines[k])} grant=e data=0x{initial(k, number):x}")
+        program.at(2 * number, f"snoop shared pa={pa(lines[1])}")
+        program.at(2 * number + 1, f"snoop shared pa={pa(lines[2])}")
+        store = program.alloc(1 + number, 0, "st")
+        program.store(2 + number, store, lines[3], f"0x{initial(3, number):x}")
+        program.commit(10 + number, store)
+        reads += [(1, lines[1]), (1, lines[2])]
+    reads += [(0, lines[0]) for lines in sets]
+    for k, (thread, line) in enumerate(reads):
+        op = program.alloc(1 + k // 3, thread, "ld")
+        program.load(2 + k // 2, op, line)
+        program.commit(PINNED_SETTLE + k // 3, op)
+
+    # ATTEMPTS
+    for number, (held, upgraded, shared, locked, filled) in enumerate(sets):
+        start = PINNED_FIRST + PINNED_PERIOD * number
+        commit = start + PINNED_COMMIT
+        lr = program.alloc(start, 0, "lr")
+        stores = [program.alloc(start + 1, 1, "st"), program.alloc(start + 2, 1, "st")]
+        amo = program.alloc(start + 3, 0, "amo", "op=add")
+        load = program.alloc(start + 3, 1, "ld")
+        program.load(start + 4 + PINNED_GETS[number], load, filled)
+        program.store(start + 1, lr, held)
+        program.store(start + 2, stores[0], upgraded, f"0x{written(1, number):x}")
+        program.store(start + 3, stores[1], shared, f"0x{written(2, number):x}")
+        program.store(start + 4, amo, locked, f"0x{PINNED_ADDEND:x}")
+        program.commit(commit + 5, lr)
+        program.commit(commit + 8, stores[0])
+        program.commit(commit + 9, stores[1])
+        program.commit(commit + 30, amo)
+        program.commit(start + 100, load)
+        checks.append(lambda amo=amo, number=number:
+                      f"any ordered t0 rob={amo['rob']} data=0x{initial(3, number):x}")
+
+    # READ BACK, FROM THE L1 AND THEN FROM THE L2
+    # Each line is read by the thread that wrote it. The sibling sees a write only
+    # once it is in the L1, which the attempt whose AMO found its line leaving
+    # delays past the first reads.
+    end = PINNED_FIRST + PINNED_PERIOD * len(sets) + 60
+    lines = [(1 if k < 3 else 0, sets[number][k], written(k, number))
+             for number in range(len(sets)) for k in (1, 2, 3)]
+    for first in (end, end + 90):
+        for k, (thread, line, value) in enumerate(lines):
+            op = program.alloc(first + k // 3, thread, "ld")
+            program.load(first + 1 + k // 2, op, line)
+            program.commit(first + 80 + k // 3, op)
+            checks.append(lambda op=op, value=value:
+                          f"any wb t{op['thread']} lq={op['index']} data=0x{value:x}")
+    for k, (_, line, _) in enumerate(lines):
+        program.at(end + 50 + k, f"snoop inv pa={pa(line)}")
+
+    program.into(case)
+    case.checks = [text() for text in checks]
+    case.notes = [
+        f"attempt N ({PINNED_PERIOD} cycles) works on lines 0 to 4 of the set of "
+        "0x8_0004_0000 + 0x40 * N, 0x4000 apart. An LR of thread 0 holds line 0, stores of "
+        "thread 1 keep an UPGRADE open for lines 1 and 2 (+L2_LAT=40), and an AMO of thread 0 "
+        "locks line 3, which the L1 holds dirty. Thread 1 reads line 4, whose fill needs a victim",
+        "the load of line 4 goes 3 cycles earlier in each attempt, so that its DATA moves over "
+        "the AMO's lock while the other three pins hold. In a trace of the L1's lock slots, holds "
+        "and L2 channels of a run, attempt 0 chose its victim after the lock, attempts 1 to 4 "
+        "found all four ways pinned with line 3 under the AMO's lock and kept the fill in its "
+        "buffer until the lock ended, and in attempt 5 the fill took line 3 first, so that the "
+        "AMO's lock found it leaving. The case does not check where each fill lands",
+        "no store or AMO result is lost: loads after the attempts read the AMO sum and both "
+        "stored values, and read them again from the L2 after a SNPINV of each line",
+    ]
+    return case
+
+
 OUTPUTS = {
     "dir_drain_leaving": drain_leaving,
     "dir_drain_leaving_snoop": drain_leaving_snoop,
     "dir_sta_ld_race_bytes": race_bytes,
+    "dir_fill_pinned_rmw": fill_pinned_rmw,
 }
 
 
