@@ -231,26 +231,39 @@ the run. A listed test that passes is reported so that its row can be removed.
        (the fault the top-level core model had), and each such place needs a
        look first.
    * - Collisions of the leaving-line and pinned-set cases
-     - ``dir_drain_leaving``, ``dir_drain_leaving_snoop`` and
-       ``dir_fill_pinned_set`` check their outcome by load values (no store
-       is lost, also once the line is back in the L2), but not that the
-       collision they aim at happens. The case language checks an L2 request
-       only in an exact cycle, and has no check of PUTM or ACKDATA data, of
-       the kind of a snoop answer, of GRANTACK order or of a cover point.
-       The collisions are shown by the covers of the L1 service port instead.
-       In the coverage runs of the three cases (seed 1),
+     - ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
+       ``dir_fill_pinned_set`` and ``dir_fill_pinned_rmw`` check their
+       outcome by load values (no store or AMO result is lost, also once the
+       line is back in the L2), but not that the collision they aim at
+       happens. The case language checks an L2 request only in an exact
+       cycle, and has no check of PUTM or ACKDATA data, of the kind of a snoop
+       answer, of GRANTACK order or of a cover point. The collisions are shown
+       by the covers of the L1 service port instead. In the coverage runs of
+       the four cases (seed 1, each run alone through its rule of
+       ``make coverage``, such as
+       ``make build/coverage/run/top.1.+TEST-case.+CASE-dir_fill_pinned_rmw.+L2_LAT-40/status``),
        ``lk_cov_svc.c_drain_leaving`` (a drain or atomic lock that hits a way
        marked leaving) counted 7 in ``dir_drain_leaving``, 12 in
-       ``dir_drain_leaving_snoop`` and 1 in ``dir_fill_pinned_set``.
-       ``lk_cov_svc.c_fill_pinned_set`` (a victim choice with all four ways
-       pinned) counted 2 and ``lk_cov_svc.c_fill_lr_pinned`` (the PLRU way
-       passed over for an LR hold) counted 1, both in
-       ``dir_fill_pinned_set`` alone. The counts are lookups, not rounds, so
-       they do not tell which rounds of a sweep collide. A change of the
-       design's timing that moves the collisions out of these cases still
-       passes them, and fails ``make coverage`` only if no other run of the
-       coverage list hits the cover. Ways pinned by a read-modify-write lock
-       are not tested at the top level.
+       ``dir_drain_leaving_snoop`` and 1 each in ``dir_fill_pinned_set`` and
+       ``dir_fill_pinned_rmw``. ``lk_cov_svc.c_fill_pinned_set`` (a victim
+       choice with all four ways pinned) counted 2 in ``dir_fill_pinned_set``
+       and 6 in ``dir_fill_pinned_rmw``, and ``lk_cov_svc.c_fill_lr_pinned``
+       (the PLRU way passed over for an LR hold) counted 1 and 4. The counts
+       are lookups, not rounds, so they do not tell which rounds of a sweep
+       collide. A change of the design's timing that moves the collisions out
+       of these cases still passes them, and fails ``make coverage`` only if
+       no other run of the coverage list hits the cover.
+       ``dir_fill_pinned_rmw`` pins one way of a set with an AMO's
+       read-modify-write lock while an LR hold and two open UPGRADEs pin the
+       other three. ``c_fill_pinned_set`` counts a victim choice with no free
+       way whatever the pins are, and no cover point tells a lock from the
+       other pins, so the count of 6 does not show that the lock was among
+       them. A trace of the L1's lock slots, LR holds and L2 channels in one
+       run of the case, made outside the repository, showed the AMO's lock on
+       that way at all six lookups, with the fill kept in its buffer
+       until the lock ended and then evicting the AMO's line. A store drain's
+       lock as the pin, and a set pinned by locks alone, are not tested at the
+       top level.
    * - Held request channel at the top level
      - ``dir_grantack_channel`` passes, but it does not produce the deadlock
        of the L1 protocol model's GrantAck channel check. That needs the L2

@@ -193,8 +193,14 @@ dir_fill_pinned_set      a fill into a set whose four ways all wait for an UPGRA
                          stores, also from the L2 after SNPINV, and the outside
                          write after a miss. Then a fill into a set whose PLRU
                          victim is held by an LR takes another way, and the SC
-                         succeeds (R4). Ways pinned by a read-modify-write lock are
-                         left to the ``dc`` unit test
+                         succeeds (R4)
+dir_fill_pinned_rmw      a fill into a set whose ways are held by an LR, two open
+                         UPGRADEs and the lock of an AMO, with the L2 at 40 cycles.
+                         Over six attempts the fill's DATA comes three cycles earlier
+                         each time, from after the AMO's lock, over it, to before it,
+                         where the fill evicts the AMO's dirty line and the AMO finds
+                         it leaving (R4, S1). Loads read the AMO sums and the stored
+                         values, also from the L2 after SNPINV
 dir_replay_credit        the R6 sequence at LQ 32 and the default
 dir_fence_litmus         fenced store buffering with a sibling writer, first with one
                          side's store written long before the other's and then with
