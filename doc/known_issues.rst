@@ -255,13 +255,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        no other run of the coverage list hits the cover.
        ``dir_fill_pinned_rmw`` pins one way of a set with an AMO's
        read-modify-write lock while an LR hold and two open UPGRADEs pin the
-       other three. ``c_fill_pinned_set`` counts a victim choice with no free
-       way whatever the pins are, and no cover point tells a lock from the
-       other pins, so the count of 6 does not show that the lock was among
-       them. A trace of the L1's lock slots, LR holds and L2 channels in one
-       run of the case, made outside the repository, showed the AMO's lock on
-       that way at all six lookups, with the fill kept in its buffer
-       until the lock ended and then evicting the AMO's line. A store drain's
+       other three. ``lk_cov_svc.c_fill_pinned_lock`` (a victim choice with
+       all four ways pinned and one of them locked) counted 6 in its coverage
+       run, so a lock was among the pins at every such choice. A store drain's
        lock as the pin, and a set pinned by locks alone, are not tested at the
        top level.
    * - Held request channel at the top level

@@ -644,6 +644,7 @@ module lk_cov_svc #(
     input logic [$clog2(WAYS)-1:0] hit_way,
     input logic [WAYS-1:0] leaving,
     input logic [WAYS-1:0] held,
+    input logic [WAYS-1:0] locked,
     input logic [WAYS-1:0] candidate,
     input logic [WAYS-1:0] way_valid,
     input logic [$clog2(WAYS)-1:0] plru_way
@@ -653,6 +654,8 @@ module lk_cov_svc #(
   cover property (@(posedge clk) disable iff (!rst_n) lock_lookup && hit && leaving[hit_way]);
   c_fill_pinned_set :
   cover property (@(posedge clk) disable iff (!rst_n) fill_choice && candidate == '0);
+  c_fill_pinned_lock :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_choice && candidate == '0 && locked != '0);
   // The PLRU way matters only when no invalid way is taken first.
   c_fill_lr_pinned :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -783,6 +786,7 @@ bind lk_dc_svc lk_cov_svc #(
     .hit_way    (hit_way),
     .leaving    (leaving),
     .held       (held),
+    .locked     (locked),
     .candidate  (candidate),
     .way_valid  (way_valid),
     .plru_way   (plru_way)
