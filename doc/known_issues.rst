@@ -190,8 +190,8 @@ the run. A listed test that passes is reported so that its row can be removed.
        the sources first. The replay progress proof uses the formal tool's own
        Verilog reader instead.
    * - Layout of units by parts
-     - ``lk_dc`` (92,524 cells), ``lk_sb`` (78,722), ``lk_tlb`` (40,486),
-       ``lk_dis`` (104,627) and ``lk_lq`` (196,500) are laid out as their part
+     - ``lk_dc`` (94,197 cells), ``lk_sb`` (77,465), ``lk_tlb`` (40,836),
+       ``lk_dis`` (103,343) and ``lk_lq`` (197,575) are laid out as their part
        tops by ``make pnr``, the filter of ``lk_dis`` at ``FLT_COUNTERS`` =
        256 and the LQ's entry array at ``LQ_ENTRIES`` = 8. No layout holds the
        whole block. The logic of each

@@ -72,29 +72,29 @@ What is laid out
      - Cells at full size
      - Size laid out
    * - ``lk_alloc``, ``lk_regs``, ``lk_agu``, ``lk_rpl``, ``lk_mdp``
-     - 5,905 to 13,011
+     - 6,099 to 13,794
      - full size
    * - ``lk_fwd``
-     - 40,574
+     - 40,283
      - ``SQ_ENTRIES`` = 24 (variant ``sq24``), 24,946 cells
    * - ``lk_sq``
-     - 76,081
+     - 79,456
      - ``SQ_ENTRIES`` = 24 (variant ``sq24``), 29,264 cells
    * - ``lk_dc``
-     - 92,524
+     - 94,197
      - by parts, each part top at full size
    * - ``lk_tlb``
-     - 40,486
+     - 40,836
      - by parts, each part top at full size
    * - ``lk_sb``
-     - 78,722
+     - 77,465
      - by parts, each part top at full size
    * - ``lk_dis``
-     - 104,627
+     - 103,343
      - by parts, the filter at ``FLT_COUNTERS`` = 256 (variant ``flt256``) and
        the others at full size
    * - ``lk_lq``
-     - 196,500
+     - 197,575
      - by parts, the entry-sized parts at ``LQ_ENTRIES`` = 32 (variant
        ``lq32``) and the entry array at ``LQ_ENTRIES`` = 8 (``lq8``)
 
@@ -103,7 +103,7 @@ applies. The routed netlist has more, mostly the buffers that the flow puts on
 every port and on long wires. A size variant is one of the sizes that
 ``make lint`` and ``make elab`` already check, and the smallest that brings a
 unit under the limit is used. The LQ's entry array is the exception: it has
-44,087 cells at 32 entries, so it is laid out at 8 entries, the size of the
+44,337 cells at 32 entries, so it is laid out at 8 entries, the size of the
 LQ unit test and of the formal proofs, which ``make lint`` does not build.
 
 Where no size variant brings a unit under the limit, we lay out its sub-module
@@ -116,8 +116,8 @@ choice), and the six of
 the hold and the order), and the seven of ``lk_lq`` (the age matrix, one
 thread's ring, the re-issue pick, the retire and removal walk, the store and
 line CAMs, and the entry array). ``lk_dis`` at its
-smallest variant still has 57,163 cells, and one filter at full size about
-47,000, so the filter is laid out at 256 counters. Each part's ports are timed
+smallest variant still has 58,838 cells, and one filter at full size about
+55,000, so the filter is laid out at 256 counters. Each part's ports are timed
 with the block's port budget from the SDC, which is not their real budget, and
 the logic of the unit top itself and the wires between its parts are not laid
 out.
