@@ -407,11 +407,11 @@ decrement count side by side, and an OR over all counters sets the mode.
 
 We synthesized ``lk_dis`` alone at 512 counters with the slow-corner RVT
 libraries of the PDK and the block's port budget (inputs arriving at 40 % of
-the period, outputs due at 60 %). It meets 3.125 ns by 31 ps in the estimate
-of the layout, with 103,386 cells, 4,116 of them flops, and 13,209 square
-microns. The latest paths in the timing report run from ``lcam_ld_rob`` to
-``dis_viol_pc``, which the budget holds to a fifth of the period, with 18 ps
-to spare. The path through the filter update into the mode register has
+the period, outputs due at 60 %). On the release RTL it meets 3.125 ns by
+21 ps in the estimate of the layout, with 103,343 cells, 4,367 of them flops,
+and 13,520 square microns. The latest paths in the timing report run from
+``lcam_ld_rob`` to ``dis_viol_kill`` and ``dis_event_inc``, which the budget
+holds to a fifth of the period, with 13.2 ps to spare. The path through the filter update into the mode register has
 625 ps to spare.
 
 The slot counts are registered a cycle ahead because, formed in the update

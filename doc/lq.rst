@@ -627,19 +627,19 @@ Synthesis
 
 We synthesized ``lk_lq`` alone at 72 entries (``make synth
 SYNTH_TOP=lk_lq``) with the slow-corner RVT libraries of the PDK, the block's
-port budget on its ports and the clock uncertainty of the SDC. It meets
-3.125 ns with 24 ps to spare, and with 17 ps in its estimate of the layout
-(197,500 cells, 30,200 of them flops). The margin of the estimate is what is
-left after synthesis trades spare time for area.
+port budget on its ports and the clock uncertainty of the SDC. On the
+release RTL it meets 3.125 ns with 24.8 ps to spare, and with 4 ps in its
+estimate of the layout (197,575 cells, 30,152 of them flops). The margin of
+the estimate is what is left after synthesis trades spare time for area.
 
 - The latest paths run from ``lcam_line`` through the line search to its
-  result registers. The run before met them with 115 ps to spare on the
+  result registers. An earlier run met them with 115 ps to spare on the
   same line search RTL.
-- The latest path from ``cmt_valid`` ends at an entry's live bit with
-  436 ps to spare, and that from ``viol_rob`` at an ordering list tail with
-  523 ps.
+- The latest path from ``cmt_valid`` ends at the removal walk's filter
+  index with 277 ps to spare, and at an entry's live bit with 383 ps. That
+  from ``viol_rob`` ends at an ordering list tail with 454 ps.
 - No path from the kill to a ring tail, and none from the take bits of the
-  age matrix, is among the 500 worst, which reach 623 ps of slack.
+  age matrix, is among the 500 worst, which reach 613 ps of slack.
 
 Earlier syntheses of the whole block (``make synth``) showed four LQ
 misses, each removed by the change named with it:

@@ -452,15 +452,19 @@ after its S2 miss and the end of a walk, which is later still.
 
 We synthesized ``lk_sq`` alone at 56 entries (``make synth
 SYNTH_TOP=lk_sq``) with the slow-corner RVT libraries of the PDK and the
-block's port budget (inputs at 40% of the cycle, outputs due at 60%). Every
-path met 3.125 ns. The worst had 42.5 ps to spare and was a route of seven
-cell levels from ``sq_rel_ready`` to the release fields (78,918 cells,
-15,991 registers). Synthesis spends spare time on area, so the slack says
-little about the depth. With a mux for the thread choice, synthesis merged
-the two next-word adders into one behind it, which put 12 levels on
-``sq_rel_word1``, so that field's choice is an AND-OR of the two threads. In
-the block the readies are store buffer registers and the fields end in
-store buffer registers, so the route is a full cycle there.
+block's port budget (inputs at 40% of the cycle, outputs due at 60%). An
+earlier run met 3.125 ns on every path, the worst a route of seven cell
+levels from ``sq_rel_ready`` to the release fields with 42.5 ps to spare.
+On the release RTL (79,456 cells, 15,991 registers) that route misses by up
+to 196.7 ps at 11 levels, to ``sq_rel_data``, and the estimate of the layout
+meets the clock with 18 ps. The budget gives a route from input to output a
+fifth of the cycle. In the block the readies are store buffer registers and
+the fields end in store buffer registers, so the route is a full cycle
+there, and the SQ layout (``make pnr``) meets it. Synthesis spends spare time
+on area, so the slack says little about the depth. With a mux for the thread
+choice, synthesis merged the two next-word adders into one behind it, which
+put 12 levels on ``sq_rel_word1``, so that field's choice is an AND-OR of the
+two threads.
 
 The allocation kill, the high VA bits and the re-issue grant are kept off
 the entries' state as described above. In ``make synth`` of the whole block
