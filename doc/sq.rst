@@ -460,8 +460,9 @@ to 196.7 ps at 11 levels, to ``sq_rel_data``, and the estimate of the layout
 meets the clock with 18 ps. The budget gives a route from input to output a
 fifth of the cycle. In the block the readies are store buffer registers and
 the fields end in store buffer registers, so the route is a full cycle
-there, and the SQ layout (``make pnr``) meets it. Synthesis spends spare time
-on area, so the slack says little about the depth. With a mux for the thread
+there. The layout of the 24-entry variant (``make pnr``) meets the clock
+under the same budget. Synthesis spends spare time on area, so the slack
+says little about the depth. With a mux for the thread
 choice, synthesis merged the two next-word adders into one behind it, which
 put 12 levels on ``sq_rel_word1``, so that field's choice is an AND-OR of the
 two threads.
