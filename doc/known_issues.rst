@@ -232,34 +232,47 @@ the run. A listed test that passes is reported so that its row can be removed.
        look first.
    * - Collisions of the leaving-line and pinned-set cases
      - ``dir_drain_leaving``, ``dir_drain_leaving_snoop``,
-       ``dir_fill_pinned_set`` and ``dir_fill_pinned_rmw`` check their
-       outcome by load values (no store or AMO result is lost, also once the
-       line is back in the L2), but not that the collision they aim at
-       happens. The case language checks an L2 request only in an exact
-       cycle, and has no check of PUTM or ACKDATA data, of the kind of a snoop
-       answer, of GRANTACK order or of a cover point. The collisions are shown
-       by the covers of the L1 service port instead. In the coverage runs of
-       the four cases (seed 1, each run alone through its rule of
+       ``dir_fill_pinned_set``, ``dir_fill_pinned_rmw`` and
+       ``dir_fill_pinned_locks`` check their outcome by load values (no store
+       or AMO result is lost, also once the line is back in the L2), but not
+       that the collision they aim at happens. The case language checks an
+       L2 request only in an exact cycle, and has no check of PUTM or ACKDATA
+       data, of the kind of a snoop answer, of GRANTACK order or of a cover
+       point. The collisions are shown by the covers of the L1 service port
+       instead. In the coverage runs of the five cases (seed 1, each run
+       alone through its rule of
        ``make coverage``, such as
        ``make build/coverage/run/top.1.+TEST-case.+CASE-dir_fill_pinned_rmw.+L2_LAT-40/status``),
        ``lk_cov_svc.c_drain_leaving`` (a drain or atomic lock that hits a way
        marked leaving) counted 7 in ``dir_drain_leaving``, 12 in
-       ``dir_drain_leaving_snoop`` and 1 each in ``dir_fill_pinned_set`` and
-       ``dir_fill_pinned_rmw``. ``lk_cov_svc.c_fill_pinned_set`` (a victim
-       choice with all four ways pinned) counted 2 in ``dir_fill_pinned_set``
-       and 6 in ``dir_fill_pinned_rmw``, and ``lk_cov_svc.c_fill_lr_pinned``
-       (the PLRU way passed over for an LR hold) counted 1 and 4. The counts
-       are lookups, not rounds, so they do not tell which rounds of a sweep
-       collide. A change of the design's timing that moves the collisions out
-       of these cases still passes them, and fails ``make coverage`` only if
-       no other run of the coverage list hits the cover.
+       ``dir_drain_leaving_snoop`` and 1 each in ``dir_fill_pinned_set``,
+       ``dir_fill_pinned_rmw`` and ``dir_fill_pinned_locks``.
+       ``lk_cov_svc.c_fill_pinned_set`` (a victim choice with all four ways
+       pinned) counted 2 in ``dir_fill_pinned_set``, 6 in
+       ``dir_fill_pinned_rmw`` and 12 in ``dir_fill_pinned_locks``, and
+       ``lk_cov_svc.c_fill_lr_pinned`` (the PLRU way passed over for an LR
+       hold) counted 1, 4 and 8. The counts are lookups, not rounds, so they
+       do not tell which rounds of a sweep collide. A change of the design's
+       timing that moves the collisions out of these cases still passes them,
+       and fails ``make coverage`` only if no other run of the coverage list
+       hits the cover.
        ``dir_fill_pinned_rmw`` pins one way of a set with an AMO's
        read-modify-write lock while an LR hold and two open UPGRADEs pin the
        other three. ``lk_cov_svc.c_fill_pinned_lock`` (a victim choice with
        all four ways pinned and one of them locked) counted 6 in its coverage
-       run, so a lock was among the pins at every such choice. A store drain's
-       lock as the pin, and a set pinned by locks alone, are not tested at the
-       top level.
+       run, so a lock was among the pins at every such choice.
+       ``dir_fill_pinned_locks`` puts a store buffer drain's lock in place of
+       the AMO's, and then locks all four ways of a set, by drains of both
+       threads or by drains of thread 0 and an AMO of thread 1.
+       ``c_fill_pinned_lock`` counted 12 in its coverage run, as did
+       ``c_fill_pinned_set``, so a lock was among the pins at every such
+       choice. No cover point tells four locked ways from one, so the count
+       does not show the choices with locks alone. A trace of the L1's victim
+       choices and lock lookups in one run, made outside the repository,
+       showed six choices with the drain's lock among the pins and six with
+       all four ways locked, three of each locking kind. At most one of the
+       four locks can be an atomic's, because the store buffer executes one
+       atomic at a time over both threads (*Store buffer*, section Atomics).
    * - Held request channel at the top level
      - ``dir_grantack_channel`` passes, but it does not produce the deadlock
        of the L1 protocol model's GrantAck channel check. That needs the L2

@@ -201,6 +201,16 @@ dir_fill_pinned_rmw      a fill into a set whose ways are held by an LR, two ope
                          where the fill evicts the AMO's dirty line and the AMO finds
                          it leaving (R4, S1). Loads read the AMO sums and the stored
                          values, also from the L2 after SNPINV
+dir_fill_pinned_locks    as ``dir_fill_pinned_rmw``, with the AMO replaced by a store
+                         buffer drain into a dirty line. Over nine attempts the
+                         drain commits a cycle later each time, from before the
+                         victim choice, over it, to after it, where the fill evicts
+                         the line and the drain finds it leaving. Then fills into
+                         sets whose four ways are all locked, by drains of both
+                         threads or by drains of thread 0 and an AMO of thread 1,
+                         while loads of the same row hold back the writes (R4, S1).
+                         Loads read the stored values and AMO sums, also from the L2
+                         after SNPINV
 dir_replay_credit        the R6 sequence at LQ 32 and the default
 dir_fence_litmus         fenced store buffering with a sibling writer, first with one
                          side's store written long before the other's and then with

@@ -285,6 +285,20 @@ class Program:
             case.at(cycle, text() if callable(text) else text)
 
 
+# Each line is read by its writer, snooped out with SNPINV, and read again
+# from the L2.
+def read_back(program, checks, lines, end, again, settle, snoop):
+    for begin in (end, end + again):
+        for k, (thread, line, value) in enumerate(lines):
+            op = program.alloc(begin + k // 3, thread, "ld")
+            program.load(begin + 1 + k // 2, op, line)
+            program.commit(begin + settle + k // 3, op)
+            checks.append(lambda op=op, value=value:
+                          f"any wb t{op['thread']} lq={op['index']} data=0x{value:x}")
+    for k, (_, line, _) in enumerate(lines):
+        program.at(end + snoop + k, f"snoop inv pa={pa(line)}")
+
+
 PINNED_REGION = 0x8_0004_0000
 PINNED_SETTLE = 160  # commits of the setup reads
 PINNED_FIRST = 220  # cycle of the first attempt
@@ -360,15 +374,7 @@ def fill_pinned_rmw():
     end = PINNED_FIRST + PINNED_PERIOD * len(sets) + 60
     lines = [(1 if k < 3 else 0, sets[number][k], written(k, number))
              for number in range(len(sets)) for k in (1, 2, 3)]
-    for first in (end, end + 90):
-        for k, (thread, line, value) in enumerate(lines):
-            op = program.alloc(first + k // 3, thread, "ld")
-            program.load(first + 1 + k // 2, op, line)
-            program.commit(first + 80 + k // 3, op)
-            checks.append(lambda op=op, value=value:
-                          f"any wb t{op['thread']} lq={op['index']} data=0x{value:x}")
-    for k, (_, line, _) in enumerate(lines):
-        program.at(end + 50 + k, f"snoop inv pa={pa(line)}")
+    read_back(program, checks, lines, end, 90, 80, 50)
 
     program.into(case)
     case.checks = [text() for text in checks]
@@ -389,11 +395,165 @@ def fill_pinned_rmw():
     return case
 
 
+# FILL INTO A SET PINNED BY LOCKS
+LOCKED_REGION = 0x8_0008_0000
+LOCKED_FIRST = 560  # first attempt, once every setup read is in
+DRAIN_PERIOD = 60
+DRAIN_COMMITS = list(range(58, 67))  # store to line 3, cycles into each attempt
+LOCKED_PERIOD = 60
+LOCKED_GETS = list(range(10, 16))  # load of line 4, cycles into each attempt
+LOCKED_COMMIT = 45  # first of the four locking ops, cycles into each attempt
+LOCKED_BLOCKS = list(range(50, 62))  # loads that hold back the drain writes
+LOCKED_ADDEND = 0x10000
+
+
+# Value of line K of set N before its attempt, and the value that a store
+# leaves there.
+def before(k, number):
+    return 0x1000 * (number + 1) + k
+
+
+def after(k, number):
+    return before(k, number) + 0x100
+
+
+def fill_pinned_locks():
+    case = Case()
+    program = Program()
+    checks = []
+    attempts = [("drain", gets) for gets in LOCKED_GETS] + [("amo", gets) for gets in LOCKED_GETS]
+    drains = len(DRAIN_COMMITS)
+    sets = [[LOCKED_REGION + 0x40 * number + k * WAY for k in range(5)]
+            for number in range(drains + len(attempts))]
+    for number, lines in enumerate(sets):
+        for k in range(4):
+            case.at(0, f"l2 data pa={pa(lines[k])} grant=e data=0x{before(k, number):x}")
+
+    # SETUP
+    # A drain set as in the AMO case, with line 3 dirty in thread 0. A lock set
+    # has its four lines in E and a line of another colour on the same row.
+    reads = []
+    for number, lines in enumerate(sets):
+        if number < drains:
+            program.at(2 * number, f"snoop shared pa={pa(lines[1])}")
+            program.at(2 * number + 1, f"snoop shared pa={pa(lines[2])}")
+            store = program.alloc(1 + number, 0, "st")
+            program.store(2 + number, store, lines[3], f"0x{before(3, number):x}")
+            program.commit(10 + number, store)
+            reads += [(1, lines[1]), (1, lines[2]), (0, lines[0])]
+        else:
+            reads += [(0, line) for line in lines[:4]] + [(1, lines[0] + 0x1000)]
+    for k, (thread, line) in enumerate(reads):
+        op = program.alloc(1 + k // 3, thread, "ld")
+        program.load(2 + k // 2, op, line)
+        program.commit(100 + k // 3, op)
+
+    # DRAIN LOCK AMONG THE PINS
+    written = []
+    for number, commit in enumerate(DRAIN_COMMITS):
+        held, upgraded, shared, drained, filled = sets[number]
+        start = LOCKED_FIRST + DRAIN_PERIOD * number
+        lr = program.alloc(start, 0, "lr")
+        stores = [program.alloc(start + 1, 1, "st"), program.alloc(start + 2, 1, "st")]
+        dirty = program.alloc(start + 3, 0, "st")
+        load = program.alloc(start + 3, 1, "ld")
+        program.store(start + 1, lr, held)
+        program.store(start + 2, stores[0], upgraded, f"0x{after(1, number):x}")
+        program.store(start + 3, stores[1], shared, f"0x{after(2, number):x}")
+        program.store(start + 4, dirty, drained, f"0x{after(3, number):x}")
+        program.load(start + 25, load, filled)
+        program.commit(start + 31, lr)
+        program.commit(start + 34, stores[0])
+        program.commit(start + 35, stores[1])
+        program.commit(start + commit, dirty)
+        program.commit(start + 90, load)
+        written += [(1, upgraded, after(1, number)), (1, shared, after(2, number)),
+                    (0, drained, after(3, number))]
+
+    # LOCKS ALONE
+    # Loads of the other colour keep the drain writes out of the row, so that the
+    # four locks overlap for a few cycles before the writes turn urgent.
+    first = LOCKED_FIRST + DRAIN_PERIOD * drains + 40
+    for offset, (kind, gets) in enumerate(attempts):
+        number = drains + offset
+        lines = sets[number]
+        start = first + LOCKED_PERIOD * offset
+        if kind == "drain":
+            owners = [0, 0, 1, 1]
+            order = [0, 2, 1, 3]
+        else:
+            owners = [0, 0, 0, 1]
+            order = [3, 0, 1, 2]
+        ops = []
+        for k in range(4):
+            if kind == "amo" and k == 3:
+                op = program.alloc(start, 1, "amo", "op=add")
+                program.store(start + 1, op, lines[k], f"0x{LOCKED_ADDEND:x}")
+                checks.append(lambda op=op, number=number:
+                              f"any ordered t1 rob={op['rob']} data=0x{before(3, number):x}")
+                written.append((1, lines[k], before(k, number) + LOCKED_ADDEND))
+            else:
+                op = program.alloc(start + k // 2, owners[k], "st")
+                program.store(start + 1 + k // 2, op, lines[k], f"0x{after(k, number):x}")
+                written.append((owners[k], lines[k], after(k, number)))
+            ops.append(op)
+        for step, k in enumerate(order):
+            program.commit(start + LOCKED_COMMIT + step, ops[k])
+        load = program.alloc(start + 2, 0, "ld")
+        program.load(start + gets, load, lines[4])
+        program.commit(start + 80, load)
+        for cycle in LOCKED_BLOCKS:
+            block = program.alloc(start + 2 + (cycle - LOCKED_BLOCKS[0]) // 3, 1, "ld")
+            program.load(start + cycle, block, lines[0] + 0x1008)
+            program.commit(start + 80, block)
+
+    # READ BACK, FROM THE L1 AND THEN FROM THE L2
+    end = first + LOCKED_PERIOD * len(attempts) + 80
+    read_back(program, checks, written, end, 150, 140, 70)
+
+    program.into(case)
+    case.checks = [text() for text in checks]
+    last = drains - 1
+    group = len(LOCKED_GETS)
+    case.notes = [
+        f"attempts 0 to {last} ({DRAIN_PERIOD} cycles from cycle {LOCKED_FIRST}) work on lines 0 to "
+        "4 of the set of 0x8_0008_0000 + 0x40 * N, 0x4000 apart, as in dir_fill_pinned_rmw. An LR "
+        "of thread 0 holds line 0, stores of thread 1 keep an UPGRADE open for lines 1 and 2 "
+        "(+L2_LAT=40), and a store of thread 0 drains into line 3, which the L1 holds dirty. "
+        "Thread 1 reads line 4, whose fill needs a victim",
+        f"attempt N commits the store to line 3 in cycle {DRAIN_COMMITS[0]} + N of the attempt, so "
+        "that its drain lock moves over the victim choice. In a trace of the L1's lock lookups, "
+        "victim choices and L2 channels of a run, attempts 0 and 1 wrote line 3 before the choice "
+        "and the fill evicted it with the stored value, attempts 2 to 7 found all four ways "
+        "pinned with line 3 under the drain's lock and kept the fill in its buffer until the "
+        f"write ended, and in attempt {last} the fill took line 3 first, so that the drain's lock "
+        "was answered LEAVING and the store fetched the line again with GETM",
+        f"attempts {drains} to {drains + 2 * group - 1} ({LOCKED_PERIOD} cycles from cycle {first}) "
+        f"lock all four ways of a set, whose lines are in E. In the first {group} of them thread 0 "
+        f"stores to lines 0 and 1 and thread 1 to lines 2 and 3, and in the other {group} an AMO "
+        "of thread 1 locks line 3 while thread 0 stores to lines 0 to 2. The four ops commit in "
+        "consecutive cycles, and loads of thread 1 to another colour of the same row hold the "
+        "drain writes back until they turn urgent, so that the four locks overlap",
+        f"thread 0 reads line 4 in cycle {LOCKED_GETS[0]} to {LOCKED_GETS[-1]} of the attempt, one "
+        "cycle later in each attempt of a group. In the same trace both groups went alike. Reads "
+        f"in cycles {LOCKED_GETS[0]} and {LOCKED_GETS[1]} had their victim chosen with three ways "
+        "locked and took the line of the last lock, whose store then got NOTOWN and sent GETM. "
+        f"Reads in cycles {LOCKED_GETS[2]}, {LOCKED_GETS[3]} and {LOCKED_GETS[5]} found all four "
+        "ways locked and kept the fill in its buffer until a write ended, and in cycle "
+        f"{LOCKED_GETS[4]} the first write had just ended. The case does not check where each "
+        "fill lands",
+        "no store or AMO result is lost: loads after the attempts read every stored value and AMO "
+        "sum, and read them again from the L2 after a SNPINV of each line",
+    ]
+    return case
+
+
 OUTPUTS = {
     "dir_drain_leaving": drain_leaving,
     "dir_drain_leaving_snoop": drain_leaving_snoop,
     "dir_sta_ld_race_bytes": race_bytes,
     "dir_fill_pinned_rmw": fill_pinned_rmw,
+    "dir_fill_pinned_locks": fill_pinned_locks,
 }
 
 
