@@ -266,11 +266,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        threads or by drains of thread 0 and an AMO of thread 1.
        ``c_fill_pinned_lock`` counted 12 in its coverage run, as did
        ``c_fill_pinned_set``, so a lock was among the pins at every such
-       choice. No cover point tells four locked ways from one, so the count
-       does not show the choices with locks alone. A trace of the L1's victim
-       choices and lock lookups in one run, made outside the repository,
-       showed six choices with the drain's lock among the pins and six with
-       all four ways locked, three of each locking kind. At most one of the
+       choice. ``lk_cov_svc.c_fill_locked_set`` (a victim choice with all
+       four ways locked) counted 6 of them. At most one
+of the
        four locks can be an atomic's, because the store buffer executes one
        atomic at a time over both threads (*Store buffer*, section Atomics).
    * - Held request channel at the top level

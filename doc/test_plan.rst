@@ -887,12 +887,13 @@ undriven net, which once kept the split-load covers disabled.
      - ``c_probe_full_held`` (the store buffer's drain with a write ready, or
        the L1 in the cycle that its event fills the queue)
    * - a drain or atomic lock that finds its line leaving, a fill with every
-       way of its set pinned, also with a lock among the pins, a fill that
-       passes over an LR hold
+       way of its set pinned, also with a lock among the pins or with locks
+       alone, a fill that passes over an LR hold
      - ``lk_cov_svc.c_drain_leaving`` (the lock lookup hits a way under an
        eviction or snoop copy, not a LEAVING answer for a waiting snoop),
        ``lk_cov_svc.c_fill_pinned_set`` (no way of the set free of a pin),
        ``lk_cov_svc.c_fill_pinned_lock`` (as before, with a way locked for a
        drain or an atomic),
+       ``lk_cov_svc.c_fill_locked_set`` (every way locked),
        ``lk_cov_svc.c_fill_lr_pinned`` (no invalid way to take, and the PLRU
        way held by an LR)

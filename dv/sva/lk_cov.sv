@@ -656,6 +656,8 @@ module lk_cov_svc #(
   cover property (@(posedge clk) disable iff (!rst_n) fill_choice && candidate == '0);
   c_fill_pinned_lock :
   cover property (@(posedge clk) disable iff (!rst_n) fill_choice && candidate == '0 && locked != '0);
+  c_fill_locked_set :
+  cover property (@(posedge clk) disable iff (!rst_n) fill_choice && locked == '1);
   // The PLRU way matters only when no invalid way is taken first.
   c_fill_lr_pinned :
   cover property (@(posedge clk) disable iff (!rst_n)
