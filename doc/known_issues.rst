@@ -267,10 +267,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        ``c_fill_pinned_lock`` counted 12 in its coverage run, as did
        ``c_fill_pinned_set``, so a lock was among the pins at every such
        choice. ``lk_cov_svc.c_fill_locked_set`` (a victim choice with all
-       four ways locked) counted 6 of them. At most one
-of the
-       four locks can be an atomic's, because the store buffer executes one
-       atomic at a time over both threads (*Store buffer*, section Atomics).
+       four ways locked) counted 6 of them. At most one of the four locks can
+       be an atomic's, because the store buffer executes one atomic at a time
+       over both threads (*Store buffer*, section Atomics).
    * - Held request channel at the top level
      - ``dir_grantack_channel`` passes, but it does not produce the deadlock
        of the L1 protocol model's GrantAck channel check. That needs the L2
