@@ -133,6 +133,30 @@ UPGRADE with DATA granting M once the snoop is answered. The case fails
 unless the L2 model recorded that the L1 took the snoop while the UPGRADE was
 open, answered it with ACK, and got the DATA after that.
 
+The L2 model serves one round per line, and a round of another core holds
+its line until that core's GRANTACK. With ``+L2_HOLD_BUSY=P`` every snoop and
+outside write of the model is such a round, whose GRANTACK comes 4 to
+``L2_LAT`` cycles after the snoop answer. Half of these rounds also wait for
+the same core's request of a line that the L1 has just been granted, as a
+fill of that core would wait for a way pinned by its own open UPGRADE. A
+request of the L1 that finds its line in another core's round holds the
+request channel (``l2_req_ready`` low) until the round ends, in P percent of
+cases. The rest are taken and queued inside the model, as before. Snoop
+answers and GRANTACK are taken throughout. A run with the knob fails if no
+request was held. Because the core can go on completing other ops while the
+L1 waits on a held channel, the L2 model also fails and ends a run in which a
+grant waits longer than the core model's watchdog (5,000 cycles, ``+WATCHDOG``)
+for its GRANTACK.
+
+A case line ``l2 busy pa=B data=D until=A until_data=E`` opens such a round
+on line B at its cycle, which writes D at B for another core (without
+``data=`` it only invalidates). Its GRANTACK waits until that core has
+written E at A, which it asks for once the L1 has been granted A. Every
+request of the L1 for B is held while the round is open. The case fails
+unless the L2 model recorded that a request for B was held, that the L1's
+GRANTACK of A was taken meanwhile, and that the request was taken only after
+the round had closed.
+
 In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
 ``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the
 known issues). The random, trace and reset runs are ``top_random``,
@@ -362,9 +386,9 @@ Each counterexample of the protocol models is a case file in
 ``dir_probe_forward_event``, ``dir_probe_other_line``, ``dir_probe_stage2`` and
 ``dir_sta_ld_race``. The multi-word write case is the first part of
 ``dir_line_snapshot`` and the snoop overlap case the LR hold part of
-``dir_snoop``. The GRANTACK case is replayed only in part by
-``dir_grantack_channel``, because the L2 model cannot hold the request
-channel for a busy line.
+``dir_snoop``. The GRANTACK case is ``dir_grantack_channel``, where the L2
+model holds the request channel for a line whose other core waits for the
+L1's GRANTACK.
 
 Those of these tests not listed above:
 
@@ -378,9 +402,15 @@ dir_drain_leaving_snoop   the drain of a store into an M line that the L2
                           the L2 after SNPINV, read the store (S1)
 dir_grantack_channel      two GETS open at once, the first one's GRANTACK due
                           while the second is open, and each load reads its
-                          own line. The L2 model cannot hold the request
-                          channel for a busy line, so the held request of the
-                          protocol model is not produced (see the known
+                          own line. Then the GETS of B is held on the request
+                          channel (``l2 busy``) while another core keeps B
+                          until it has been served A, and only the L1's
+                          GRANTACK of A can end the wait. Loads read the other
+                          core's write of B and, after its SNPINV, its write
+                          of A
+dir_grantack_wb_full      the same hold, with the fill of A needing a dirty
+                          victim while the PUTMs of both writeback buffers
+                          wait behind the held GETS (fails, see the known
                           issues)
 dir_probe_commit_backward a sibling drain between two same-line loads, the
                           older one replaying PROBE (R2, S4)
@@ -406,7 +436,8 @@ top_random    constrained-random transactions of both threads with every
               below, among them translation under Sv39 and Sv48 with
               superpages, every fault cause, walker faults and
               back-pressure, remaps, SFENCE.VMA and level changes
-              (``+XLAT=2``)
+              (``+XLAT=2``), and the request channel held for lines
+              busy with another core (``+L2_HOLD_BUSY``)
 top_reset     the stimulus of ``top_random`` with three resets at random
               points, and an SFENCE.VMA, a register read and a snoop
               offered in the first cycle after each
@@ -452,6 +483,8 @@ Knob                 Meaning
 ``L2_LAT``           cycles from request to first DATA beat (20)
 ``L2_STALL``         percent of cycles with ``l2_req_ready`` low (20)
 ``SNP_STALL``        percent of cycles with ``snp_rsp_ready`` low (20)
+``L2_HOLD_BUSY``     percent of requests for a line in another core's round
+                     that hold the request channel until the round ends (0)
 ``SNOOP``            SNPINV and SNPSHARED per thousand cycles (5)
 ``OUTSIDE``          outside writes per thousand cycles (5)
 ``REGS``             register block accesses per thousand cycles, among them
@@ -739,7 +772,8 @@ whole and of each unit folder. Every line of the coverage list is a line of
 ``dv/unit/tests.list``, chosen for reach within about ten minutes on eight
 cores. It holds six short top-level runs at the default size (smoke, random,
 reset, random with resets, random with snoops and outside writes, and random
-with fences), every case file, and the RAM wrapper benches at every shape,
+with fences), every case file but one that fails (see the known issues),
+and the RAM wrapper benches at every shape,
 because the default build elaborates none of the wrappers' procedural code.
 The longer random runs, the size variants, the trace runs and the
 measurements are left out for time (see the known issues). Six case files

@@ -294,11 +294,13 @@ class lk_env;
     core.viol_flush_pct = knob("VIOL_FLUSH", core.viol_flush_pct);
     core.flush_per_mille = knob("FLUSH", core.flush_per_mille);
     core.watchdog = knob("WATCHDOG", 5000);
+    l2.grant_watchdog = core.watchdog;
     l2.latency = knob("L2_LAT", l2.latency);
     l2.req_stall_pct = knob("L2_STALL", l2.req_stall_pct);
     l2.snp_rsp_stall_pct = knob("SNP_STALL", l2.snp_rsp_stall_pct);
     l2.snoop_per_mille = knob("SNOOP", l2.snoop_per_mille);
     l2.write_per_mille = knob("OUTSIDE", l2.write_per_mille);
+    l2.hold_busy_pct = knob("L2_HOLD_BUSY", 0);
     ptw.req_stall_pct = knob("PTW_STALL", ptw.req_stall_pct);
     ptw.hold_pct = knob("PTW_FLUSH", 0);
     ptw.hold_max = knob("PTW_HOLD_MAX", ptw.hold_max);
@@ -349,6 +351,7 @@ class lk_env;
       gen.shared_lines(lines);
       foreach (lines[i]) begin
         l2.shared_lines.push_back(lines[i]);
+        l2.shared[lines[i][39:6]] = 1;
         model.track_line(lines[i]);
       end
     end
@@ -431,7 +434,7 @@ class lk_env;
         regs.sample();
         pass_outside_writes();
         if (!measuring()) check_end();
-        else if (core.stalled) finished = 1;
+        else if (core.stalled || l2.stuck) finished = 1;
         if (lk_cycle > max_cycles && !finished) begin
           fail($sformatf(
                "run ended after %0d cycles with %0d ops allocated and %0d waiting",
@@ -545,7 +548,7 @@ class lk_env;
   function void check_end();
     bit done = core.idle() && gen.done(0) && gen.done(1) && resets_done >= reset_after.size();
     if (script != null) done = done && script.over(lk_cycle);
-    if (core.stalled) finished = 1;
+    if (core.stalled || l2.stuck) finished = 1;
     if (!done) begin
       quiet_since = -1;
       return;
@@ -904,6 +907,8 @@ class lk_env;
     ptw.report();
     if (ptw.hold_pct != 0 && !ptw.count.exists("WALK_RELEASED_ON_FLUSH"))
       fail("+PTW_FLUSH: no held walk was answered after a flush of every op waiting on it");
+    if (l2.hold_busy_pct != 0 && !l2.count.exists("REQ_HELD"))
+      fail("+L2_HOLD_BUSY: the L2 model held no request for a line busy with another core");
     if (xlat != null && xlat.walk_error_pct != 0 && !ptw.count.exists("WALK_INJECTED_FAULT"))
       fail("+PTW_ERR: the walker answered no walk with an injected fault");
     model.report();

@@ -836,6 +836,27 @@ class lk_case;
           bit [39:0] pa = number(value);
           l2.directed_snoop({pa[39:6], 6'h0}, e.words[1] == "inv");
         end
+      end else if (e.verb == "l2" && e.words.size() > 1 && e.words[1] == "busy") begin
+        // l2 busy pa=PA [data=D] until=PA2 [until_data=D2] [cycles=N]
+        bit [63:0] data = 0;
+        bit [63:0] until_data = 0;
+        bit write = field(e.words, "data", value);
+        bit until_write;
+        int cycles = 4;
+        bit [39:0] pa;
+        e.done = 1;
+        if (write) data = number(value);
+        until_write = field(e.words, "until_data", value);
+        if (until_write) until_data = number(value);
+        if (field(e.words, "cycles", value)) cycles = number(value);
+        if (!field(e.words, "pa", value)) begin
+          fail($sformatf("line %0d: a busy line needs pa=: %s", e.number, e.line));
+        end else begin
+          pa = number(value);
+          if (!field(e.words, "until", value))
+            fail($sformatf("line %0d: a busy line needs until=: %s", e.number, e.line));
+          else l2.busy_round(pa, write, data, 40'(number(value)), until_write, until_data, cycles);
+        end
       end else if (e.verb == "write") begin
         // An outside core writes a doubleword, after taking the line from the L1.
         bit [63:0] data = 0;

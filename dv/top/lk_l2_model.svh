@@ -9,6 +9,28 @@ class lk_l2_op;
   bit [39:0] pa;
   bit [7:0] mask;
   bit [63:0] wdata;
+  int grant_cycles;  // another core's op: cycles from its data to its GRANTACK, 0 for none
+  longint served = -1;  // another core's op: cycle in which its snoop was answered
+  lk_l2_busy busy;  // the case round this op opens, if any
+endclass
+
+// Another core's round on a line, opened by a case. Its GRANTACK waits until the
+// same core has been served the second line, which it asks for once the L1 has
+// been granted that line. The L1's request for the first line must be held on
+// the request channel meanwhile, and the L1's GRANTACK of the second line must
+// get through.
+class lk_l2_busy;
+  bit [33:0] line;
+  bit [33:0] until_line;
+  bit until_write;
+  bit [39:0] until_pa;
+  bit [63:0] until_data;
+  longint opened = -1;  // the other core's grant opened
+  longint closed = -1;
+  longint held_from = -1;  // the L1's request for the line first held
+  int held_cycles;
+  longint grantack_held = -1;  // a GRANTACK of the second line taken while held
+  longint taken = -1;  // the L1's request for the line taken
 endclass
 
 // Directory view of one line: what this L1 may hold and what the other cores hold.
@@ -22,6 +44,9 @@ class lk_l2_line;
   bit overtaken;  // a snoop took dirty data, so a PUTM may still follow
   bit putm_open;
   longint putack_cycle;  // PUTACK delivered, so the writeback buffer is free after it
+  longint other_until;  // STAGE_OTHER: earliest cycle of the other core's GRANTACK
+  lk_l2_op other_after;  // STAGE_OTHER: and not before this op of that core is served
+  lk_l2_op wants[$];  // other cores' ops queued once the L1's next grant of the line opens
 endclass
 
 class lk_l2_beat;
@@ -68,6 +93,7 @@ class lk_l2_model;
   localparam int STAGE_IDLE = 0;
   localparam int STAGE_SNOOP = 1;
   localparam int STAGE_GRANT = 2;  // DATA or UPGRADEACK on its way, then GRANTACK
+  localparam int STAGE_OTHER = 3;  // another core granted, its GRANTACK still due
   localparam int ID_FREE = 0;
   localparam int ID_OPEN = 1;
   localparam int ID_GRANTED = 2;
@@ -84,9 +110,12 @@ class lk_l2_model;
   int write_per_mille = 0;
   int extra_delay_max = 0;  // random cycles added to each answer
   int beat_gap_pct = 0;  // chance of an idle cycle between the DATA beats
+  int hold_busy_pct = 0;  // chance of holding the request channel for a busy line
+  longint grant_watchdog = 5000;  // cycles a grant may wait for its GRANTACK
   bit [39:0] shared_lines[$];
   lk_outside_write writes[$];
   lk_l2_race races[bit [33:0]];  // by line, for the first UPGRADE of each
+  lk_l2_busy busies[$];
 
   // STATE
   longint now;
@@ -95,6 +124,8 @@ class lk_l2_model;
   bit waiting[bit [33:0]];  // lines with queued ops
   int id_state[IDS];
   lk_l2_op id_op[IDS];
+  longint granted_at[IDS];
+  bit stuck;  // a GRANTACK is overdue, so the run ends
   lk_l2_beat rsp_q[$];
   lk_l2_op snp_out[$];
   lk_l2_snoop snp_wait[$];
@@ -102,6 +133,17 @@ class lk_l2_model;
   lk_l2_op putm_pending;
   bit ackdata_half;
   bit [255:0] ackdata_beat0;
+  bit others_open[bit [33:0]];  // lines in STAGE_OTHER
+  bit l1_grants[bit [33:0]];  // lines in STAGE_GRANT
+  bit shared[bit [33:0]];
+
+  // HELD REQUEST
+  bit req_seen;  // the request on the channel has been looked at
+  bit req_hold;  // and is held while its line is busy
+  bit hold_active;  // held in the current cycle
+  bit [33:0] held_line;
+  bit [1:0] held_opcode;
+  int held_id;
 
   // DRIVEN IN THE CURRENT CYCLE
   bit req_ready_q;
@@ -150,7 +192,14 @@ class lk_l2_model;
       lines[key].overtaken = 0;
       lines[key].putm_open = 0;
       lines[key].putack_cycle = -1;
+      lines[key].other_after = null;
+      lines[key].wants.delete();
     end
+    others_open.delete();
+    l1_grants.delete();
+    req_seen = 0;
+    req_hold = 0;
+    hold_active = 0;
     for (int id = 0; id < IDS; id++) begin
       id_state[id] = ID_FREE;
       id_op[id] = null;
@@ -190,6 +239,7 @@ class lk_l2_model;
     op.line = line_pa[39:6];
     op.inv = inv;
     op.accepted = now;
+    if (hold_busy_pct != 0) op.grant_cycles = $urandom_range(4, latency);
     enqueue(op);
   endfunction
 
@@ -203,7 +253,102 @@ class lk_l2_model;
     op.mask = mask;
     op.wdata = data;
     op.accepted = now;
+    if (hold_busy_pct != 0) op.grant_cycles = $urandom_range(4, latency);
     enqueue(op);
+  endfunction
+
+  // A case round: another core writes data at pa (or only takes the line), and its
+  // GRANTACK waits for its own request of the line at until_pa.
+  function void busy_round(bit [39:0] pa, bit write, bit [63:0] data, bit [39:0] until_pa,
+                           bit until_write, bit [63:0] until_data, int cycles);
+    lk_l2_busy busy = new();
+    lk_l2_op op = new();
+    busy.line = pa[39:6];
+    busy.until_line = until_pa[39:6];
+    busy.until_write = until_write;
+    busy.until_pa = {until_pa[39:3], 3'b000};
+    busy.until_data = until_data;
+    busies.push_back(busy);
+    op.kind = write ? OP_WRITE : OP_SNOOP;
+    op.line = pa[39:6];
+    op.inv = 1;
+    op.pa = {pa[39:3], 3'b000};
+    op.mask = 8'hff;
+    op.wdata = data;
+    op.accepted = now;
+    op.grant_cycles = cycles;
+    op.busy = busy;
+    enqueue(op);
+  endfunction
+
+  function lk_l2_op other_op(bit [33:0] line, bit inv, bit write, bit [39:0] pa, bit [63:0] data);
+    lk_l2_op op = new();
+    op.kind = write ? OP_WRITE : OP_SNOOP;
+    op.line = line;
+    op.inv = inv || write;
+    op.pa = pa;
+    op.mask = 8'hff;
+    op.wdata = data;
+    op.accepted = now;
+    if (hold_busy_pct != 0) op.grant_cycles = $urandom_range(4, latency);
+    return op;
+  endfunction
+
+  // OTHER CORES' GRANTS
+  // The other core's GRANTACK is due some cycles after its data. In a busy round,
+  // and at random in the hold mode, the core also asks for a line that this L1
+  // has just been granted, and its GRANTACK waits until that request is served,
+  // as a fill does while its set is pinned by the core's own open UPGRADE.
+  function void open_other_grant(lk_l2_line entry, lk_l2_op op);
+    entry.stage = STAGE_OTHER;
+    entry.other_until = now + op.grant_cycles;
+    entry.other_after = null;
+    others_open[entry.line] = 1;
+    if (op.busy != null) begin
+      lk_l2_busy busy = op.busy;
+      lk_l2_op after = other_op(busy.until_line, 1, busy.until_write, busy.until_pa,
+                                busy.until_data);
+      lk_l2_line target = line_of(busy.until_line);
+      after.grant_cycles = 0;
+      busy.opened = now;
+      entry.other_after = after;
+      if (target.stage == STAGE_GRANT) enqueue(after);
+      else target.wants.push_back(after);
+      bump("BUSY_ROUND");
+    end else if ($urandom_range(0, 1) == 1) begin
+      bit [33:0] candidates[$];
+      foreach (l1_grants[key]) if (lines[key].queue.size() == 0) candidates.push_back(key);
+      if (candidates.size() != 0) begin
+        bit [33:0] line = candidates[$urandom_range(0, candidates.size() - 1)];
+        bit write = shared.exists(line) && $urandom_range(0, 1) == 1;
+        bit [39:0] pa = {line, 3'($urandom_range(0, 7)), 3'b000};
+        entry.other_after = other_op(line, $urandom_range(0, 1), write, pa, {$urandom, $urandom});
+        enqueue(entry.other_after);
+        bump("OTHER_CHAINED");
+      end
+    end
+  endfunction
+
+  function void close_other_grants();
+    bit [33:0] keys[$];
+    foreach (others_open[key]) keys.push_back(key);
+    foreach (keys[i]) begin
+      lk_l2_line entry = lines[keys[i]];
+      if (now < entry.other_until) continue;
+      if (entry.other_after != null && entry.other_after.served < 0) continue;
+      if (entry.cur != null && entry.cur.busy != null) entry.cur.busy.closed = now;
+      entry.stage = STAGE_IDLE;
+      entry.cur = null;
+      entry.other_after = null;
+      others_open.delete(keys[i]);
+    end
+  endfunction
+
+  function bit other_busy(bit [33:0] line);
+    lk_l2_line entry;
+    if (!lines.exists(line)) return 0;
+    entry = lines[line];
+    return entry.stage != STAGE_IDLE && entry.cur != null && entry.cur.kind != OP_REQ;
   endfunction
 
   function void random_events();
@@ -346,6 +491,9 @@ class lk_l2_model;
     if (line_has_open(line, opcode == LK_L2_PUTM)) begin
       fail($sformatf("request opcode %0d id %0d: line %h already has one open", opcode, id, line));
     end
+    foreach (busies[i])
+    if (busies[i].line == line && busies[i].held_from >= 0 && busies[i].taken < 0)
+      busies[i].taken = now;
     op = new();
     op.kind = OP_REQ;
     op.opcode = opcode;
@@ -392,6 +540,13 @@ class lk_l2_model;
 
   // Start the op at the head of a line that is idle.
   function void start_op(lk_l2_line entry, lk_l2_op op);
+    grant_op(entry, op);
+    if (entry.stage != STAGE_GRANT) return;
+    l1_grants[entry.line] = 1;
+    while (entry.wants.size() != 0) enqueue(entry.wants.pop_front());
+  endfunction
+
+  function void grant_op(lk_l2_line entry, lk_l2_op op);
     entry.cur = op;
     if (op.kind != OP_REQ) begin
       entry.stage = STAGE_SNOOP;
@@ -465,6 +620,7 @@ class lk_l2_model;
 
   function void serve();
     bit [33:0] keys[$];
+    close_other_grants();
     foreach (waiting[key]) keys.push_back(key);
     foreach (keys[i]) begin
       lk_l2_line entry = lines[keys[i]];
@@ -486,6 +642,7 @@ class lk_l2_model;
       id_op[item.id] = null;
     end else if (item.opcode == LK_L2_UPGRADEACK || item.beat == 1'b1) begin
       id_state[item.id] = ID_GRANTED;
+      granted_at[item.id] = now;
     end
   endfunction
 
@@ -498,8 +655,10 @@ class lk_l2_model;
       return;
     end
     entry = line_of(id_op[id].line);
+    if (hold_active) grantack_while_held(entry.line);
     entry.stage = STAGE_IDLE;
     entry.cur = null;
+    l1_grants.delete(entry.line);
     id_state[id] = ID_FREE;
     id_op[id] = null;
   endfunction
@@ -540,6 +699,12 @@ class lk_l2_model;
       writes.push_back(write);
       bump("OUTSIDE_WRITE");
     end
+    if (hold_active) bump("SNOOP_RSP_WHILE_HELD");
+    op.served = now;
+    if (op.grant_cycles != 0 || op.busy != null) begin
+      open_other_grant(entry, op);
+      return;
+    end
     entry.stage = STAGE_IDLE;
     entry.cur   = null;
   endfunction
@@ -573,6 +738,68 @@ class lk_l2_model;
     end
   endfunction
 
+  // A held request channel can make the L1's GRANTACK wait for the channel
+  // itself, and the core then still completes other ops, so the core's watchdog
+  // does not see it.
+  function void check_grants();
+    if (stuck) return;
+    for (int id = 0; id < LK_MSHRS; id++) begin
+      if (id_state[id] != ID_GRANTED || now - granted_at[id] <= grant_watchdog) continue;
+      fail($sformatf("id %0d line %h: no GRANTACK %0d cycles after its grant", id, id_op[id].line,
+                     now - granted_at[id]));
+      show_open();
+      stuck = 1;
+      return;
+    end
+  endfunction
+
+  // HELD REQUEST CHANNEL
+  // The request on the channel is looked at once, in its first cycle. If another
+  // core's round is open on its line, the channel is held at random, or always
+  // for a case round, until the line is free. The ready set at the rising edge
+  // is lowered here, at the falling edge, because the hold depends on the line
+  // offered in the same cycle.
+  function void hold_request();
+    bit [33:0] line = vif.l2_req_line;
+    if (vif.l2_req_valid !== 1'b1 || putm_half) begin
+      req_seen = 0;
+      req_hold = 0;
+      return;
+    end
+    if (!req_seen && other_busy(line)) begin
+      lk_l2_busy busy = lines[line].cur.busy;
+      req_seen = 1;
+      req_hold = busy != null || (hold_busy_pct != 0 && $urandom_range(0, 99) < hold_busy_pct);
+      held_line = line;
+      held_opcode = vif.l2_req_opcode;
+      held_id = vif.l2_req_id;
+      if (req_hold) bump(vif.l2_req_opcode == LK_L2_PUTM ? "PUTM_HELD" : "REQ_HELD");
+    end
+    if (req_hold && !other_busy(held_line)) req_hold = 0;
+    if (!req_hold) return;
+    hold_active = 1;
+    req_ready_q = 0;
+    vif.l2_req_ready <= 1'b0;
+    bump("HELD_CYCLES");
+    if (lines[held_line].cur.busy != null) begin
+      lk_l2_busy busy = lines[held_line].cur.busy;
+      if (busy.held_from < 0) busy.held_from = now;
+      busy.held_cycles++;
+    end
+  endfunction
+
+  // The held line waits for another core that waits for this line, so a GRANTACK
+  // that queued behind the held request would never come.
+  function void grantack_while_held(bit [33:0] line);
+    lk_l2_line held = lines[held_line];
+    bump("GRANTACK_WHILE_HELD");
+    if (held.cur == null || held.other_after == null || held.other_after.line != line) return;
+    bump("HELD_AGAINST_GRANTACK");
+    if (held.cur.busy != null && held.cur.busy.until_line == line &&
+        held.cur.busy.grantack_held < 0)
+      held.cur.busy.grantack_held = now;
+  endfunction
+
   // ONE CYCLE
   function void sample ();
     if (rsp_cur != null) delivered(rsp_cur);
@@ -592,6 +819,8 @@ class lk_l2_model;
       take_snoop_rsp(vif.snp_rsp_opcode, vif.snp_rsp_id, vif.snp_rsp_beat, vif.snp_rsp_data);
     end
     if (vif.l2_req_valid && req_ready_q) begin
+      req_seen = 0;
+      req_hold = 0;
       take_request(vif.l2_req_opcode, vif.l2_req_id, vif.l2_req_line, vif.l2_req_beat,
                    vif.l2_req_data);
     end
@@ -624,6 +853,7 @@ class lk_l2_model;
     end
 
     req_ready_q = $urandom_range(0, 99) >= req_stall_pct;
+    hold_active = 0;
     snp_rsp_ready_q = $urandom_range(0, 99) >= snp_rsp_stall_pct;
     vif.l2_req_ready  <= req_ready_q;
     vif.snp_rsp_ready <= snp_rsp_ready_q;
@@ -646,10 +876,14 @@ class lk_l2_model;
       end else begin
         if (high_edges < 3) high_edges++;
         sample ();
+        check_grants();
         serve();
         random_events();
         drive();
       end
+      @(negedge vif.clk);
+      if (vif.rst_n === 1'b1 && high_edges >= 3 && (hold_busy_pct != 0 || busies.size() != 0))
+        hold_request();
     end
   endtask
 
@@ -659,9 +893,54 @@ class lk_l2_model;
     return waiting.size() == 0 && rsp_q.size() == 0 && snp_out.size() == 0 && snp_wait.size() == 0;
   endfunction
 
+  // Each case round must have held the L1's request for its line, taken the L1's
+  // GRANTACK of the second line meanwhile, and let the request go after it closed.
+  function void check_busy();
+    foreach (busies[i]) begin
+      lk_l2_busy busy = busies[i];
+      string seen = $sformatf(
+          "opened %0d, request held from %0d for %0d cycles, GRANTACK of line %h taken %0d, round closed %0d, request taken %0d",
+          busy.opened,
+          busy.held_from,
+          busy.held_cycles,
+          busy.until_line,
+          busy.grantack_held,
+          busy.closed,
+          busy.taken
+      );
+      if (busy.opened < 0 || busy.held_from < 0)
+        fail($sformatf("busy line %h: no request of the L1 was held for it (%s)", busy.line, seen));
+      else if (busy.grantack_held < 0)
+        fail($sformatf("busy line %h: no GRANTACK of line %h came while the request was held (%s)",
+                       busy.line, busy.until_line, seen));
+      else if (busy.closed < 0 || busy.taken <= busy.closed)
+        fail($sformatf("busy line %h: the request was not taken after the round closed (%s)",
+                       busy.line, seen));
+      else $display("L2 model: busy line %h met, %s", busy.line, seen);
+    end
+  endfunction
+
+  // Rounds still open, for a run that stopped on the watchdog.
+  function void show_open();
+    foreach (lines[key]) begin
+      lk_l2_line entry = lines[key];
+      if (entry.stage == STAGE_IDLE && entry.queue.size() == 0) continue;
+      $display("L2 model: line %h stage %0d, %0s, %0d queued%s", key, entry.stage,
+               entry.cur == null ? "no op" : entry.cur.kind == OP_REQ ?
+               $sformatf("L1 opcode %0d id %0d", entry.cur.opcode, entry.cur.id) :
+               $sformatf("other core, served %0d", entry.cur.served), entry.queue.size(),
+               entry.other_after == null ? "" : $sformatf(", waits for line %h", entry.other_after.line));
+    end
+    if (req_hold)
+      $display("L2 model: request opcode %0d id %0d for line %h held", held_opcode, held_id,
+               held_line);
+  endfunction
+
   function void report();
     string line = "L2 model:";
     check_races();
+    check_busy();
+    if (!idle()) show_open();
     foreach (count[name]) line = {line, $sformatf(" %s %0d", name, count[name])};
     $display("%s", line);
     if (errors != 0) $error("L2 model: %0d protocol errors", errors);
