@@ -1151,9 +1151,17 @@ Channel rules:
 - GRANTACK travels on the snoop response channel, among the snoop answers
   in the order the L1 sends them, and names its transaction by
   ``snp_rsp_id``. The L2 takes snoop responses without waiting for anything
-  it has not yet answered, and it may hold the request channel while a
-  request's line is busy. A GRANTACK on the request channel could wait
-  behind such a held request and deadlock two caches (see *L1 protocol
+  it has not yet answered.
+- The L2 takes every request within a bounded number of cycles that does not
+  depend on a message from any L1. A request for a busy line is taken and
+  answered once the line is free. The L2 must never hold the request channel
+  while a request's line is busy, because a fill of this L1 can wait for a
+  message behind the held request and the busy line can wait for that fill's
+  GRANTACK. A fill that must evict a dirty line needs a free writeback
+  buffer, and a buffer is freed only after its PUTM has left on the request
+  channel. The L1 has at most 14 transactions open (ids 0 to 13), so 14
+  request slots per L1 let the L2 take every request at once. GRANTACK
+  travels with the snoop responses for the same reason (see *L1 protocol
   model*, section Cases settled by the model).
 - The L1 has at most one GETS, GETM or UPGRADE and at most one PUTM open
   per line. A second eviction of a line waits for the PUTACK of the first.
@@ -1168,9 +1176,9 @@ The L2 model of the testbench must:
 
 - answer each request as in the message table, after a latency of 20 cycles
   by default and 40 for the isolation measurement,
-- serialize transactions per line (one grant or snoop round at a time), and
-  may hold the request channel while a request's line is busy only if it
-  still takes snoop responses and GRANTACK,
+- serialize transactions per line (one grant or snoop round at a time),
+  taking a request for a busy line at once and answering it when the line is
+  free, and drop ``l2_req_ready`` only at random for a bounded time,
 - act as the directory for the other cores: snoop this L1 with SNPSHARED
   before granting a line it holds in E or M to another reader, and with
   SNPINV before granting a line it holds to another writer,
