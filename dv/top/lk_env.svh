@@ -300,7 +300,7 @@ class lk_env;
     l2.snp_rsp_stall_pct = knob("SNP_STALL", l2.snp_rsp_stall_pct);
     l2.snoop_per_mille = knob("SNOOP", l2.snoop_per_mille);
     l2.write_per_mille = knob("OUTSIDE", l2.write_per_mille);
-    l2.hold_busy_pct = knob("L2_HOLD_BUSY", 0);
+    l2.busy_pct = knob("L2_BUSY", 0);
     ptw.req_stall_pct = knob("PTW_STALL", ptw.req_stall_pct);
     ptw.hold_pct = knob("PTW_FLUSH", 0);
     ptw.hold_max = knob("PTW_HOLD_MAX", ptw.hold_max);
@@ -907,8 +907,8 @@ class lk_env;
     ptw.report();
     if (ptw.hold_pct != 0 && !ptw.count.exists("WALK_RELEASED_ON_FLUSH"))
       fail("+PTW_FLUSH: no held walk was answered after a flush of every op waiting on it");
-    if (l2.hold_busy_pct != 0 && !l2.count.exists("REQ_HELD"))
-      fail("+L2_HOLD_BUSY: the L2 model held no request for a line busy with another core");
+    if (l2.busy_pct != 0 && !l2.count.exists("REQ_BEHIND_ROUND"))
+      fail("+L2_BUSY: the L2 model took no request for a line in another core's round");
     if (xlat != null && xlat.walk_error_pct != 0 && !ptw.count.exists("WALK_INJECTED_FAULT"))
       fail("+PTW_ERR: the walker answered no walk with an injected fault");
     model.report();

@@ -638,9 +638,9 @@ class lk_case;
           event_.at = -1;
           event_.verb = words[1];
           event_.words = words;
-          if (!(event_.verb inside {"violation", "ordered", "wb", "stc", "except"})) begin
+          if (!(event_.verb inside {"violation", "ordered", "wb", "stc", "except", "l2"})) begin
             fail($sformatf(
-                 "line %0d: only violation, ordered, wb, stc and except lines hold for the run: %s",
+                 "line %0d: only violation, ordered, wb, stc, except and l2 lines hold for the run: %s",
                  line_number,
                  line
                  ));
@@ -837,25 +837,28 @@ class lk_case;
           l2.directed_snoop({pa[39:6], 6'h0}, e.words[1] == "inv");
         end
       end else if (e.verb == "l2" && e.words.size() > 1 && e.words[1] == "busy") begin
-        // l2 busy pa=PA [data=D] until=PA2 [until_data=D2] [cycles=N]
+        // l2 busy pa=PA [data=D] until=PA2 [until_data=D2] [cycles=N] [putms=N]
         bit [63:0] data = 0;
         bit [63:0] until_data = 0;
         bit write = field(e.words, "data", value);
         bit until_write;
         int cycles = 4;
+        int putms = 0;
         bit [39:0] pa;
         e.done = 1;
         if (write) data = number(value);
         until_write = field(e.words, "until_data", value);
         if (until_write) until_data = number(value);
         if (field(e.words, "cycles", value)) cycles = number(value);
+        if (field(e.words, "putms", value)) putms = number(value);
         if (!field(e.words, "pa", value)) begin
           fail($sformatf("line %0d: a busy line needs pa=: %s", e.number, e.line));
         end else begin
           pa = number(value);
           if (!field(e.words, "until", value))
             fail($sformatf("line %0d: a busy line needs until=: %s", e.number, e.line));
-          else l2.busy_round(pa, write, data, 40'(number(value)), until_write, until_data, cycles);
+          else l2.busy_round(pa, write, data, 40'(number(value)), until_write, until_data, cycles,
+                            putms);
         end
       end else if (e.verb == "write") begin
         // An outside core writes a doubleword, after taking the line from the L1.
@@ -1164,6 +1167,7 @@ class lk_case;
   function bit run_event_matches(lk_case_event e);
     virtual lk_core_if vif = core.vif;
     string value;
+    if (e.verb == "l2") return l2_taken(e);
     if (e.verb == "violation") begin
       if (vif.viol_valid !== 1'b1 || vif.viol_thread != thread_of(e.words)) return 0;
       return !field(e.words, "rob", value) || vif.viol_rob == 8'(number(value));
@@ -1171,6 +1175,20 @@ class lk_case;
     if (vif.ord_valid !== 1'b1 || vif.ord_thread != thread_of(e.words)) return 0;
     if (field(e.words, "rob", value) && vif.ord_rob != 8'(number(value))) return 0;
     return !field(e.words, "data", value) || vif.ord_data == number(value);
+  endfunction
+
+  // An l2 line led by any or none matches a request in the cycle it is taken.
+  function bit l2_taken(lk_case_event e);
+    virtual lk_l2_if l2_vif = core.l2_vif;
+    string opcodes[4] = '{"gets", "getm", "upgrade", "putm"};
+    string value;
+    int opcode = -1;
+    if (e.words.size() < 3) return 0;
+    foreach (opcodes[i]) if (e.words[2] == opcodes[i]) opcode = i;
+    if (opcode < 0 || l2_vif.l2_req_valid !== 1'b1 || l2_vif.l2_req_ready !== 1'b1) return 0;
+    if (l2_vif.l2_req_beat !== 1'b0 || l2_vif.l2_req_opcode != opcode) return 0;
+    if (field(e.words, "pa", value) && l2_vif.l2_req_line != number(value) >> 6) return 0;
+    return !field(e.words, "id", value) || l2_vif.l2_req_id == number(value);
   endfunction
 
   function void count_run_event(lk_case_event e);

@@ -16,9 +16,9 @@ endclass
 
 // Another core's round on a line, opened by a case. Its GRANTACK waits until the
 // same core has been served the second line, which it asks for once the L1 has
-// been granted that line. The L1's request for the first line must be held on
-// the request channel meanwhile, and the L1's GRANTACK of the second line must
-// get through.
+// been granted that line. The L1's request for the first line is taken while
+// the round is open and answered after it, so the L1's GRANTACK of the second
+// line must come in between.
 class lk_l2_busy;
   bit [33:0] line;
   bit [33:0] until_line;
@@ -27,10 +27,12 @@ class lk_l2_busy;
   bit [63:0] until_data;
   longint opened = -1;  // the other core's grant opened
   longint closed = -1;
-  longint held_from = -1;  // the L1's request for the line first held
-  int held_cycles;
-  longint grantack_held = -1;  // a GRANTACK of the second line taken while held
-  longint taken = -1;  // the L1's request for the line taken
+  longint taken = -1;  // the L1's request for the line taken in the round
+  longint grantack = -1;  // the L1's GRANTACK of the second line taken in the round
+  longint answered = -1;  // the L1's request for the line answered
+  lk_l2_op request;
+  int putms_min;  // PUTMs the case wants taken while the request waits
+  int putms;
 endclass
 
 // Directory view of one line: what this L1 may hold and what the other cores hold.
@@ -98,6 +100,7 @@ class lk_l2_model;
   localparam int ID_OPEN = 1;
   localparam int ID_GRANTED = 2;
   localparam int IDS = 14;
+  localparam int STALL_MAX = 32;
 
   virtual lk_l2_if vif;
   lk_mem mem;
@@ -110,7 +113,7 @@ class lk_l2_model;
   int write_per_mille = 0;
   int extra_delay_max = 0;  // random cycles added to each answer
   int beat_gap_pct = 0;  // chance of an idle cycle between the DATA beats
-  int hold_busy_pct = 0;  // chance of holding the request channel for a busy line
+  int busy_pct = 0;  // chance that another core's snoop or write opens a round
   longint grant_watchdog = 5000;  // cycles a grant may wait for its GRANTACK
   bit [39:0] shared_lines[$];
   lk_outside_write writes[$];
@@ -137,13 +140,10 @@ class lk_l2_model;
   bit l1_grants[bit [33:0]];  // lines in STAGE_GRANT
   bit shared[bit [33:0]];
 
-  // HELD REQUEST
-  bit req_seen;  // the request on the channel has been looked at
-  bit req_hold;  // and is held while its line is busy
-  bit hold_active;  // held in the current cycle
-  bit [33:0] held_line;
-  bit [1:0] held_opcode;
-  int held_id;
+  // REQUEST CHANNEL STALLS
+  int stall_run;  // cycles in a row with l2_req_ready driven low
+  int ready_low;  // cycles in a row with l2_req_ready seen low
+  bit ready_failed;
 
   // DRIVEN IN THE CURRENT CYCLE
   bit req_ready_q;
@@ -197,9 +197,8 @@ class lk_l2_model;
     end
     others_open.delete();
     l1_grants.delete();
-    req_seen = 0;
-    req_hold = 0;
-    hold_active = 0;
+    stall_run = 0;
+    ready_low = 0;
     for (int id = 0; id < IDS; id++) begin
       id_state[id] = ID_FREE;
       id_op[id] = null;
@@ -233,13 +232,19 @@ class lk_l2_model;
   endfunction
 
   // OTHER CORES
+  // No draw is made with the knob off, so that seeds keep their stimulus.
+  function bit opens_round();
+    if (busy_pct == 0) return 0;
+    return busy_pct >= 100 || $urandom_range(0, 99) < busy_pct;
+  endfunction
+
   function void directed_snoop(bit [39:0] line_pa, bit inv);
     lk_l2_op op = new();
     op.kind = OP_SNOOP;
     op.line = line_pa[39:6];
     op.inv = inv;
     op.accepted = now;
-    if (hold_busy_pct != 0) op.grant_cycles = $urandom_range(4, latency);
+    if (opens_round()) op.grant_cycles = $urandom_range(4, latency);
     enqueue(op);
   endfunction
 
@@ -253,14 +258,14 @@ class lk_l2_model;
     op.mask = mask;
     op.wdata = data;
     op.accepted = now;
-    if (hold_busy_pct != 0) op.grant_cycles = $urandom_range(4, latency);
+    if (opens_round()) op.grant_cycles = $urandom_range(4, latency);
     enqueue(op);
   endfunction
 
   // A case round: another core writes data at pa (or only takes the line), and its
   // GRANTACK waits for its own request of the line at until_pa.
   function void busy_round(bit [39:0] pa, bit write, bit [63:0] data, bit [39:0] until_pa,
-                           bit until_write, bit [63:0] until_data, int cycles);
+                           bit until_write, bit [63:0] until_data, int cycles, int putms);
     lk_l2_busy busy = new();
     lk_l2_op op = new();
     busy.line = pa[39:6];
@@ -268,6 +273,7 @@ class lk_l2_model;
     busy.until_write = until_write;
     busy.until_pa = {until_pa[39:3], 3'b000};
     busy.until_data = until_data;
+    busy.putms_min = putms;
     busies.push_back(busy);
     op.kind = write ? OP_WRITE : OP_SNOOP;
     op.line = pa[39:6];
@@ -290,13 +296,13 @@ class lk_l2_model;
     op.mask = 8'hff;
     op.wdata = data;
     op.accepted = now;
-    if (hold_busy_pct != 0) op.grant_cycles = $urandom_range(4, latency);
+    if (opens_round()) op.grant_cycles = $urandom_range(4, latency);
     return op;
   endfunction
 
   // OTHER CORES' GRANTS
-  // The other core's GRANTACK is due some cycles after its data. In a busy round,
-  // and at random in the hold mode, the core also asks for a line that this L1
+  // The other core's GRANTACK is due some cycles after its data. In a case round,
+  // and in half of the random ones, the core also asks for a line that this L1
   // has just been granted, and its GRANTACK waits until that request is served,
   // as a fill does while its set is pinned by the core's own open UPGRADE.
   function void open_other_grant(lk_l2_line entry, lk_l2_op op);
@@ -491,9 +497,6 @@ class lk_l2_model;
     if (line_has_open(line, opcode == LK_L2_PUTM)) begin
       fail($sformatf("request opcode %0d id %0d: line %h already has one open", opcode, id, line));
     end
-    foreach (busies[i])
-    if (busies[i].line == line && busies[i].held_from >= 0 && busies[i].taken < 0)
-      busies[i].taken = now;
     op = new();
     op.kind = OP_REQ;
     op.opcode = opcode;
@@ -502,6 +505,9 @@ class lk_l2_model;
     op.accepted = now;
     id_state[id] = ID_OPEN;
     id_op[id] = op;
+    if (other_busy(line)) behind_round(lines[line].cur, op);
+    if (opcode == LK_L2_PUTM)
+      foreach (busies[i]) if (busies[i].taken >= 0 && busies[i].answered < 0) busies[i].putms++;
     if (opcode == LK_L2_PUTM) begin
       op.data[255:0] = data;
       putm_half = 1;
@@ -540,6 +546,7 @@ class lk_l2_model;
 
   // Start the op at the head of a line that is idle.
   function void start_op(lk_l2_line entry, lk_l2_op op);
+    foreach (busies[i]) if (busies[i].request == op) busies[i].answered = now;
     grant_op(entry, op);
     if (entry.stage != STAGE_GRANT) return;
     l1_grants[entry.line] = 1;
@@ -655,7 +662,11 @@ class lk_l2_model;
       return;
     end
     entry = line_of(id_op[id].line);
-    if (hold_active) grantack_while_held(entry.line);
+    foreach (busies[i]) begin
+      lk_l2_busy busy = busies[i];
+      if (busy.until_line == entry.line && busy.opened >= 0 && busy.closed < 0 && busy.grantack < 0)
+        busy.grantack = now;
+    end
     entry.stage = STAGE_IDLE;
     entry.cur = null;
     l1_grants.delete(entry.line);
@@ -699,7 +710,6 @@ class lk_l2_model;
       writes.push_back(write);
       bump("OUTSIDE_WRITE");
     end
-    if (hold_active) bump("SNOOP_RSP_WHILE_HELD");
     op.served = now;
     if (op.grant_cycles != 0 || op.busy != null) begin
       open_other_grant(entry, op);
@@ -738,9 +748,9 @@ class lk_l2_model;
     end
   endfunction
 
-  // A held request channel can make the L1's GRANTACK wait for the channel
-  // itself, and the core then still completes other ops, so the core's watchdog
-  // does not see it.
+  // A missing GRANTACK can stop a line and the other cores' rounds behind it
+  // while the core still completes other ops, so the core's watchdog does not
+  // see it.
   function void check_grants();
     if (stuck) return;
     for (int id = 0; id < LK_MSHRS; id++) begin
@@ -753,51 +763,28 @@ class lk_l2_model;
     end
   endfunction
 
-  // HELD REQUEST CHANNEL
-  // The request on the channel is looked at once, in its first cycle. If another
-  // core's round is open on its line, the channel is held at random, or always
-  // for a case round, until the line is free. The ready set at the rising edge
-  // is lowered here, at the falling edge, because the hold depends on the line
-  // offered in the same cycle.
-  function void hold_request();
-    bit [33:0] line = vif.l2_req_line;
-    if (vif.l2_req_valid !== 1'b1 || putm_half) begin
-      req_seen = 0;
-      req_hold = 0;
-      return;
-    end
-    if (!req_seen && other_busy(line)) begin
-      lk_l2_busy busy = lines[line].cur.busy;
-      req_seen = 1;
-      req_hold = busy != null || (hold_busy_pct != 0 && $urandom_range(0, 99) < hold_busy_pct);
-      held_line = line;
-      held_opcode = vif.l2_req_opcode;
-      held_id = vif.l2_req_id;
-      if (req_hold) bump(vif.l2_req_opcode == LK_L2_PUTM ? "PUTM_HELD" : "REQ_HELD");
-    end
-    if (req_hold && !other_busy(held_line)) req_hold = 0;
-    if (!req_hold) return;
-    hold_active = 1;
-    req_ready_q = 0;
-    vif.l2_req_ready <= 1'b0;
-    bump("HELD_CYCLES");
-    if (lines[held_line].cur.busy != null) begin
-      lk_l2_busy busy = lines[held_line].cur.busy;
-      if (busy.held_from < 0) busy.held_from = now;
-      busy.held_cycles++;
+  // REQUESTS BEHIND A ROUND
+  // The request is taken at once and waits in its line's queue until the other
+  // core's round has ended.
+  function void behind_round(lk_l2_op round, lk_l2_op op);
+    bump(op.opcode == LK_L2_PUTM ? "PUTM_BEHIND_ROUND" : "REQ_BEHIND_ROUND");
+    if (round.busy != null && round.busy.request == null && op.opcode != LK_L2_PUTM) begin
+      round.busy.request = op;
+      round.busy.taken = now;
     end
   endfunction
 
-  // The held line waits for another core that waits for this line, so a GRANTACK
-  // that queued behind the held request would never come.
-  function void grantack_while_held(bit [33:0] line);
-    lk_l2_line held = lines[held_line];
-    bump("GRANTACK_WHILE_HELD");
-    if (held.cur == null || held.other_after == null || held.other_after.line != line) return;
-    bump("HELD_AGAINST_GRANTACK");
-    if (held.cur.busy != null && held.cur.busy.until_line == line &&
-        held.cur.busy.grantack_held < 0)
-      held.cur.busy.grantack_held = now;
+  // The L2 must take every request within a bounded time, so the model's own
+  // random stalls are cut at STALL_MAX cycles and checked on the interface.
+  function void check_ready();
+    if (vif.l2_req_ready === 1'b1) begin
+      ready_low = 0;
+      return;
+    end
+    ready_low++;
+    if (ready_low <= STALL_MAX || ready_failed) return;
+    ready_failed = 1;
+    fail($sformatf("l2_req_ready low for more than %0d cycles in a row", STALL_MAX));
   endfunction
 
   // ONE CYCLE
@@ -819,8 +806,6 @@ class lk_l2_model;
       take_snoop_rsp(vif.snp_rsp_opcode, vif.snp_rsp_id, vif.snp_rsp_beat, vif.snp_rsp_data);
     end
     if (vif.l2_req_valid && req_ready_q) begin
-      req_seen = 0;
-      req_hold = 0;
       take_request(vif.l2_req_opcode, vif.l2_req_id, vif.l2_req_line, vif.l2_req_beat,
                    vif.l2_req_data);
     end
@@ -853,7 +838,13 @@ class lk_l2_model;
     end
 
     req_ready_q = $urandom_range(0, 99) >= req_stall_pct;
-    hold_active = 0;
+    if (req_ready_q || stall_run >= STALL_MAX) begin
+      if (!req_ready_q) bump("STALL_CUT");
+      req_ready_q = 1;
+      stall_run = 0;
+    end else begin
+      stall_run++;
+    end
     snp_rsp_ready_q = $urandom_range(0, 99) >= snp_rsp_stall_pct;
     vif.l2_req_ready  <= req_ready_q;
     vif.snp_rsp_ready <= snp_rsp_ready_q;
@@ -876,14 +867,12 @@ class lk_l2_model;
       end else begin
         if (high_edges < 3) high_edges++;
         sample ();
+        if (high_edges >= 3) check_ready();
         check_grants();
         serve();
         random_events();
         drive();
       end
-      @(negedge vif.clk);
-      if (vif.rst_n === 1'b1 && high_edges >= 3 && (hold_busy_pct != 0 || busies.size() != 0))
-        hold_request();
     end
   endtask
 
@@ -893,29 +882,33 @@ class lk_l2_model;
     return waiting.size() == 0 && rsp_q.size() == 0 && snp_out.size() == 0 && snp_wait.size() == 0;
   endfunction
 
-  // Each case round must have held the L1's request for its line, taken the L1's
-  // GRANTACK of the second line meanwhile, and let the request go after it closed.
+  // Each case round must have taken the L1's request for its line, then the L1's
+  // GRANTACK of the second line, and answered the request after the round closed.
   function void check_busy();
     foreach (busies[i]) begin
       lk_l2_busy busy = busies[i];
       string seen = $sformatf(
-          "opened %0d, request held from %0d for %0d cycles, GRANTACK of line %h taken %0d, round closed %0d, request taken %0d",
+          "opened %0d, request taken %0d, GRANTACK of line %h taken %0d, round closed %0d, request answered %0d, %0d PUTMs taken meanwhile",
           busy.opened,
-          busy.held_from,
-          busy.held_cycles,
+          busy.taken,
           busy.until_line,
-          busy.grantack_held,
+          busy.grantack,
           busy.closed,
-          busy.taken
+          busy.answered,
+          busy.putms
       );
-      if (busy.opened < 0 || busy.held_from < 0)
-        fail($sformatf("busy line %h: no request of the L1 was held for it (%s)", busy.line, seen));
-      else if (busy.grantack_held < 0)
-        fail($sformatf("busy line %h: no GRANTACK of line %h came while the request was held (%s)",
+      if (busy.opened < 0 || busy.taken < 0)
+        fail($sformatf("busy line %h: no request of the L1 was taken in the round (%s)", busy.line,
+                       seen));
+      else if (busy.grantack < 0 || busy.grantack <= busy.taken)
+        fail($sformatf("busy line %h: no GRANTACK of line %h came after the request was taken (%s)",
                        busy.line, busy.until_line, seen));
-      else if (busy.closed < 0 || busy.taken <= busy.closed)
-        fail($sformatf("busy line %h: the request was not taken after the round closed (%s)",
+      else if (busy.closed < 0 || busy.answered < busy.closed || busy.answered <= busy.grantack)
+        fail($sformatf("busy line %h: the request was not answered after the round closed (%s)",
                        busy.line, seen));
+      else if (busy.putms < busy.putms_min)
+        fail($sformatf("busy line %h: fewer than %0d PUTMs were taken while the request waited (%s)",
+                       busy.line, busy.putms_min, seen));
       else $display("L2 model: busy line %h met, %s", busy.line, seen);
     end
   endfunction
@@ -931,9 +924,6 @@ class lk_l2_model;
                $sformatf("other core, served %0d", entry.cur.served), entry.queue.size(),
                entry.other_after == null ? "" : $sformatf(", waits for line %h", entry.other_after.line));
     end
-    if (req_hold)
-      $display("L2 model: request opcode %0d id %0d for line %h held", held_opcode, held_id,
-               held_line);
   endfunction
 
   function void report();
