@@ -543,6 +543,8 @@ An expect line led by ``any`` or ``none`` instead of a cycle holds for the
 whole run. For ``wb``, ``stc`` and ``except`` lines it names the final pass of
 the op, which must end exactly as written, or a replay that must occur at
 least once. A word that one of these lines does not take fails the run.
+An ``l2`` request line led by ``any`` or ``none`` matches beat 0 of a
+request in the cycle the L2 takes it.
 
 The life of each kind of op, in port order:
 

@@ -218,8 +218,7 @@ the run. A listed test that passes is reported so that its row can be removed.
        epoch check stays as a guard, as the store buffer note says.
    * - Coverage run set
      - The coverage list holds the RAM wrapper benches, six short top-level
-       runs and every case file but the failing
-       ``dir_grantack_wb_full``. Under Verilator with the C++ compiled at -O0
+       runs and every case file. Under Verilator with the C++ compiled at -O0
        a random run with translation, atomics and fences took 49 s of CPU,
        and one with translation, registers and atomics had not finished after
        12 minutes on the shared machine. So the longer random runs, the size
@@ -272,54 +271,17 @@ the run. A listed test that passes is reported so that its row can be removed.
        be an atomic's, because the store buffer executes one atomic at a time
        over both threads (*Store buffer*, section Atomics).
    * - Held request channel at the top level
-     - With ``+L2_HOLD_BUSY`` the L2 model holds the request channel for a
-       line in another core's round, and such a round can wait for the L1's
-       GRANTACK of another line (test plan, section Top-level testbench).
-       ``dir_grantack_channel`` now produces the held request of the L1
-       protocol model's GrantAck channel case: the GETS of B is held for 35
-       cycles, and the L1's GRANTACK of A, which alone can end the wait, is
-       taken meanwhile. It passes under ``make test`` (alone with
-       ``make test ONLY=top_case_dir_grantack_channel``), and so does the
-       random line with ``+L2_HOLD_BUSY=100`` on seed 4, which held 407
-       requests, 101 of them while the GRANTACK that their round waited for
-       was taken. The held channel still deadlocks the L1 when the fill
-       behind that GRANTACK needs a writeback buffer (see
-       ``top_case_dir_grantack_wb_full``).
-   * - ``top_case_dir_grantack_wb_full``
-     - The L1 sends no GRANTACK for a fill that must evict a dirty line while
-       both writeback buffers hold PUTMs that wait behind a request the L2
-       holds. Every way of one set is dirty. GETM X, GETM Y and GETS A of
-       that set are taken in case cycles 175, 180 and 190, and the GETS of B
-       is held from cycle 195, because another core keeps B until it has been
-       served A. DATA of X, Y and A arrive in cycles 195, 200 and 210, and
-       GRANTACK of X and Y come in cycles 211 and 224. No PUTM reaches the
-       channel and GRANTACK of A never comes, so the L2 model reports it
-       overdue 5,000 cycles after the grant and the loads of A and B never
-       complete. The interface specification (section L2 channels) lets the
-       L2 hold the request channel for a busy line as long as it takes snoop
-       responses and GRANTACK, which the model does, and by the decisions of
-       the L1 protocol model GRANTACK never waits behind a request that the
-       L2 may hold, so the fault is in the design. By the L1 note (sections
-       Fill install and Writeback buffers) a dirty victim needs a free
-       writeback buffer and a buffer is freed by PUTACK, which would explain
-       the wait, but we have not looked inside the design to confirm it. The
-       protocol model does not find it, because it has no limit on
-       writeback buffers. The case is left out of the coverage list while it
-       fails, because a failing run fails ``make coverage``.
-   * - ``top_random_s15``
-     - The random line with ``+L2_HOLD_BUSY=100``, ``+XLAT=2`` and
-       ``+EXTRA_PAGES=60`` on seed 15 stops with the same sign. The L2 model
-       holds the L1's GETS (id 3) of line 0x024008101, whose round waits
-       for the other core's request of line 0x0240080c3, and the L1's
-       GRANTACK of its GETS of that line (id 0, granted in cycle 15101) is
-       still missing when the model reports it overdue in cycle 20102. The
-       same line stops on seed 17 (a GETM, reported in cycle 26676) and
-       passes on seeds 5, 13, 18, 19 and 20. Fourteen runs of the mode
-       without translation and two other ``+XLAT=2`` runs passed. Only the
-       ``+XLAT=2`` runs evicted dirty lines (177 and 188 PUTMs in the two
-       others, none without translation). Whether the fill waits for a
-       writeback buffer, as in the case, or for a way pinned by an UPGRADE
-       behind the held request was not traced.
+     - The L1 needs the L2 to take every request without waiting for a busy
+       line (interface specification, section L2 channels). With the former
+       hold mode of the L2 model, ``dir_grantack_wb_full`` and the random
+       lines of seeds 15 and 17 with the hold, ``+XLAT=2`` and
+       ``+EXTRA_PAGES=60`` deadlocked. A fill whose dirty victim waited for a
+       writeback buffer sent no GRANTACK, because the buffers' PUTMs sat
+       behind the held request. An L2 that holds its request channel for a
+       line is not supported. The design change that would lift this is not
+       made. It would put PUTMs on a channel that the L2 never holds, and
+       never let a fill wait on a way pinned by an UPGRADE that is still
+       behind a held request.
    * - Assertions of the top-level checker under Verilator
      - Before the core model's load pick was cleared by hand, Verilator issued
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every

@@ -134,28 +134,31 @@ unless the L2 model recorded that the L1 took the snoop while the UPGRADE was
 open, answered it with ACK, and got the DATA after that.
 
 The L2 model serves one round per line, and a round of another core holds
-its line until that core's GRANTACK. With ``+L2_HOLD_BUSY=P`` every snoop and
-outside write of the model is such a round, whose GRANTACK comes 4 to
-``L2_LAT`` cycles after the snoop answer. Half of these rounds also wait for
-the same core's request of a line that the L1 has just been granted, as a
-fill of that core would wait for a way pinned by its own open UPGRADE. A
-request of the L1 that finds its line in another core's round holds the
-request channel (``l2_req_ready`` low) until the round ends, in P percent of
-cases. The rest are taken and queued inside the model, as before. Snoop
-answers and GRANTACK are taken throughout. A run with the knob fails if no
-request was held. Because the core can go on completing other ops while the
-L1 waits on a held channel, the L2 model also fails and ends a run in which a
-grant waits longer than the core model's watchdog (5,000 cycles, ``+WATCHDOG``)
-for its GRANTACK.
+its line until that core's GRANTACK. With ``+L2_BUSY=P``, P percent of the
+snoops and outside writes of the model are such rounds, whose GRANTACK comes
+4 to ``L2_LAT`` cycles after the snoop answer. Half of these rounds also wait
+for the same core's request of a line that the L1 has just been granted, as
+a fill of that core would wait for a way pinned by its own open UPGRADE. A
+request of the L1 for a line in such a round is taken at once and answered
+after the round has ended. A run with the knob fails if no request was taken
+in a round. Because the core can go on completing other ops while a line
+waits, the L2 model also fails and ends a run in which a grant waits longer
+than the core model's watchdog (5,000 cycles, ``+WATCHDOG``) for its
+GRANTACK.
+
+The L2 model never holds ``l2_req_ready`` low for a line. Its random stalls
+(``+L2_STALL``) end after at most 32 cycles in a row, and the model fails a
+run in which it sees the ready low for longer.
 
 A case line ``l2 busy pa=B data=D until=A until_data=E`` opens such a round
 on line B at its cycle, which writes D at B for another core (without
-``data=`` it only invalidates). Its GRANTACK waits until that core has
-written E at A, which it asks for once the L1 has been granted A. Every
-request of the L1 for B is held while the round is open. The case fails
-unless the L2 model recorded that a request for B was held, that the L1's
-GRANTACK of A was taken meanwhile, and that the request was taken only after
-the round had closed.
+``data=`` it only invalidates). The round ends only after the L1's GRANTACK
+of A, because its GRANTACK waits until that core has written E at A, which
+it asks for once the L1 has been granted A. The case fails unless the L2
+model recorded that the L1's request for B was taken in the round before the
+GRANTACK of A, and answered after that GRANTACK and the end of the round.
+With ``putms=N`` it also fails unless at least N PUTMs were taken while the
+request for B waited.
 
 In ``dv/unit/tests.list`` a directed test ``dir_x`` is the line
 ``top 1 +TEST=case +CASE=dir_x`` (``top_case_dir_x`` in reports and in the
@@ -396,9 +399,9 @@ Each counterexample of the protocol models is a case file in
 ``dir_probe_forward_event``, ``dir_probe_other_line``, ``dir_probe_stage2`` and
 ``dir_sta_ld_race``. The multi-word write case is the first part of
 ``dir_line_snapshot`` and the snoop overlap case the LR hold part of
-``dir_snoop``. The GRANTACK case is ``dir_grantack_channel``, where the L2
-model holds the request channel for a line whose other core waits for the
-L1's GRANTACK.
+``dir_snoop``. The GRANTACK case is ``dir_grantack_channel``, where the L1
+requests a line whose other core waits for the L1's GRANTACK of another
+line.
 
 Those of these tests not listed above:
 
@@ -412,16 +415,16 @@ dir_drain_leaving_snoop   the drain of a store into an M line that the L2
                           the L2 after SNPINV, read the store (S1)
 dir_grantack_channel      two GETS open at once, the first one's GRANTACK due
                           while the second is open, and each load reads its
-                          own line. Then the GETS of B is held on the request
-                          channel (``l2 busy``) while another core keeps B
-                          until it has been served A, and only the L1's
-                          GRANTACK of A can end the wait. Loads read the other
-                          core's write of B and, after its SNPINV, its write
-                          of A
-dir_grantack_wb_full      the same hold, with the fill of A needing a dirty
-                          victim while the PUTMs of both writeback buffers
-                          wait behind the held GETS (fails, see the known
-                          issues)
+                          own line. Then the GETS of B is taken while another
+                          core keeps B until it has been served A
+                          (``l2 busy``), and only the L1's GRANTACK of A can
+                          end the wait. Loads read the other core's write of
+                          B and, after its SNPINV, its write of A
+dir_grantack_wb_full      the same wait, with every way of A's set dirty, so
+                          that the fills of two stores and of A need dirty
+                          victims while the GETS of B waits. At least three
+                          PUTMs are taken meanwhile, and loads read every
+                          line back
 dir_probe_commit_backward a sibling drain between two same-line loads, the
                           older one replaying PROBE (R2, S4)
 dir_probe_forward_event   a load that forwards from the SQ in stage 3 in the
@@ -446,8 +449,8 @@ top_random    constrained-random transactions of both threads with every
               below, among them translation under Sv39 and Sv48 with
               superpages, every fault cause, walker faults and
               back-pressure, remaps, SFENCE.VMA and level changes
-              (``+XLAT=2``), and the request channel held for lines
-              busy with another core (``+L2_HOLD_BUSY``)
+              (``+XLAT=2``), and requests for lines busy with another
+              core (``+L2_BUSY``)
 top_reset     the stimulus of ``top_random`` with three resets at random
               points, and an SFENCE.VMA, a register read and a snoop
               offered in the first cycle after each
@@ -493,8 +496,9 @@ Knob                 Meaning
 ``L2_LAT``           cycles from request to first DATA beat (20)
 ``L2_STALL``         percent of cycles with ``l2_req_ready`` low (20)
 ``SNP_STALL``        percent of cycles with ``snp_rsp_ready`` low (20)
-``L2_HOLD_BUSY``     percent of requests for a line in another core's round
-                     that hold the request channel until the round ends (0)
+``L2_BUSY``          percent of snoops and outside writes that open a round
+                     of another core, in which requests of the L1 for the
+                     line wait until its GRANTACK (0)
 ``SNOOP``            SNPINV and SNPSHARED per thousand cycles (5)
 ``OUTSIDE``          outside writes per thousand cycles (5)
 ``REGS``             register block accesses per thousand cycles, among them
