@@ -1,24 +1,10 @@
-class lk_l2_op;
-  int kind;  // lk_l2_model::OP_*
-  bit [1:0] opcode;
-  int id;
-  bit [33:0] line;
-  longint accepted;
-  bit [511:0] data;
-  bit inv;
-  bit [39:0] pa;
-  bit [7:0] mask;
-  bit [63:0] wdata;
-  int grant_cycles;  // another core's op: cycles from its data to its GRANTACK, 0 for none
-  longint served = -1;  // another core's op: cycle in which its snoop was answered
-  lk_l2_busy busy;  // the case round this op opens, if any
-endclass
-
 // Another core's round on a line, opened by a case. Its GRANTACK waits until the
 // same core has been served the second line, which it asks for once the L1 has
 // been granted that line. The L1's request for the first line is taken while
 // the round is open and answered after it, so the L1's GRANTACK of the second
 // line must come in between.
+typedef class lk_l2_op;
+
 class lk_l2_busy;
   bit [33:0] line;
   bit [33:0] until_line;
@@ -33,6 +19,22 @@ class lk_l2_busy;
   lk_l2_op request;
   int putms_min;  // PUTMs the case wants taken while the request waits
   int putms;
+endclass
+
+class lk_l2_op;
+  int kind;  // lk_l2_model::OP_*
+  bit [1:0] opcode;
+  int id;
+  bit [33:0] line;
+  longint accepted;
+  bit [511:0] data;
+  bit inv;
+  bit [39:0] pa;
+  bit [7:0] mask;
+  bit [63:0] wdata;
+  int grant_cycles;  // another core's op: cycles from its data to its GRANTACK, 0 for none
+  longint served = -1;  // another core's op: cycle in which its snoop was answered
+  lk_l2_busy busy;  // the case round this op opens, if any
 endclass
 
 // Directory view of one line: what this L1 may hold and what the other cores hold.
@@ -357,6 +359,11 @@ class lk_l2_model;
     return entry.stage != STAGE_IDLE && entry.cur != null && entry.cur.kind != OP_REQ;
   endfunction
 
+  // A plain snoop in flight is not a round.
+  function bit in_round(bit [33:0] line);
+    return other_busy(line) && (lines[line].cur.grant_cycles != 0 || lines[line].cur.busy != null);
+  endfunction
+
   function void random_events();
     bit [39:0] pa;
     if (shared_lines.size() == 0 || high_edges < 3) return;
@@ -505,7 +512,7 @@ class lk_l2_model;
     op.accepted = now;
     id_state[id] = ID_OPEN;
     id_op[id] = op;
-    if (other_busy(line)) behind_round(lines[line].cur, op);
+    if (in_round(line)) behind_round(lines[line].cur, op);
     if (opcode == LK_L2_PUTM)
       foreach (busies[i]) if (busies[i].taken >= 0 && busies[i].answered < 0) busies[i].putms++;
     if (opcode == LK_L2_PUTM) begin
