@@ -162,7 +162,13 @@ the first) and then GETS, GETM and UPGRADE of the MSHRs, lowest index
 first. The snoop response channel carries snoop answers first and GRANTACK
 otherwise, again with the second ACKDATA beat right after the first. A
 GRANTACK therefore never waits behind a request, and a snoop answer waits at
-most for one GRANTACK beat already in the register.
+most for one GRANTACK beat already in the register. A PUTM can still wait
+behind a request that the L2 has not taken, and a fill with a dirty victim
+waits for a free writeback buffer before its GRANTACK, so the L1 relies on
+the L2 taking every request without waiting for a busy line (interface
+specification, section *L2 channels*). The unit test's L2 model stalls the
+channel for a busy line only while the line is held for another core for a
+fixed time.
 
 Load pipe timing
 ----------------

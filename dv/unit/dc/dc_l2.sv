@@ -64,7 +64,7 @@ class dc_l2;
   int snp_rsp_ready_pct = 85;
   int rsp_gap_pct = 10;
   int grant_s_pct = 15;
-  int hold_busy_pct = 50;  // requests to a busy line held at the channel, per cycle
+  int hold_busy_pct = 50;  // requests to a line held for another core, held at the channel, per cycle
   int outside_permille = 0;
   longint req_stall_until;
   longint snp_rsp_stall_until;
@@ -527,7 +527,9 @@ class dc_l2;
       return;
     end
     vif.l2_req_ready = dc_log::cycle >= req_stall_until && rand_pct() < req_ready_pct;
-    if (vif.l2_req_valid && lines.exists(vif.l2_req_line) && lines[vif.l2_req_line].busy && rand_pct() < hold_busy_pct)
+    // Only a hold of fixed length may stall the channel, as it waits for no message of the L1.
+    if (vif.l2_req_valid && lines.exists(vif.l2_req_line) && lines[vif.l2_req_line].stage == 3 &&
+        rand_pct() < hold_busy_pct)
       vif.l2_req_ready = 0;
     vif.snp_rsp_ready = dc_log::cycle >= snp_rsp_stall_until && rand_pct() < snp_rsp_ready_pct;
 
