@@ -1117,6 +1117,11 @@ class lk_rvwmo;
     bit [63:0] covered;
     bit [7:0] want[64];
     lk_rvwmo_op carrier[64];
+    bit fits;
+    bit [63:0] prefix_covered;
+    bit [7:0] prefix_want[64];
+    lk_rvwmo_op prefix_carrier[64];
+    bit prefix_fits;
     int index;
 
     if (rob_given && (rob_thread != t || rob_cycle != lk_cycle)) rob_given = 0;
@@ -1156,19 +1161,34 @@ class lk_rvwmo;
     end
 
     // How many of the run the write carries: up to the named ROB id, else the
-    // longest prefix that fits the mask.
-    for (int n = run.size(); n >= 1 && take < 0; n--) begin
+    // longest prefix that fits the mask. The core reuses the ROB id of a committed
+    // op, so a store buffer entry that waits long for its line can share its id
+    // with a younger committed store of the run. A named id found more than once
+    // takes the longest prefix whose bytes and data the write matches, and the
+    // longest prefix with that id when none does.
+    fits = 0;
+    for (int n = run.size(); n >= 1 && !fits; n--) begin
       if (rob_given && run[n-1].rob != rob_named) continue;
-      covered = 0;
+      prefix_covered = 0;
       for (int k = 0; k < n; k++)
       for (int i = 0; i < run[k].bytes; i++)
       if (run[k].byte_pa[i][39:6] == line) begin
         int offset = run[k].byte_pa[i][5:0];
-        covered[offset] = 1;
-        want[offset] = run[k].byte_value(i);
-        carrier[offset] = run[k];
+        prefix_covered[offset] = 1;
+        prefix_want[offset] = run[k].byte_value(i);
+        prefix_carrier[offset] = run[k];
       end
-      if (rob_given || covered == byte_mask) take = n;
+      prefix_fits = prefix_covered == byte_mask;
+      for (int offset = 0; offset < 64 && rob_given && prefix_fits; offset++)
+      if (byte_mask[offset] && data[8*offset+:8] != prefix_want[offset]) prefix_fits = 0;
+      if (!rob_given && !prefix_fits) continue;
+      if (take < 0 || prefix_fits) begin
+        take = n;
+        fits = prefix_fits;
+        covered = prefix_covered;
+        want = prefix_want;
+        carrier = prefix_carrier;
+      end
     end
     rob_given = 0;
     if (take < 0) begin
