@@ -432,10 +432,10 @@ class lk_env;
         pass_outside_writes();
         if (!measuring()) check_end();
         else if (core.stalled) finished = 1;
-        if (lk_cycle > max_cycles && !finished) begin
+        if (lk_cycle > cycle_budget() && !finished) begin
           fail($sformatf(
                "run ended after %0d cycles with %0d ops allocated and %0d waiting",
-               max_cycles,
+               cycle_budget(),
                core.outstanding(),
                core.pending[0].size() + core.pending[1].size()
                ));
@@ -530,6 +530,13 @@ class lk_env;
     if (op.kind == LK_KIND_LOAD) issued = op.ld_done && !op.final_wb;
     else issued = op.needs_sta() && op.sta_done && !op.stc_done;
     return issued && (op.va[47:12] == vpn || last[47:12] == vpn);
+  endfunction
+
+  // A walk held to its limit (+PTW_FLUSH) stalls its thread for hold_max cycles
+  // on purpose, so each one adds those cycles to the run's budget.
+  function longint cycle_budget();
+    longint held = ptw.count.exists("WALK_HELD_TO_LIMIT") ? ptw.count["WALK_HELD_TO_LIMIT"] : 0;
+    return max_cycles + held * ptw.hold_max;
   endfunction
 
   function bit measuring();
