@@ -144,6 +144,15 @@ the run. A listed test that passes is reported so that its row can be removed.
        they share. Every store of thread 1 is therefore taken from thread 0.
        Meeting the figure would need more store bandwidth or a priority between
        the threads, which the specification does not give.
+   * - ``top_filter_s2187``
+     - With 256 filter counters (``-GFLT_COUNTERS=256``) and 36 loads resident,
+       5.53 % of the filter probes searched needlessly, against the 4 % target,
+       and 7.75 % on seed 2405. For random lines at that occupancy the testbench's
+       estimate, from the counters and hashes of the filter, is 6.03 %, so a
+       filter of this size is not expected to meet it. The same measurement gave
+       0.07 % at 2048 counters (seed 2191) and 1.11 % to 2.02 % at the default 512
+       (seeds 2236 to 2239). The target is stated without a size, and whether it
+       should hold at 256 counters is left open.
    * - ``f_lq_conserved`` is bounded
      - The LQ conservation proof is a bounded proof of depth 4, which checks
        the first three cycles after reset, before a committed entry is

@@ -416,7 +416,8 @@ top_mdp_train a store and a younger load to its address, repeated, where
 ============= ============================================================
 
 The filter at 256 and 2048 counters is run in the ``dis``, ``regs`` and
-``h3_hash`` unit tests only. No top-level line changes ``FLT_COUNTERS``.
+``h3_hash`` unit tests. At the top level only one filter measurement runs at
+256 counters, and it misses its target (see the known issues).
 
 The knobs of the random runs are plusargs. The defaults of ``top_random``
 are given in parentheses.
