@@ -690,6 +690,17 @@ class lk_env;
     end
     for (int t = 0; t < 2; t++) foreach (load_ops[t][i]) all_loads.push_back(load_ops[t][i]);
     wait_for(all_loads, 0, 1000);
+
+    // The previous round's stores can still be draining, and each write probes
+    // the sibling's filter. A probe between the counter reads and the start of the
+    // watch would be counted by one side only, so the store buffer empties first
+    // and its last probes pass the probe queue.
+    for (int waited = 0; waited < 2000 && !finished; waited++) begin
+      if (core.model.pending[0].size() == 0 && core.model.pending[1].size() == 0) break;
+      @(posedge core_vif.clk);
+    end
+    repeat (32) @(posedge core_vif.clk);
+
     read_filter_counts(probes_start, needless_start);
     filter_watch.counting = 1;
     stores.shuffle();
