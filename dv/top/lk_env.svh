@@ -435,10 +435,10 @@ class lk_env;
         pass_outside_writes();
         if (!measuring()) check_end();
         else if (core.stalled || l2.stuck) finished = 1;
-        if (lk_cycle > max_cycles && !finished) begin
+        if (lk_cycle > cycle_budget() && !finished) begin
           fail($sformatf(
                "run ended after %0d cycles with %0d ops allocated and %0d waiting",
-               max_cycles,
+               cycle_budget(),
                core.outstanding(),
                core.pending[0].size() + core.pending[1].size()
                ));
@@ -533,6 +533,13 @@ class lk_env;
     if (op.kind == LK_KIND_LOAD) issued = op.ld_done && !op.final_wb;
     else issued = op.needs_sta() && op.sta_done && !op.stc_done;
     return issued && (op.va[47:12] == vpn || last[47:12] == vpn);
+  endfunction
+
+  // A walk held to its limit (+PTW_FLUSH) stalls its thread for hold_max cycles
+  // on purpose, so each one adds those cycles to the run's budget.
+  function longint cycle_budget();
+    longint held = ptw.count.exists("WALK_HELD_TO_LIMIT") ? ptw.count["WALK_HELD_TO_LIMIT"] : 0;
+    return max_cycles + held * ptw.hold_max;
   endfunction
 
   function bit measuring();
@@ -686,6 +693,17 @@ class lk_env;
     end
     for (int t = 0; t < 2; t++) foreach (load_ops[t][i]) all_loads.push_back(load_ops[t][i]);
     wait_for(all_loads, 0, 1000);
+
+    // The previous round's stores can still be draining, and each write probes
+    // the sibling's filter. A probe between the counter reads and the start of the
+    // watch would be counted by one side only, so the store buffer empties first
+    // and its last probes pass the probe queue.
+    for (int waited = 0; waited < 2000 && !finished; waited++) begin
+      if (core.model.pending[0].size() == 0 && core.model.pending[1].size() == 0) break;
+      @(posedge core_vif.clk);
+    end
+    repeat (32) @(posedge core_vif.clk);
+
     read_filter_counts(probes_start, needless_start);
     filter_watch.counting = 1;
     stores.shuffle();
