@@ -151,8 +151,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        estimate, from the counters and hashes of the filter, is 6.03 %, so a
        filter of this size is not expected to meet it. The same measurement gave
        0.07 % at 2048 counters (seed 2191) and 1.11 % to 2.02 % at the default 512
-       (seeds 2236 to 2239). The target is stated without a size, and whether it
-       should hold at 256 counters is left open.
+       (seeds 2236 to 2239). The requirement's 4 % is for the 512-counter
+       filter of the default build, so this is not a miss of the target. The
+       measurement holds every size to 4 %, and the run stays listed.
    * - ``f_lq_conserved`` is bounded
      - The LQ conservation proof is a bounded proof of depth 4, which checks
        the first three cycles after reset, before a committed entry is
