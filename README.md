@@ -38,7 +38,7 @@ This is release 1.0.
 - A 16-entry replay queue woken by TLB miss, bank conflict, full MSHRs, store data and partial overlap, and a partial flush of the offending thread alone from its oldest stale load, with tail rollback and in-flight fills dropped by epoch.
 - A 16-line committed store buffer with write combining per 64-byte line, round-robin drain capped at 12 entries per thread, fences, LR/SC reservations and AMOs executed at the L1.
 - A 48-entry fully associative DTLB with ASID tags, Sv39 and Sv48 with every page size, misses to an external walker, and precise exceptions with cause and tval.
-- A 64 KiB, 4-way, write-back L1 with MESI, 8 banks by address bits 5:3, 12 MSHRs and a 256-bit refill over request, response and snoop channels to the L2.
+- A 64 KiB, 4-way, write-back L1 with MESI, 8 banks by address bits 5:3, 12 MSHRs and a 256-bit refill over request, response and snoop channels to the L2. The L2 must take every request without waiting for a busy line, because a held request can stop the PUTM that a fill's GRANTACK waits for (doc/interface.rst, section L2 channels).
 - A register port with a control register, configuration and status, and 16 event counters per thread, with a C header (sw/lk_lsu_regs.h).
 - Size variants checked in CI: LQ 32 and 96, SQ 24 and 64, filter 256 and 2,048 counters.
 
