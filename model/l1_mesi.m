@@ -5,17 +5,22 @@ const
   ACK_AFTER_INSTALL : true;  -- GrantAck leaves only after the fill has set the state
   GRANTACK_WITH_ACKS : true; -- GrantAck travels with snoop responses, not requests
   ANSWER_IN_ORDER : true;    -- snoop answers leave in the order the snoops were taken
+  L2_TAKES_ALL : true;       -- the L2 takes any request whose line is idle, not only the head
+  STALE_PUTM_AT_ONCE : true; -- a PutM from a former owner is answered while its line is busy
 
   LINES : 2;
   WAYS : 1;
   HOLD_TICKS : 1;
   PEER_LINES : 1;            -- the peer shares line 0 only
+  PEER_CACHE : true;         -- the peer cache takes part
   REQ_DEPTH : 4;
   RSP_DEPTH : 4;
   SNP_DEPTH : 2;
   ACK_DEPTH : 4;
   SNP_SLOTS : 2;             -- snoops held by the L1's snoop engine
+  WB_BUFFERS : 1;            -- writeback buffers of the L1
   OUTSIDE : true;            -- an outside core writes the lines the peer does not share
+  OUTSIDE_KEEPS : false;     -- the outside core may keep a line busy until it has taken another
 
 type
   Line : 0..LINES-1;
@@ -83,7 +88,7 @@ type
   end;
 
   -- L2 directory
-  DirBusy : enum {Idle, WaitSnoop, WaitGrantAck};
+  DirBusy : enum {Idle, WaitSnoop, WaitGrantAck, Kept};
   DirLine : record
     ownerValid : boolean;    -- E or M holder as the L2 sees it
     owner : Agent;
@@ -120,6 +125,10 @@ var
 
   latest : array[Line] of Value;  -- last write in coherence order
 
+  keeping : boolean;         -- the outside core keeps keptLine until it has keptFor
+  keptLine : Line;
+  keptFor : Line;
+
 -- CHANNELS
 
 procedure SendReq(a : Agent; k : ReqKind; x : Line; v : Value);
@@ -131,10 +140,10 @@ begin
   reqQ[a].count := reqQ[a].count + 1;
 end;
 
-procedure PopReq(a : Agent);
+procedure PopReqAt(a : Agent; i : 0..REQ_DEPTH-1);
 begin
-  for i := 0 to REQ_DEPTH-2 do
-    if i + 1 < reqQ[a].count then reqQ[a].slot[i] := reqQ[a].slot[i+1]; end;
+  for j := 0 to REQ_DEPTH-2 do
+    if j >= i & j + 1 < reqQ[a].count then reqQ[a].slot[j] := reqQ[a].slot[j+1]; end;
   end;
   reqQ[a].count := reqQ[a].count - 1;
   undefine reqQ[a].slot[reqQ[a].count];
@@ -287,6 +296,17 @@ begin
        | (sb.state = SbLocked & sb.line = x);
 end;
 
+-- A buffer is taken when the eviction copy starts and freed by PutAck.
+function WbFree() : boolean;
+var used : 0..LINES;
+begin
+  used := 0;
+  for y : Line do
+    if lsu[y].wbBusy | lsu[y].copy = EvictCopy then used := used + 1; end;
+  end;
+  return used < WB_BUFFERS;
+end;
+
 function SnoopWaiting(x : Line) : boolean;
 begin
   return exists i : 0..SNP_SLOTS-1 do
@@ -392,6 +412,7 @@ begin
   engineCount := 0; undefine engine;
   undefine sent;
   for a : Agent do sent[a].count := 0; end;
+  keeping := false; undefine keptLine; undefine keptFor;
 end;
 
 -- LSU LOADS
@@ -534,7 +555,7 @@ ruleset x : Line do
 
   rule "lsu evict dirty copy"
     lsu[x].state = M & lsu[x].copy = NoCopy & !Pinned(x) & !lsu[x].wbBusy
-    & ReqRoom(LSU)
+    & WbFree() & ReqRoom(LSU)
   ==>
   begin
     lsu[x].leaving := true;
@@ -727,7 +748,7 @@ ruleset x : 0..PEER_LINES-1 do
   end;
 
   rule "peer get shared"
-    peer[x].state = I & peer[x].miss = NoMiss & ReqRoom(PEER)
+    PEER_CACHE & peer[x].state = I & peer[x].miss = NoMiss & ReqRoom(PEER)
   ==>
   begin
     peer[x].miss := MissS;
@@ -735,7 +756,7 @@ ruleset x : 0..PEER_LINES-1 do
   end;
 
   rule "peer get modified"
-    (peer[x].state = I | peer[x].state = S) & peer[x].miss = NoMiss
+    PEER_CACHE & (peer[x].state = I | peer[x].state = S) & peer[x].miss = NoMiss
     & ReqRoom(PEER)
   ==>
   begin
@@ -819,16 +840,28 @@ end;
 
 -- L2 DIRECTORY
 
-ruleset a : Agent do
+-- With L2_TAKES_ALL the L2 takes every request at once and keeps those of
+-- busy lines inside. The model lets it take the oldest request of any idle
+-- line instead, which keeps the order within a line.
+function FirstOfLine(a : Agent; i : 0..REQ_DEPTH-1) : boolean;
+begin
+  return !exists j : 0..REQ_DEPTH-1 do
+            j < i & reqQ[a].slot[j].line = reqQ[a].slot[i].line end;
+end;
+
+ruleset a : Agent; i : 0..REQ_DEPTH-1 do
 
   rule "l2 request"
-    reqQ[a].count > 0
-    & (reqQ[a].slot[0].kind = GrantAck | dir[reqQ[a].slot[0].line].busy = Idle)
+    i < reqQ[a].count & (i = 0 | (L2_TAKES_ALL & FirstOfLine(a, i)))
+    & (reqQ[a].slot[i].kind = GrantAck | dir[reqQ[a].slot[i].line].busy = Idle
+       | (STALE_PUTM_AT_ONCE & reqQ[a].slot[i].kind = PutM
+          & !(dir[reqQ[a].slot[i].line].ownerValid
+              & dir[reqQ[a].slot[i].line].owner = a)))
   ==>
   var x : Line; o : Agent; k : ReqKind;
   begin
-    x := reqQ[a].slot[0].line;
-    k := reqQ[a].slot[0].kind;
+    x := reqQ[a].slot[i].line;
+    k := reqQ[a].slot[i].kind;
     o := Other(a);
     switch k
     case GrantAck:
@@ -839,7 +872,7 @@ ruleset a : Agent do
       undefine dir[x].requester;
     case PutM:
       if dir[x].ownerValid & dir[x].owner = a then
-        dir[x].value := reqQ[a].slot[0].value;
+        dir[x].value := reqQ[a].slot[i].value;
         dir[x].ownerValid := false;
         undefine dir[x].owner;
       end;
@@ -866,8 +899,12 @@ ruleset a : Agent do
         DirGrant(x, a, k);
       end;
     end;
-    PopReq(a);
+    PopReqAt(a, i);
   end;
+
+end;
+
+ruleset a : Agent do
 
   rule "l2 snoop response"
     ackQ[a].count > 0
@@ -928,6 +965,37 @@ ruleset x : Line do
     dir[x].outside := true;
     dir[x].kind := GetM;
   end;
+end;
+
+-- The outside core's grant of one line can wait for its own request of
+-- another, as when its fill needs a writeback buffer. It keeps only a line
+-- the L2 no longer lists in the L1.
+function ListedInL1(x : Line) : boolean;
+begin
+  return (dir[x].ownerValid & dir[x].owner = LSU) | dir[x].sharer[LSU];
+end;
+
+ruleset x : Line; y : Line do
+  rule "outside keeps a line"
+    OUTSIDE_KEEPS & !keeping & x >= PEER_LINES & y >= PEER_LINES & x != y
+    & dir[x].busy = Idle & !ListedInL1(x)
+  ==>
+  begin
+    dir[x].busy := Kept;
+    keeping := true;
+    keptLine := x;
+    keptFor := y;
+  end;
+end;
+
+rule "outside releases the kept line"
+  keeping & dir[keptFor].busy = Idle & !ListedInL1(keptFor)
+==>
+begin
+  dir[keptLine].busy := Idle;
+  keeping := false;
+  undefine keptLine;
+  undefine keptFor;
 end;
 
 -- CHECKS
