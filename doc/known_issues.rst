@@ -123,12 +123,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        for its line event, as the event rule requires.
    * - Protocol model run time
      - ``make model`` allows each model five minutes. With the machine lightly
-       loaded, ``l1_mesi.m`` (5,587,676 states) finished in 165 s and
-       ``lsu_pipe.m`` (1,058,084 states) in 154 s, with no error and liveness
-       proved. In the release run, at a load average of 20 to 46 on
-       8 cores, they took 176 s and 248 s. With a load average of 30 to 45,
-       ``l1_mesi.m`` once ran past the limit, so the margin depends on the
-       machine.
+       loaded, ``lsu_pipe.m`` (1,058,084 states) finished in 154 s, with no
+       error and liveness proved. Since its writeback buffer limit,
+       ``l1_mesi.m`` has 3,494,648 states and finished in 86 s at a load
+       average of about 20 on 8 cores, in the same run in which
+       ``lsu_pipe.m`` took 296 s at a load average of about 25. The margin
+       of ``lsu_pipe.m`` therefore depends on the machine.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
@@ -303,9 +303,11 @@ the run. A listed test that passes is reported so that its row can be removed.
        Fill install and Writeback buffers) a dirty victim needs a free
        writeback buffer and a buffer is freed by PUTACK, which would explain
        the wait, but we have not looked inside the design to confirm it. The
-       protocol model does not find it, because it has no limit on
-       writeback buffers. The case is left out of the coverage list while it
-       fails, because a failing run fails ``make coverage``.
+       protocol model now finds the same cycle with one writeback buffer,
+       four lines and the L2 holding its request channel (*L1 protocol
+       model*, constant ``L2_TAKES_ALL``). The case is left out of the
+       coverage list while it fails, because a failing run fails
+       ``make coverage``.
    * - ``top_random_s15``
      - The random line with ``+L2_HOLD_BUSY=100``, ``+XLAT=2`` and
        ``+EXTRA_PAGES=60`` on seed 15 stops with the same sign. The L2 model

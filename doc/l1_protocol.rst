@@ -12,9 +12,9 @@ We check the protocol at the smallest size at which requests collide. The
 L1 has one set with one way and two lines that compete for it, so a fill
 of one line must first evict the other if it is resident. A peer cache
 shares line 0 with the L1, an outside core writes line 1, and the L2 is a
-blocking directory for both lines. Data values are one bit, and every write
-stores the inverse of the latest value, so a lost write shows up as a wrong
-value.
+blocking directory for both lines. The L1 has one writeback buffer. Data
+values are one bit, and every write stores the inverse of the latest
+value, so a lost write shows up as a wrong value.
 
 Agents
 ------
@@ -27,8 +27,10 @@ Agents
    * - L1
      - Per line: MESI state, data, miss (GetS, GetM, Upgrade, Upgrade whose
        S copy was lost), a fill buffer for Data not yet installed, a
-       writeback buffer entry, a two-step copy-out for a dirty eviction or a
-       dirty snoop, and the leaving mark.
+       two-step copy-out for a dirty eviction or a dirty snoop, and the
+       leaving mark. ``WB_BUFFERS`` writeback buffers are shared by all
+       lines. A dirty eviction takes one when its copy starts and PutAck
+       frees it, so a fill whose victim is dirty waits for a free buffer.
    * - Snoop engine
      - Two slots, kept in the order the snoops were taken. Each slot looks
        up its line, changes it and has its answer on its own, and a dirty
@@ -44,16 +46,24 @@ Agents
        while the hold runs. A separate rule counts the hold down, which
        stands for the 64 cycles of the specification.
    * - Peer cache
-     - Reads, writes, GetS, GetM, silent clean eviction and PutM with its
-       own writeback entry. It never sends Upgrade.
+     - Reads, writes, GetS, GetM, silent clean eviction and PutM with a
+       writeback entry per line. It never sends Upgrade. It has no ways and
+       no fills to install, so it has no buffer limit.
    * - Outside core
      - Writes line 1 through the L2 whenever the L1 holds it. The L2 first
        takes the line from the L1 with SnpInv and writes the new value once
-       the answer is in.
+       the answer is in. With ``OUTSIDE_KEEPS`` it may also keep a line
+       busy that the L2 does not list in the L1, until it has taken another
+       line. This stands for another core whose GRANTACK waits for its own
+       fill, as the ``l2 busy`` line of the top-level cases does.
    * - L2
      - Per line: owner, sharers, data, and a busy state (waiting for a
        snoop response or for GrantAck). It serves one transaction per line
-       at a time and takes a request only when its line is idle.
+       at a time. With ``L2_TAKES_ALL`` it takes the oldest request of any
+       idle line from a channel, which stands for an L2 that takes every
+       request at once and queues those of busy lines inside. Otherwise it
+       takes only the head and holds the channel while the head's line is
+       busy.
 
 Channels are FIFOs per agent and direction. The L1 takes every response and
 every snoop response is taken by the L2 at once. A snoop for the L1 goes
@@ -97,7 +107,7 @@ Checks
    * - Deadlock
      - Rumur's deadlock check, and a liveness property that from every
        state all channels, misses, writebacks and the store buffer can
-       drain.
+       drain. Both cover a fill that waits for a writeback buffer.
 
 Channel rules
 -------------
@@ -127,14 +137,19 @@ channels*).
    * - Snoop responses never wait on the LSU's own requests
      - Confirmed for snoop responses, but GrantAck on the request channel
        can deadlock (see below).
+   * - The L2 takes every request within a bounded time, and answers a
+       request for a busy line once the line is free
+     - Needed, but not enough. A PutM from an L1 that the L2 no longer lists
+       as owner must also be answered while its line is busy (see below).
 
 Cases settled by the model
 --------------------------
 
 Each fix is a boolean constant at the top of the model. ``make model`` runs
-the model with every constant true. The counterexamples below were found
-with one constant false at a time, each in under a second, and each is kept
-as a case file in ``dv/tests/cases/``.
+the model with every fix true. The first five counterexamples below were
+found with one constant false at a time, each in under 3 s. The last two
+need the outside core to keep a line (``OUTSIDE_KEEPS``) and more lines than
+the shipped size (see Run). Each case file is in ``dv/tests/cases/``.
 
 .. list-table::
    :header-rows: 1
@@ -170,7 +185,10 @@ as a case file in ``dv/tests/cases/``.
      - The L1 sends GrantAck as Data arrives, before the fill has
        installed the line. The L2 then snoops the line for the peer, the L1
        finds it absent and answers Ack, and the fill installs E while the
-       peer also holds it (single writer).
+       peer also holds it (single writer). The model now reports a shorter
+       form first, in which the outside core's SnpInv of line 1 finds the
+       line absent and the L1 then holds it with the old value (data
+       value).
      - GrantAck for Data leaves only after the line is installed with its
        state, and for UpgradeAck only after the line is M.
      - ``dir_fill_pinned_set``
@@ -180,9 +198,12 @@ as a case file in ``dv/tests/cases/``.
        GetS A ahead of GrantAck B. Line A waits for the L1's GrantAck and
        line B for the peer's, so neither head can move (deadlock).
      - GrantAck travels on the snoop response channel, which the L2 always
-       takes. An L2 that takes every request at once, queueing requests to
-       busy lines inside, would also break the cycle, but the model does not
-       check that form.
+       takes. With GrantAck on the request channel and ``L2_TAKES_ALL``
+       true, the peer on both lines gave no error in 18.9 million states
+       before the run was cut off at 300 s, against 93,099 states for the
+       counterexample with the head held. With the peer on line 0 only it
+       passed in full. So taking every request also appears to break the
+       cycle, but that is not proved at the size the cycle needs.
      - ``dir_grantack_channel``
    * - ``ANSWER_IN_ORDER``
      - The L1 holds line 1 in E, and line 0 is no longer in the L1 but the
@@ -194,6 +215,26 @@ as a case file in ``dv/tests/cases/``.
      - A slot's answer leaves only after the answers of every older slot,
        as in the RTL, so a younger snoop that is done waits.
      - the LR hold part of ``dir_snoop``
+   * - ``L2_TAKES_ALL``
+     - Four lines, one writeback buffer, the outside core keeping lines. The
+       L1 holds GetS C at the head of its channel with PutM B behind it, and
+       the outside core keeps C until it has taken D. The fill of D has its
+       Data, but its victim A is dirty and the only buffer holds B, whose
+       PutAck needs the PutM to pass the held GetS. D waits for the L1's
+       GrantAck, so nothing moves (deadlock).
+     - The L2 takes every request in a bounded time that does not depend on
+       an L1 message, and answers a request for a busy line when the line is
+       free.
+     - ``dir_grantack_wb_full``
+   * - ``STALE_PUTM_AT_ONCE``
+     - Three lines, one buffer, ``L2_TAKES_ALL`` true. The outside core
+       takes line B from the L1's writeback buffer with SnpInv and keeps B
+       until it has taken C. The PutM of B is now stale, but B is busy, so
+       the L2 does not answer it. The fill of C needs the buffer for its
+       dirty victim A, and C waits for the L1's GrantAck (deadlock).
+     - The L2 answers a PutM from an L1 it no longer lists as owner at
+       once, also while the line is busy. It drops the data.
+     - none yet
 
 We also removed the pending Upgrade from the pinned ways (*Design review*,
 finding R4) to check that the model catches that fault. A local eviction
@@ -208,8 +249,8 @@ settle. The RTL and the L2 model of the testbench must keep them.
 
 - The L1 sends GrantAck only after the fill has installed the line and set
   its state.
-- GrantAck never waits behind a request that the L2 may hold. The model
-  carries it on the snoop response channel.
+- The L2 never holds its request channel while a request's line is busy.
+  GrantAck still travels on the snoop response channel.
 - A fill that finds every way pinned keeps its data in the fill buffer and
   installs when a way frees. It does not send GrantAck meanwhile.
 - A snoop to a line whose eviction copy is under way waits until the copy
@@ -218,13 +259,16 @@ settle. The RTL and the L2 model of the testbench must keep them.
   the copy starts, so that a snoop waiting for the copy does not wait for the
   request channel.
 - The L1 keeps at most one writeback entry per line. A second eviction of a
-  line waits for the PutAck of the first.
+  line waits for the PutAck of the first. A dirty eviction waits for a free
+  buffer, and the fill that needs it waits with it.
 - A snoop to a line that is valid in the cache and also in the writeback
   buffer is answered from the cache, which holds the newer data.
 - A snoop invalidation of the reserved line, and an eviction of it, clear
   the reservation. SnpShared does not. A successful SC ends the hold.
 - The L2 answers a PutM from an L1 that is not the owner with PutAck and
-  drops its data. An Upgrade from an L1 that the L2 no longer lists as a
+  drops its data. It does so at once, also while the line is busy, because
+  the round of that line can wait for this L1's GrantAck and the buffer is
+  freed only by PutAck. An Upgrade from an L1 that the L2 no longer lists as a
   sharer is served as a GetM.
 - Two snoops of one line never meet in the snoop engine, because the L2
   sends the second only after the answer to the first. This is a rule of
@@ -259,16 +303,26 @@ What the model leaves out
   expose a write between them.
 - The hold is one tick long, and ticks are not tied to other events.
 - No MSHR merging of loads and stores beyond a store waiting for a line's
-  open miss, no MSHR or writeback buffer limits beyond one per line, and
-  no reset.
+  open miss, no MSHR limit, and no reset.
+- One writeback buffer, where the design has two. At the shipped size of
+  two lines a fill never waits for the buffer. A line's PutAck always comes
+  before a later fill of that line, so the buffer would have to hold a
+  third line. The buffer wait needs three lines with one buffer (four for a
+  held GetS), and two buffers need one line more, which is far past the
+  five minutes. The buffer cases are therefore checked in separate runs at
+  three and four lines without the peer cache (``PEER_CACHE`` false). With
+  every fix true the three-line run passes in full, but the four-line run,
+  the only size with a held GetS, did not finish.
 
 Run
 ---
 
-``make model`` builds and runs the model. The first runs below were made
-while the machine (8 cores) was shared with other jobs at a load average of
-about 40, so their wall times are far above those of a quieter machine. The
-last ``make model`` run was made at a load average of about 5.
+``make model`` builds and runs the model at the shipped size. The runs
+below were made on the shared machine (8 cores) at a load average of 16 to
+40, so their wall times are far above those of a quiet machine. The runs at
+three and four lines set ``LINES``, one snoop slot per line, ``OUTSIDE_KEEPS``
+true and ``PEER_CACHE`` false. The four-line run also has six response
+slots, because four Data and a PutAck can wait at once.
 
 .. list-table::
    :header-rows: 1
@@ -278,25 +332,59 @@ last ``make model`` run was made at a load average of about 5.
      - Rules fired
      - Time
      - Result
-   * - ``l1_mesi.m``, every constant true, beside the pipeline model, load
-       about 40
-     - 5,587,676
-     - 28,871,796
-     - 770 s (274 s of CPU)
+   * - ``l1_mesi.m`` under ``make model``, every fix true, load about 20
+     - 3,494,648
+     - 18,872,288
+     - 86 s
      - no error, liveness proved
-   * - the same under ``make model``, two runs, load about 40
-     - all, as above
+   * - ``L2_TAKES_ALL`` false, shipped size
+     - 3,468,024
+     - 18,012,188
+     - 127 s
+     - no error, liveness proved
+   * - ``L2_TAKES_ALL`` false, four lines
+     - 25,579,149
+     - 107,288,216
+     - 182 s
+     - deadlock, the counterexample above
+   * - ``STALE_PUTM_AT_ONCE`` false, three lines
+     - 2,716,373
+     - 11,781,105
+     - 46 s
+     - deadlock, the counterexample above
+   * - every fix true, three lines
+     - 13,499,584
+     - 66,497,784
+     - 1,045 s
+     - no error, liveness proved
+   * - every fix true, four lines
+     - 138.2 million
      - not printed
-     - search done in 153 s and 169 s, cut off at 300 s in the liveness
-       proof
+     - cut off at 1,380 s
      - no error in the search, liveness not proved
-   * - the same under ``make model``, load about 5
-     - 5,587,676
-     - 28,871,796
-     - 165 s
+   * - ``GRANTACK_WITH_ACKS`` false, peer on both lines
+     - 93,099
+     - 332,787
+     - 2 s
+     - deadlock, the counterexample above
+   * - the same with ``L2_TAKES_ALL`` true
+     - 18.9 million
+     - not printed
+     - cut off at 300 s
+     - no error in the search, liveness not proved
+   * - ``GRANTACK_WITH_ACKS`` false, ``L2_TAKES_ALL`` true, shipped size
+     - 3,000,472
+     - 16,585,356
+     - 100 s
      - no error, liveness proved
+   * - ``MARK_LEAVING``, ``BOUNDED_HOLD`` and ``ACK_AFTER_INSTALL`` false,
+       one at a time
+     - 859, 12,817 and 866
+     - 1,948, 39,148 and 1,809
+     - under 1 s each
+     - the counterexamples above
    * - ``ANSWER_IN_ORDER`` false
-     - 14,829
-     - 48,156
+     - 7,098
+     - 20,774
      - under 1 s
      - the counterexample above

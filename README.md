@@ -95,7 +95,7 @@ Each figure comes from the make target named beside it, on the default build of 
 | Mutants | 30 one-line faults, each caught, proved equivalent or one of at most two waivers | 30 rows: 23 caught, 5 proved equivalent, 2 waived with a reason, none survived | `make mutants` |
 | Formal proofs at LQ 8 and SQ 6 | every listed property | 15 proofs pass, 9 of them unbounded and 6 bounded (depths in doc/test_plan.rst, the shortfalls in doc/known_issues.rst) | `make formal` |
 | RV64 programs run in QEMU, their memory streams reissued out of order | every load value equal to the program's | three programs (pointer chase, command ring, mixed) with 5,006, 5,990 and 4,323 loads checked against QEMU, each alone on thread 0 and two pairs on both threads, one with flushes and L2 stalls | `make test` (`top_trace`) |
-| Murphi models of the L1 protocol and the load pipe | no error, no deadlock, liveness | `l1_mesi.m` 5,587,676 states and `lsu_pipe.m` 1,058,084 states, no error | `make model` |
+| Murphi models of the L1 protocol and the load pipe | no error, no deadlock, liveness | `l1_mesi.m` 3,494,648 states and `lsu_pipe.m` 1,058,084 states, no error | `make model` |
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
