@@ -123,12 +123,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        for its line event, as the event rule requires.
    * - Protocol model run time
      - ``make model`` allows each model five minutes. With the machine lightly
-       loaded, ``l1_mesi.m`` (5,587,676 states) finished in 165 s and
-       ``lsu_pipe.m`` (1,058,084 states) in 154 s, with no error and liveness
-       proved. In the release run, at a load average of 20 to 46 on
-       8 cores, they took 176 s and 248 s. With a load average of 30 to 45,
-       ``l1_mesi.m`` once ran past the limit, so the margin depends on the
-       machine.
+       loaded, ``lsu_pipe.m`` (1,058,084 states) finished in 154 s, with no
+       error and liveness proved. Since its writeback buffer limit,
+       ``l1_mesi.m`` has 3,494,648 states and finished in 86 s at a load
+       average of about 20 on 8 cores, in the same run in which
+       ``lsu_pipe.m`` took 296 s at a load average of about 25. The margin
+       of ``lsu_pipe.m`` therefore depends on the machine.
    * - Split load arbitration
      - The upper half of a split load goes ahead of a woken replay, because the
        two halves must take consecutive slots of one pipe. The replay goes in the
@@ -291,7 +291,9 @@ the run. A listed test that passes is reported so that its row can be removed.
        line is not supported. The design change that would lift this is not
        made. It would put PUTMs on a channel that the L2 never holds, and
        never let a fill wait on a way pinned by an UPGRADE that is still
-       behind a held request.
+       behind a held request. The L1 protocol model finds the same cycle
+       with one writeback buffer, four lines and an L2 that holds its request
+       channel (*L1 protocol model*, constant ``L2_TAKES_ALL``).
    * - Assertions of the top-level checker under Verilator
      - Before the core model's load pick was cleared by hand, Verilator issued
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every
