@@ -1138,8 +1138,10 @@ Channel rules:
   set its state, and for an UPGRADEACK after the line is M. The L2 sends no
   snoop for a line between its DATA or UPGRADEACK and the GRANTACK.
 - Clean lines (S, E) are evicted silently. A dirty line leaves by PUTM. The
-  L2 answers a PUTM from an L1 that no longer owns the line with PUTACK and
-  drops its data.
+  L2 answers a PUTM from an L1 that no longer owns the line with PUTACK at
+  once, also while the line is busy, and drops its data. The round that made
+  the PUTM stale may wait for a fill that needs its writeback buffer (see
+  *L1 protocol model*, section Cases settled by the model).
 - Snoops are answered one response per snoop, in the order the snoops were
   taken. A snoop waits only for work inside the LSU (a copy under way, a
   read-modify-write, an LR hold, a full probe queue), never for a
@@ -1156,7 +1158,7 @@ Channel rules:
   it has not yet answered.
 - The L2 takes every request within a bounded number of cycles that does not
   depend on a message from any L1. A request for a busy line is taken and
-  answered once the line is free. The L2 must never hold the request channel
+  answered once the line is free, except a stale PUTM (see above). The L2 must never hold the request channel
   while a request's line is busy, because a fill of this L1 can wait for a
   message behind the held request and the busy line can wait for that fill's
   GRANTACK. A fill that must evict a dirty line needs a free writeback

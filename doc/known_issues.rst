@@ -293,7 +293,12 @@ the run. A listed test that passes is reported so that its row can be removed.
        never let a fill wait on a way pinned by an UPGRADE that is still
        behind a held request. The L1 protocol model finds the same cycle
        with one writeback buffer, four lines and an L2 that holds its request
-       channel (*L1 protocol model*, constant ``L2_TAKES_ALL``).
+       channel (*L1 protocol model*, constant ``L2_TAKES_ALL``). The same
+       model shows that the L2 must also answer a stale PUTM at once while its
+       line is busy (constant ``STALE_PUTM_AT_ONCE``). The testbench's L2
+       model does so, but none of the top-level runs we checked (the
+       ``+L2_BUSY`` lines on seeds 4, 15 and 17, and five others) took a
+       PUTM into a busy line, so that rule is not exercised at the top level.
    * - Assertions of the top-level checker under Verilator
      - Before the core model's load pick was cleared by hand, Verilator issued
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every

@@ -140,7 +140,8 @@ snoops and outside writes of the model are such rounds, whose GRANTACK comes
 for the same core's request of a line that the L1 has just been granted, as
 a fill of that core would wait for a way pinned by its own open UPGRADE. A
 request of the L1 for a line in such a round is taken at once and answered
-after the round has ended. A run with the knob fails if no request was taken
+after the round has ended, except a PUTM that a snoop overtook, which is
+answered at once. A run with the knob fails if no request was taken
 in a round. Because the core can go on completing other ops while a line
 waits, the L2 model also fails and ends a run in which a grant waits longer
 than the core model's watchdog (5,000 cycles, ``+WATCHDOG``) for its

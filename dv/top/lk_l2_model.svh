@@ -477,6 +477,7 @@ class lk_l2_model;
         putm_pending.data[511:256] = data;
         enqueue(putm_pending);
         entry.putm_open = 1;
+        answer_stale_putm(entry);
         return;
       end
       fail($sformatf(
@@ -724,6 +725,7 @@ class lk_l2_model;
     end
     entry.stage = STAGE_IDLE;
     entry.cur   = null;
+    answer_stale_putm(entry);
   endfunction
 
   function void take_snoop_rsp(bit [1:0] opcode, int id, bit beat, bit [255:0] data);
@@ -766,6 +768,23 @@ class lk_l2_model;
                      now - granted_at[id]));
       show_open();
       stuck = 1;
+      return;
+    end
+  endfunction
+
+  // A PUTM that a snoop overtook is answered at once, also while its line is busy,
+  // because the fill that waits for its writeback buffer may be what the round waits for.
+  function void answer_stale_putm(lk_l2_line entry);
+    if (entry.l1 == L1_OWN || !entry.overtaken) return;
+    foreach (entry.queue[i]) begin
+      lk_l2_op op = entry.queue[i];
+      if (op.kind != OP_REQ || op.opcode != LK_L2_PUTM) continue;
+      entry.queue.delete(i);
+      if (entry.queue.size() == 0) waiting.delete(entry.line);
+      entry.overtaken = 0;
+      push_rsp(due_of(op), LK_L2_PUTACK, op.id, LK_MESI_I, 1'b0, '0);
+      bump("PUTM_DROPPED");
+      bump("PUTACK");
       return;
     end
   endfunction
