@@ -821,7 +821,7 @@ rtl/ (all)   99.7 % of 4,468  98.6 % of 1,404
 agu          100.0 % of 396   100.0 % of 62
 alloc        100.0 % of 173   100.0 % of 44
 common       100.0 % of 20    100.0 % of 16
-dc           99.4 % of 1,265  98.8 % of 406
+dc           99.6 % of 1,265  99.0 % of 406
 dis          100.0 % of 345   98.9 % of 94
 fwd          100.0 % of 111   100.0 % of 20
 lq           100.0 % of 516   98.1 % of 158
@@ -833,11 +833,13 @@ sq           100.0 % of 295   100.0 % of 112
 tlb          98.8 % of 255    97.1 % of 68
 ============ ================ ==================
 
-105 of the 106 cover points are hit, and the one that is not is listed in
-the known issues. Verilator counts a line only inside procedural code, so
+107 of the 108 cover points are hit, and the one that is not is listed in
+the known issues. The total also holds the 13 lines of the ROB age
+function in ``rtl/include/lk_rob_age.vh``, all hit, which no folder row
+shows. Verilator counts a line only inside procedural code, so
 eleven RTL files of continuous assignments and instances alone carry no
 point. The figures come from the ``make coverage`` of the release CI run,
-83 runs at ``make -j8`` alongside the other targets of ``make ci``.
+86 runs at ``make -j8`` alongside the other targets of ``make ci``.
 
 ``make mutants`` runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.
