@@ -719,13 +719,13 @@ class lk_l2_model;
       bump("OUTSIDE_WRITE");
     end
     op.served = now;
+    answer_stale_putm(entry);
     if (op.grant_cycles != 0 || op.busy != null) begin
       open_other_grant(entry, op);
       return;
     end
     entry.stage = STAGE_IDLE;
     entry.cur   = null;
-    answer_stale_putm(entry);
   endfunction
 
   function void take_snoop_rsp(bit [1:0] opcode, int id, bit beat, bit [255:0] data);
