@@ -48,7 +48,9 @@ Conventions
   thread in flight (``LK_ROB_WINDOW``), so the compare is exact. Every
   committed op counts as older than every uncommitted op of its thread,
   whatever its ROB id, because the core may reuse an id once the op holding
-  it commits.
+  it commits. While a committed FENCE, LR, SC or AMO has not completed,
+  every ROB id presented for its thread lies within the 128 ids that follow
+  its own, because no younger op commits before then.
 - An op of kind ``LK_KIND_STORE``, ``LK_KIND_FENCE``, ``LK_KIND_LR``,
   ``LK_KIND_SC`` or ``LK_KIND_AMO`` is a store-kind op. It takes an SQ entry.
   Only ``LK_KIND_LOAD`` takes an LQ entry.
@@ -84,6 +86,21 @@ Signal      Width Dir Meaning
 clk         1     in  core clock
 rst_n       1     in  active-low reset, asserted asynchronously
 =========== ===== === =========================================
+
+The core must keep every input other than ``clk`` and ``rst_n`` stable in
+the window below, and the LSU keeps every output stable in its window. Times
+are from a rising edge of ``clk``.
+
+======= ======================= ==========================
+Ports   Stable from             Stable until
+======= ======================= ==========================
+inputs  1,250 ps after the edge 156 ps after the next edge
+outputs 1,875 ps after the edge the next edge
+======= ======================= ==========================
+
+An ASAP7 flop's clock-to-output delay at the fast corner is only about 34 to
+52 ps, so a core that drives an input straight from a flop must add delay on
+that path to meet the input hold time.
 
 Allocation
 ~~~~~~~~~~
@@ -215,6 +232,10 @@ For a split load the halves may take their bytes from different sources.
 The outcome is FWD_SQ if either half forwarded from the SQ (``wb_fwd_sq``
 names the lower half's store if it had one), else FWD_SB if either half
 forwarded from the store buffer, else HIT.
+
+``wb_fwd_sq`` names the entry that the load's stage 2 selected. That store
+may have moved to the store buffer since (see `Forwarding`_), and its entry
+may have been allocated again, to either thread.
 
 Store complete
 ~~~~~~~~~~~~~~
@@ -423,6 +444,7 @@ LK_SNP_INV           0     snoop: invalidate
 LK_SNP_SHARED        1     snoop: downgrade to S
 LK_SNPRSP_ACK        0     snoop response without data
 LK_SNPRSP_ACKDATA    1     snoop response with the dirty line
+LK_SNPRSP_GRANTACK   2     snoop response ending a DATA or UPGRADEACK
 ==================== ===== ============================================
 
 Response timing
@@ -1234,7 +1256,10 @@ lsu_wb_cycle            A load accepted in c writes back on its pipe in c+3,
 lsu_wb_final            Each allocated load gets exactly one final writeback
                         unless discarded first, and nothing after it.
 lsu_wb_fields           A writeback names a live load by thread, entry and
-                        ROB id. FWD_SQ names an older store of its thread.
+                        ROB id. FWD_SQ names the entry of an older store of
+                        its thread that the load's stage 2 selected. The
+                        store may have moved to the store buffer since, and
+                        its entry may have been allocated again.
 lsu_stc_once            One store complete per ``sta``, no earlier than c+4.
 lsu_ord_once            One ordered completion per committed FENCE, LR, SC or
                         AMO, no earlier than the cycle after its commit, and

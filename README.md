@@ -76,7 +76,7 @@ The top-level tests (`top` in dv/unit/tests.list, bench in dv/top/) are:
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on the default build of release 1.0. Where two figures are given they are those of seeds 1 and 2.
+Each figure comes from the make target named beside it, on the default build of release 1.0. The targets apply to that build, and the size variants are not held to them. Where two figures are given they are those of seeds 1 and 2.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -96,6 +96,8 @@ Each figure comes from the make target named beside it, on the default build of 
 | Formal proofs at LQ 8 and SQ 6 | every listed property | 15 proofs pass, 9 of them unbounded and 6 bounded (depths in doc/test_plan.rst, the shortfalls in doc/known_issues.rst) | `make formal` |
 | RV64 programs run in QEMU, their memory streams reissued out of order | every load value equal to the program's | three programs (pointer chase, command ring, mixed) with 5,006, 5,990 and 4,323 loads checked against QEMU, each alone on thread 0 and two pairs on both threads, one with flushes and L2 stalls | `make test` (`top_trace`) |
 | Murphi models of the L1 protocol and the load pipe | no error, no deadlock, liveness | `l1_mesi.m` 3,494,648 states and `lsu_pipe.m` 1,058,084 states, no error | `make model` |
+
+A throughput figure counts the loads and stores completed per cycle over the measured window, a load at a final writeback with data and a store at a store complete without exception. An isolation figure divides thread 0's rate with the sibling running by its rate alone, counting its loads and stores together. The requirements state no isolation figure for a sibling that violates, and none is measured.
 
 The filter test holds exactly 36 resident lines per thread at every counted probe, where the filter theory gives about 1.7 % for random lines.
 
