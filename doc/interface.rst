@@ -634,7 +634,13 @@ core_flush_quiet        In a cycle with ``flush_valid`` for thread ``t`` no
                         alloc lane, load issue, ``sta``, ``std`` or commit
                         lane of thread ``t`` is valid.
 core_flush_range        No committed op of the thread is at or after
-                        ``flush_rob``.
+                        ``flush_rob``. Committed ops count as older than
+                        every uncommitted op, so a flush at or after the
+                        thread's oldest uncommitted op is legal whatever
+                        the ids of its committed ops. The checker compares
+                        ``flush_rob`` with the last committed id only while
+                        every id allocated since lies in the 127 ids after
+                        it.
 core_discarded          After a flush or violation the core presents nothing
                         of the discarded ops: no issue and no commit.
 core_priv               ``xlat_priv`` is never 2.

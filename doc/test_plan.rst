@@ -336,6 +336,10 @@ dir_sc_no_reservation an SC without an LR, a second SC after a successful one an
                       reservation
 dir_lr_snoop_inv      a SNPINV of a reserved line makes the next SC fail, and a
                       SNPSHARED leaves the reservation
+dir_flush_rob_reuse   a flush of two hit loads 131 and 132 ids past a committed store
+                      that still waits for its line (``+L2_LAT=100``). Only the younger
+                      load is discarded, the older reads its value and the store is
+                      written
 dir_lr_outside_write  an outside write of a reserved line makes the next SC fail, and one
                       to another line leaves the reservation
 dir_rpl_mshr          the MSHR quota of a thread, 12 with its sibling idle and 6 once

@@ -298,8 +298,10 @@ module lk_lsu_chk #(
   logic [LK_ROB_W-1:0] po_rob[OPS];
   logic [LK_ROB_W-1:0] po_head[LK_THREADS];
   logic [LK_ROB_W:0] po_count[LK_THREADS];
+  // A thread's last commit is compared with later ids only while every id allocated since
+  // lies in the 127 ids after it, because the core may reuse ids past that.
   logic [LK_ROB_W-1:0] last_commit[LK_THREADS];
-  logic last_commit_valid[LK_THREADS];
+  logic last_commit_near[LK_THREADS];
 
   // EXPECTED WRITEBACKS
   // Slot k holds the pass due k cycles after the current one.
@@ -654,8 +656,13 @@ module lk_lsu_chk #(
       end
       if (sta_valid && sta_thread == flush_thread) core_flush_quiet_bad = 1'b1;
       if (std_valid && std_thread == flush_thread) core_flush_quiet_bad = 1'b1;
-      if (last_commit_valid[flush_thread] && !older(last_commit[flush_thread], flush_rob)) begin
-        core_flush_range_bad = 1'b1;
+      // Committed ops count as older than every uncommitted op, so a flush at or after the
+      // thread's oldest uncommitted op never reaches one, whatever the ids.
+      oldest_rob = po_rob[po_slot(int'(flush_thread), po_head[flush_thread], 0)];
+      if (last_commit_near[flush_thread] && !older(last_commit[flush_thread], flush_rob)) begin
+        if (po_count[flush_thread] == 0 || !at_or_after(flush_rob, oldest_rob)) begin
+          core_flush_range_bad = 1'b1;
+        end
       end
     end
 
@@ -860,7 +867,7 @@ module lk_lsu_chk #(
         po_head[t] = '0;
         po_count[t] = '0;
         last_commit[t] = '0;
-        last_commit_valid[t] = 1'b0;
+        last_commit_near[t] = 1'b0;
         walk_open[t] = 1'b0;
       end
       for (int pipe = 0; pipe < LK_LD_PIPES; pipe++) begin
@@ -945,7 +952,7 @@ module lk_lsu_chk #(
             ord_count[thread] = ord_count[thread] + 1'b1;
           end
           last_commit[thread] = rob;
-          last_commit_valid[thread] = 1'b1;
+          last_commit_near[thread] = 1'b1;
         end
       end
 
@@ -956,6 +963,7 @@ module lk_lsu_chk #(
         op = op_of(alloc_thread[lane], rob);
         kind = alloc_kind[lane*LK_KIND_W+:LK_KIND_W];
         if (alloc_xfer[lane]) begin
+          if (!older(last_commit[thread], rob)) last_commit_near[thread] = 1'b0;
           op_live[op] = 1'b1;
           op_discarded[op] = 1'b0;
           op_kind[op] = kind;
