@@ -400,11 +400,28 @@ Line                                        Answer
 present and marked leaving (eviction or     LEAVING
 dirty snoop copy), or present while the
 snoop engine holds a snoop for it that is
-not yet answered or copying
+not yet answered or copying, unless the
+lock is an SC (``sb_dc_lock_sc``) whose
+thread holds the line with an LR hold
 M or E otherwise                            GRANT. E becomes M, the way is
                                             locked for the entry
 S, I or absent                              NOTOWN
 =========================================== ================================
+
+The SC of the thread whose LR hold covers the line is answered as if no
+snoop waited, so that it can succeed and end the hold (interface
+specification, section *Memory model*). The snoop then waits for the SC's
+write and is answered with the new data. The hold is compared in stage 1 of
+the lookup, so an SC looked up in the last cycle of the hold is granted as
+well. The next lookup of the snoop cannot pass it, because it has the same
+row and therefore comes after the stage 2 write that sets the lock.
+
+Every other lock of the line still leaves it to the waiting snoop. This
+includes an SC of the other thread, an SC looked up after the hold has
+ended, and the LRs, stores and AMOs of the holding thread. A repeated LR
+granted late in the hold would execute after the hold and keep the snoop
+waiting for its lock, so only the SC, which ends the hold, goes ahead of
+the snoop.
 
 A GRANT reads the doublewords of ``sb_dc_lock_rd_banks`` as background bank
 reads and answers with them. The slot is held until the answer, which comes
@@ -596,7 +613,16 @@ phases are:
   within 20 cycles and loads replay with ``LK_RPL_BANK``,
 - a fill into a set whose four ways are pinned by two LR holds and two drain
   locks, with no GRANTACK for 80 cycles, then the install and its GRANTACK
-  once a lock ends, with the held lines still present.
+  once a lock ends, with the held lines still present,
+- an LR hold of thread 0 on an M line with a SNPINV waiting, where an SC
+  of thread 1 and a repeated LR of thread 0 must get LEAVING, the SC of
+  thread 0 GRANT, and the snoop its ACKDATA only after the SC's write, with
+  the written word,
+- the same hold ended from four cycles before an SC of thread 0 is shown
+  to twelve cycles after it is taken. An SC answered inside the hold must
+  get GRANT, and one shown after the hold has ended must not. A GRANT is
+  followed by the write and the snoop's answer as above, any other answer
+  by the snoop's answer and then NOTOWN for the line.
 
 A random phase of 8,000 cycles follows on sixteen lines of two sets: loads
 on both pipes with and without a translation, drains with full lock reads
@@ -607,8 +633,8 @@ changes of ``thread_active``. Every load hit on a line that no write
 touched during the load is compared, as are every lock answer and every
 ACKDATA. Every load that gets ``LK_RPL_MISS`` after a translation must see
 ``dc_fill_done`` of its MSHR in its stage 3 cycle or later. Seed 1 checked
-1,759 hits, 149 drains and 243 snoops, with 53 UPGRADE (1 of them answered
-with DATA after a SNPINV) and 7 LEAVING answers. The test ends with a reset
+1,687 hits, 150 drains and 247 snoops, with 57 UPGRADE (2 of them answered
+with DATA after a SNPINV) and 6 LEAVING answers. The test ends with a reset
 in the middle of misses and a snoop, and a load in the first cycle after
 it.
 
@@ -629,6 +655,15 @@ inverted update of PLRU bit 2, which no other phase observed. A fault that
 lets loads merge into an MSHR after its ``dc_fill_done`` was not caught,
 because the smoke test does not park loads.
 
+The hold phase granted 11 SCs and answered 6 with LEAVING at each of
+seeds 1 to 3. With the earlier lock answer, which gave LEAVING to every
+lock while a snoop waited, it failed at the first SC and at every SC
+answered inside the hold. Four faults of the new answer were each caught
+at seed 1: granting any lock of the holding thread (the repeated LR was
+granted), taking the hold of either thread (the SC of thread 1 was
+granted), and ignoring the waiting snoop or the end of the hold (an SC
+shown after the hold was granted).
+
 The class-based bench (``dv/unit/dc``) has two phases for ownership
 requests. In the race phase both threads ask for one line in the same
 cycle and up to eight cycles apart, with the line absent or in S, and an
@@ -648,6 +683,12 @@ cycles, while four stores of thread 1 to absent lines get their ownership
 and are written. Its store buffer model keeps one request per thread and
 shows a request only while its thread's ready is high, as the store buffer
 does.
+
+Half of the LRs of its random traffic are followed by an SC of the same
+thread and doubleword. The SC writes when it is granted inside its
+thread's hold, which stands for a valid reservation, and it ends the hold.
+The eight runs of the test list wrote 41 to 324 SCs inside a hold, and 4
+of them were granted while a snoop of the line was unanswered.
 
 The class-based bench also checks ``dc_ld_thread_s4`` for every load and
 ``dc_ld_miss_s4`` against the translation and outcome of every stage 4

@@ -277,8 +277,14 @@ settle. The RTL and the L2 model of the testbench must keep them.
   enters the engine, and the bound checker of the L1 asserts it at the
   snoop port in every simulation.
 - The RTL answers LEAVING to a lock of a line whose snoop waits in the
-  engine. The model lets the drain lock such a line and the snoop then waits
-  for the write, so it checks both orders.
+  engine, unless the lock is the SC of the thread whose LR hold covers the
+  line. That SC is granted, so it can succeed and end the hold, and the
+  snoop then waits for its write. An SC of the other thread, an SC looked up
+  after the hold has ended, and every LR, store and AMO still get LEAVING.
+  The model lets the drain and the SC lock such a line and the snoop then
+  waits for the write, so it checks both orders. Its LR waits for the snoop
+  only when no hold covers the line, so it also checks a repeated LR during
+  the hold, which the RTL refuses.
 
 What the model leaves out
 -------------------------

@@ -202,7 +202,7 @@ the entry:
      - S, I or a pending fill
      - OWNREQ
    * - LEAVING
-     - marked leaving for an eviction or a dirty snoop
+     - marked leaving for an eviction or a dirty snoop, or a snoop of the line waits
      - BACKOFF for 7 cycles
 
 A store entry that was closed by an update it could not take opens again on
@@ -338,6 +338,11 @@ was answered. The second rule covers an LR that was granted as a repeated
 LR just before the hold expired and executes just after. The hold does not
 delay drains of either thread to the line, which lock it as usual.
 
+While a snoop waits for the held line, the L1 answers LEAVING to every lock
+of the line except the SC of the holding thread, which the lock request
+marks with ``sb_dc_lock_sc``. That SC is granted, succeeds and ends the
+hold, and the snoop is answered after its write.
+
 Ordered completion
 ------------------
 
@@ -420,10 +425,10 @@ thread 0 in bit 0.
      - 2
      - out
      - room for two entries per thread, register (low in reset)
-   * - ``sb_dc_lock_valid``, ``sb_dc_lock_entry``, ``sb_dc_lock_thread``, ``sb_dc_lock_line``, ``sb_dc_lock_rd_banks``
-     - 1, 4, 1, 34, 8
+   * - ``sb_dc_lock_valid``, ``sb_dc_lock_entry``, ``sb_dc_lock_thread``, ``sb_dc_lock_sc``, ``sb_dc_lock_line``, ``sb_dc_lock_rd_banks``
+     - 1, 4, 1, 1, 34, 8
      - out
-     - lock request, register, held until taken
+     - lock request, register, held until taken. ``sb_dc_lock_sc`` is high for an SC
    * - ``dc_sb_lock_ready``
      - 1
      - in

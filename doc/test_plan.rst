@@ -340,6 +340,11 @@ dir_flush_rob_reuse   a flush of two hit loads 131 and 132 ids past a committed 
                       that still waits for its line (``+L2_LAT=100``). Only the younger
                       load is discarded, the older reads its value and the store is
                       written
+dir_lr_hold_sc        an SC committed in the cycle after its LR's ordered completion,
+                      with a SNPINV of the line 0 to 10 cycles after that completion
+                      and right after the GRANTACK of the LR's GETM. The SC succeeds
+                      inside the hold, and a load after the snoop misses and reads
+                      the SC's data from the L2
 dir_lr_outside_write  an outside write of a reserved line makes the next SC fail, and one
                       to another line leaves the reservation
 dir_rpl_mshr          the MSHR quota of a thread, 12 with its sibling idle and 6 once

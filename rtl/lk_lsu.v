@@ -510,6 +510,7 @@ module lk_lsu #(
   wire sb_dc_lock_valid;
   wire [LK_SB_IDX_W-1:0] sb_dc_lock_entry;
   wire [LK_TID_W-1:0] sb_dc_lock_thread;
+  wire sb_dc_lock_sc;
   wire [LK_LINE_W-1:0] sb_dc_lock_line;
   wire [LK_BANKS-1:0] sb_dc_lock_rd_banks;
   wire sb_dc_wr_valid;
@@ -1288,6 +1289,7 @@ module lk_lsu #(
       .dc_sb_lock_ready     (dc_sb_lock_ready),
       .sb_dc_lock_entry     (sb_dc_lock_entry),
       .sb_dc_lock_thread    (sb_dc_lock_thread),
+      .sb_dc_lock_sc        (sb_dc_lock_sc),
       .sb_dc_lock_line      (sb_dc_lock_line),
       .sb_dc_lock_rd_banks  (sb_dc_lock_rd_banks),
       .dc_sb_lock_rsp_valid (dc_sb_lock_rsp_valid),
@@ -1411,6 +1413,7 @@ module lk_lsu #(
       .dc_sb_lock_ready     (dc_sb_lock_ready),
       .sb_dc_lock_entry     (sb_dc_lock_entry),
       .sb_dc_lock_thread    (sb_dc_lock_thread),
+      .sb_dc_lock_sc        (sb_dc_lock_sc),
       .sb_dc_lock_line      (sb_dc_lock_line),
       .sb_dc_lock_rd_banks  (sb_dc_lock_rd_banks),
       .dc_sb_lock_rsp_valid (dc_sb_lock_rsp_valid),

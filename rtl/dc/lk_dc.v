@@ -33,6 +33,7 @@ module lk_dc #(
     dc_sb_lock_ready,
     sb_dc_lock_entry,
     sb_dc_lock_thread,
+    sb_dc_lock_sc,
     sb_dc_lock_line,
     sb_dc_lock_rd_banks,
     dc_sb_lock_rsp_valid,
@@ -145,6 +146,7 @@ module lk_dc #(
   output wire dc_sb_lock_ready;
   input wire [BW-1:0] sb_dc_lock_entry;
   input wire [LK_TID_W-1:0] sb_dc_lock_thread;
+  input wire sb_dc_lock_sc;
   input wire [LW-1:0] sb_dc_lock_line;
   input wire [LK_BANKS-1:0] sb_dc_lock_rd_banks;
   output wire dc_sb_lock_rsp_valid;
@@ -664,6 +666,8 @@ module lk_dc #(
   // DRAIN PORT
   wire lck_svc_valid;
   wire [LW-1:0] lck_svc_line;
+  wire [LK_TID_W-1:0] lck_svc_thread;
+  wire lck_svc_sc;
   wire lck_svc_take;
   wire lck_res_valid;
   wire [1:0] lck_res_status;
@@ -679,6 +683,7 @@ module lk_dc #(
       .dc_sb_lock_ready(dc_sb_lock_ready),
       .sb_dc_lock_entry(sb_dc_lock_entry),
       .sb_dc_lock_thread(sb_dc_lock_thread),
+      .sb_dc_lock_sc(sb_dc_lock_sc),
       .sb_dc_lock_line(sb_dc_lock_line),
       .sb_dc_lock_rd_banks(sb_dc_lock_rd_banks),
       .dc_sb_lock_rsp_valid(dc_sb_lock_rsp_valid),
@@ -699,6 +704,8 @@ module lk_dc #(
       .dc_sbw_line(dc_sbw_line),
       .svc_valid(lck_svc_valid),
       .svc_line(lck_svc_line),
+      .svc_thread(lck_svc_thread),
+      .svc_sc(lck_svc_sc),
       .svc_take(lck_svc_take),
       .res_valid(lck_res_valid),
       .res_status(lck_res_status),
@@ -761,6 +768,8 @@ module lk_dc #(
       .fil_pin_way(fil_pin_way),
       .lck_svc_valid(lck_svc_valid),
       .lck_svc_line(lck_svc_line),
+      .lck_svc_thread(lck_svc_thread),
+      .lck_svc_sc(lck_svc_sc),
       .lck_svc_take(lck_svc_take),
       .lck_res_valid(lck_res_valid),
       .lck_res_status(lck_res_status),

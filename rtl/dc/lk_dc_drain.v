@@ -6,6 +6,7 @@ module lk_dc_drain (
     dc_sb_lock_ready,
     sb_dc_lock_entry,
     sb_dc_lock_thread,
+    sb_dc_lock_sc,
     sb_dc_lock_line,
     sb_dc_lock_rd_banks,
     dc_sb_lock_rsp_valid,
@@ -26,6 +27,8 @@ module lk_dc_drain (
     dc_sbw_line,
     svc_valid,
     svc_line,
+    svc_thread,
+    svc_sc,
     svc_take,
     res_valid,
     res_status,
@@ -81,9 +84,8 @@ module lk_dc_drain (
   input wire sb_dc_lock_valid;
   output reg dc_sb_lock_ready;
   input wire [BW-1:0] sb_dc_lock_entry;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [LK_TID_W-1:0] sb_dc_lock_thread;  // locks are per line, whatever the thread
-  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [LK_TID_W-1:0] sb_dc_lock_thread;
+  input wire sb_dc_lock_sc;
   input wire [LW-1:0] sb_dc_lock_line;
   input wire [LK_BANKS-1:0] sb_dc_lock_rd_banks;
   output reg dc_sb_lock_rsp_valid;
@@ -104,6 +106,8 @@ module lk_dc_drain (
   output reg [LW-1:0] dc_sbw_line;
   output reg svc_valid;
   output reg [LW-1:0] svc_line;
+  output reg [LK_TID_W-1:0] svc_thread;
+  output reg svc_sc;
   input wire svc_take;
   input wire res_valid;
   input wire [RSP_W-1:0] res_status;
@@ -132,6 +136,8 @@ module lk_dc_drain (
   reg [SLOTS*ST_W-1:0] state_q;
   reg [SLOTS*BW-1:0] entry_q;
   reg [SLOTS*LW-1:0] line_q;
+  reg [SLOTS*LK_TID_W-1:0] thread_q;
+  reg [SLOTS-1:0] sc_q;
   reg [SLOTS*LK_BANKS-1:0] pend_q;
   reg [SLOTS*RSP_W-1:0] status_q;
   reg [SLOTS*LK_DC_SET_W-1:0] set_q;
@@ -185,7 +191,9 @@ module lk_dc_drain (
       end
     end
     svc_valid = svc_found;
-    svc_line  = line_q[svc_slot*LW+:LW];
+    svc_line = line_q[svc_slot*LW+:LW];
+    svc_thread = thread_q[svc_slot*LK_TID_W+:LK_TID_W];
+    svc_sc = sc_q[svc_slot];
   end
 
   assign rd_pend = read_found ? pend_q[read_slot*LK_BANKS+:LK_BANKS] : {LK_BANKS{1'b0}};
@@ -212,6 +220,8 @@ module lk_dc_drain (
         state_q[free_slot*ST_W+:ST_W] <= ST_SVC;
         entry_q[free_slot*BW+:BW] <= sb_dc_lock_entry;
         line_q[free_slot*LW+:LW] <= sb_dc_lock_line;
+        thread_q[free_slot*LK_TID_W+:LK_TID_W] <= sb_dc_lock_thread;
+        sc_q[free_slot] <= sb_dc_lock_sc;
         pend_q[free_slot*LK_BANKS+:LK_BANKS] <= sb_dc_lock_rd_banks;
       end
 

@@ -35,6 +35,8 @@ module lk_dc_svc (
     fil_pin_way,
     lck_svc_valid,
     lck_svc_line,
+    lck_svc_thread,
+    lck_svc_sc,
     lck_svc_take,
     lck_res_valid,
     lck_res_status,
@@ -168,6 +170,8 @@ module lk_dc_svc (
   input wire [FILL_PINS*LK_DC_WAY_W-1:0] fil_pin_way;
   input wire lck_svc_valid;
   input wire [LW-1:0] lck_svc_line;
+  input wire [LK_TID_W-1:0] lck_svc_thread;
+  input wire lck_svc_sc;
   output reg lck_svc_take;
   output reg lck_res_valid;
   output reg [RSP_W-1:0] lck_res_status;
@@ -305,6 +309,8 @@ module lk_dc_svc (
   reg [LK_SNP_W-1:0] opcode_q;
   reg [LK_DC_WAY_W-1:0] fixed_way_q;  // way of a copy finish
   reg [LK_TID_W-1:0] own_sel_q;  // thread of an ownership lookup
+  reg [LK_TID_W-1:0] lock_thread_q;
+  reg lock_sc_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -314,6 +320,8 @@ module lk_dc_svc (
       opcode_q <= LK_SNP_INV;
       fixed_way_q <= {LK_DC_WAY_W{1'b0}};
       own_sel_q <= {LK_TID_W{1'b0}};
+      lock_thread_q <= {LK_TID_W{1'b0}};
+      lock_sc_q <= 1'b0;
     end else begin
       kind_q <= pick_kind;
       line_q <= pick_line;
@@ -321,6 +329,8 @@ module lk_dc_svc (
       opcode_q <= snp_svc_opcode;
       fixed_way_q <= snp_svc_take ? snp_svc_way : fil_svc_way;
       own_sel_q <= own_pick;
+      lock_thread_q <= lck_svc_thread;
+      lock_sc_q <= lck_svc_sc;
     end
   end
 
@@ -448,6 +458,7 @@ module lk_dc_svc (
   reg pend_hit;
   reg pipe_miss_same;
   reg snoop_waits_here;
+  reg sc_in_hold;
 
   always @(*) begin
     wb_same_line  = 1'b0;
@@ -483,6 +494,8 @@ module lk_dc_svc (
     for (entry = 0; entry < SNOOPS; entry = entry + 1) begin
       if (snp_wait_valid[entry] && snp_wait_line[entry*LW+:LW] == line_q) snoop_waits_here = 1'b1;
     end
+    sc_in_hold = lock_sc_q && sb_dc_hold_valid[lock_thread_q] &&
+        sb_dc_hold_line[lock_thread_q*LW+:LW] == line_q;
   end
 
   // STAGE 1 DECISION
@@ -619,7 +632,11 @@ module lk_dc_svc (
 
       KIND_LOCK: begin
         lck_valid_s1 = 1'b1;
-        if (hit && (leaving[hit_way] || snoop_waits_here)) begin
+        // A waiting snoop goes ahead of every lock except the SC of the thread whose LR holds
+        // the line, which ends the hold. The snoop then waits for its write. An SC decided in
+        // the last cycle of the hold is granted too, and the row check of stage 0 keeps the
+        // snoop's next lookup behind its lock.
+        if (hit && (leaving[hit_way] || (snoop_waits_here && !sc_in_hold))) begin
           lck_status_s1 = RSP_LEAVING;
         end else if (hit && (hit_state == LK_MESI_E || hit_state == LK_MESI_M)) begin
           lck_status_s1 = RSP_GRANT;

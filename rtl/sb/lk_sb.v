@@ -26,6 +26,7 @@ module lk_sb #(
     dc_sb_lock_ready,
     sb_dc_lock_entry,
     sb_dc_lock_thread,
+    sb_dc_lock_sc,
     sb_dc_lock_line,
     sb_dc_lock_rd_banks,
     dc_sb_lock_rsp_valid,
@@ -135,6 +136,7 @@ module lk_sb #(
   input wire dc_sb_lock_ready;
   output wire [BW-1:0] sb_dc_lock_entry;
   output wire [LK_TID_W-1:0] sb_dc_lock_thread;
+  output wire sb_dc_lock_sc;
   output wire [LW-1:0] sb_dc_lock_line;
   output wire [LK_BANKS-1:0] sb_dc_lock_rd_banks;
   input wire dc_sb_lock_rsp_valid;
@@ -224,6 +226,7 @@ module lk_sb #(
 
   wire [B-1:0] ent_atomic;
   wire [B-1:0] ent_lr;
+  wire [B-1:0] ent_sc;
   wire [B*LK_BANKS-1:0] ent_banks;  // doublewords with any byte
   wire [B*LK_BANKS-1:0] ent_partial;  // doublewords with some but not all bytes
   wire [B-1:0] ent_idle;
@@ -410,6 +413,7 @@ module lk_sb #(
 
       assign ent_atomic[e] = (kind != LK_KIND_STORE);
       assign ent_lr[e] = (kind == LK_KIND_LR);
+      assign ent_sc[e] = (kind == LK_KIND_SC);
       assign ent_data0[e*LK_XLEN+:LK_XLEN] = ent_data[e*DATA_W+:LK_XLEN];
       assign ent_idle[e] = ent_valid[e] && (state == SB_IDLE);
 
@@ -447,6 +451,7 @@ module lk_sb #(
       .ent_no_write        (ent_no_write),
       .ent_atomic          (ent_atomic),
       .ent_lr              (ent_lr),
+      .ent_sc              (ent_sc),
       .ent_banks           (ent_banks),
       .ent_partial         (ent_partial),
       .ent_idle            (drain_idle),
@@ -473,6 +478,7 @@ module lk_sb #(
       .dc_sb_lock_ready    (dc_sb_lock_ready),
       .sb_dc_lock_entry    (sb_dc_lock_entry),
       .sb_dc_lock_thread   (sb_dc_lock_thread),
+      .sb_dc_lock_sc       (sb_dc_lock_sc),
       .sb_dc_lock_line     (sb_dc_lock_line),
       .sb_dc_lock_rd_banks (sb_dc_lock_rd_banks),
       .dc_sb_lock_rsp_valid(dc_sb_lock_rsp_valid),

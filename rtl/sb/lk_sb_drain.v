@@ -18,6 +18,7 @@ module lk_sb_drain #(
     ent_no_write,
     ent_atomic,
     ent_lr,
+    ent_sc,
     ent_banks,
     ent_partial,
     ent_idle,
@@ -46,6 +47,7 @@ module lk_sb_drain #(
     dc_sb_lock_ready,
     sb_dc_lock_entry,
     sb_dc_lock_thread,
+    sb_dc_lock_sc,
     sb_dc_lock_line,
     sb_dc_lock_rd_banks,
     dc_sb_lock_rsp_valid,
@@ -109,6 +111,7 @@ module lk_sb_drain #(
   input wire [B-1:0] ent_no_write;
   input wire [B-1:0] ent_atomic;
   input wire [B-1:0] ent_lr;
+  input wire [B-1:0] ent_sc;
   input wire [B*LK_BANKS-1:0] ent_banks;  // doublewords with any byte
   input wire [B*LK_BANKS-1:0] ent_partial;  // doublewords with some but not all bytes
   input wire [B-1:0] ent_idle;
@@ -139,6 +142,7 @@ module lk_sb_drain #(
   input wire dc_sb_lock_ready;
   output reg [BW-1:0] sb_dc_lock_entry;
   output reg [LK_TID_W-1:0] sb_dc_lock_thread;
+  output reg sb_dc_lock_sc;
   output reg [LW-1:0] sb_dc_lock_line;
   output reg [LK_BANKS-1:0] sb_dc_lock_rd_banks;
   input wire dc_sb_lock_rsp_valid;
@@ -380,6 +384,7 @@ module lk_sb_drain #(
     if (lock_load) begin
       sb_dc_lock_entry <= pick_index;
       sb_dc_lock_thread <= pick_thread;
+      sb_dc_lock_sc <= |(pick_choice & ent_sc);
       sb_dc_lock_line <= pick_line;
       sb_dc_lock_rd_banks <= pick_rd_banks;
     end

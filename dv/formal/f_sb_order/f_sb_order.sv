@@ -47,6 +47,7 @@ module f_sb_order #(
   wire sb_dc_lock_valid;
   wire [3:0] sb_dc_lock_entry;
   wire sb_dc_lock_thread;
+  wire sb_dc_lock_sc;
   wire [33:0] sb_dc_lock_line;
   wire [7:0] sb_dc_lock_rd_banks;
   wire sb_dc_wr_valid;

@@ -293,7 +293,11 @@ class dc_env;
       int pick = $urandom_range(0, 99);
       if (!random_threads[thread]) thread = 1 - thread;
       if (pick < 6) void'(sb.add_rmw(thread, line, $urandom_range(0, 7), {$urandom(), $urandom()}));
-      else if (pick < 9) void'(sb.add_lr(thread, line, $urandom_range(0, 7), $urandom_range(4, 64)));
+      else if (pick < 9) begin
+        int word = $urandom_range(0, 7);
+        void'(sb.add_lr(thread, line, word, $urandom_range(4, 64)));
+        if ($urandom_range(0, 1) != 0) void'(sb.add_sc(thread, line, word, {$urandom(), $urandom()}));
+      end
       else void'(sb.add_random_store(thread, line));
     end
 

@@ -29,6 +29,7 @@ interface dc_if (
   logic sb_dc_lock_valid;
   logic [3:0] sb_dc_lock_entry;
   logic sb_dc_lock_thread;
+  logic sb_dc_lock_sc;
   logic [33:0] sb_dc_lock_line;
   logic [7:0] sb_dc_lock_rd_banks;
   logic dc_sb_lock_ready;

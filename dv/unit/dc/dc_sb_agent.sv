@@ -13,7 +13,8 @@ typedef enum int {
 typedef enum int {
   KIND_STORE,
   KIND_RMW,
-  KIND_LR
+  KIND_LR,
+  KIND_SC
 } dc_sb_kind_e;
 
 class dc_sb_entry;
@@ -24,7 +25,7 @@ class dc_sb_entry;
   bit [33:0] line;
   bit [63:0] mask;
   bit [511:0] data;
-  int word;  // RMW and LR
+  int word;  // RMW, LR and SC
   bit [63:0] addend;
   int hold_cycles;
   dc_sb_state_e state;
@@ -76,6 +77,8 @@ class dc_sb_agent;
   int drains;
   int rmws;
   int lrs;
+  int scs;  // SCs written inside their thread's hold
+  int scs_past_snoop;  // of them, granted while a snoop of the line waited
   int leaving_answers;
   int notown_answers;
 
@@ -184,6 +187,16 @@ class dc_sb_agent;
     return entry;
   endfunction
 
+  function dc_sb_entry add_sc(int thread, bit [33:0] line, int word, bit [63:0] value);
+    dc_sb_entry entry = new_entry(thread, line);
+    if (entry == null) return null;
+    entry.kind = KIND_SC;
+    entry.word = word;
+    entry.addend = value;
+    entry.rd_banks[word] = 1;
+    return entry;
+  endfunction
+
   function bit line_busy(dc_sb_entry entry);
     foreach (entries[i]) begin
       dc_sb_entry other = entries[i];
@@ -252,6 +265,7 @@ class dc_sb_agent;
     if (lock_reg >= 0) begin
       vif.sb_dc_lock_entry = lock_reg;
       vif.sb_dc_lock_thread = entries[lock_reg].thread;
+      vif.sb_dc_lock_sc = entries[lock_reg].kind == KIND_SC;
       vif.sb_dc_lock_line = entries[lock_reg].line;
       vif.sb_dc_lock_rd_banks = entries[lock_reg].rd_banks;
     end
@@ -311,14 +325,9 @@ class dc_sb_agent;
 
     for (int t = 0; t < 2; t++)
     if (hold_on[t] && dc_log::cycle >= hold_end[t]) begin
-      hold_on[t] = 0;
       if (hold_snoop_q[t] && !snoop_waits(hold_line[t]))
         l2.line_error(hold_line[t], $sformatf("hold of thread %0d on line %h ends with dc_sb_hold_snoop high and no snoop waiting for the line, so the line is yielded", t, hold_line[t]));
-      if (hold_snoop_q[t]) begin
-        yielded_on[t] = 1;
-        yielded_line[t] = hold_line[t];
-        if (snoop_waits(hold_line[t])) ended_with_snoop[hold_line[t]] = dc_log::cycle;
-      end
+      end_hold(t);
     end
     vif.sb_dc_hold_valid = {hold_on[1], hold_on[0]};
     vif.sb_dc_hold_line = {hold_line[1], hold_line[0]};
@@ -484,8 +493,33 @@ class dc_sb_agent;
         start_hold(entry);
         lrs++;
       end
+      // The hold of the SC's thread stands for its reservation. Only an SC inside it writes,
+      // and it ends the hold as the store buffer does.
+      KIND_SC: begin
+        int t = entry.thread;
+        entry.wr_data = line_data;
+        entry.wake = dc_log::cycle + 1;
+        if (hold_on[t] && hold_line[t] == entry.line) begin
+          entry.wr_data[entry.word*64+:64] = entry.addend;
+          entry.wr_banks[entry.word] = 1;
+          entry.mask[entry.word*8+:8] = 8'hff;
+          if (snoop_waits(entry.line)) scs_past_snoop++;
+          scs++;
+          end_hold(t);
+        end
+      end
       default: ;
     endcase
+  endfunction
+
+  // A hold that ends while a snoop waits for its line yields the line to the snoop.
+  function void end_hold(int t);
+    hold_on[t] = 0;
+    if (hold_snoop_q[t]) begin
+      yielded_on[t] = 1;
+      yielded_line[t] = hold_line[t];
+      if (snoop_waits(hold_line[t])) ended_with_snoop[hold_line[t]] = dc_log::cycle;
+    end
   endfunction
 
   // A repeated LR leaves the running hold alone, as the store buffer does.

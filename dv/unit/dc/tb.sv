@@ -41,6 +41,7 @@ module tb;
       .sb_dc_lock_valid(bus.sb_dc_lock_valid),
       .sb_dc_lock_entry(bus.sb_dc_lock_entry),
       .sb_dc_lock_thread(bus.sb_dc_lock_thread),
+      .sb_dc_lock_sc(bus.sb_dc_lock_sc),
       .sb_dc_lock_line(bus.sb_dc_lock_line),
       .sb_dc_lock_rd_banks(bus.sb_dc_lock_rd_banks),
       .dc_sb_lock_ready(bus.dc_sb_lock_ready),
@@ -219,13 +220,15 @@ module tb;
              env.l2.putms, env.l2.snoops_answered, env.l2.ackdatas);
     $display("outside writes %0d evictions %0d snoop events %0d max MSHRs %0d/%0d", env.l2.outside_writes, env.evictions, env.snoop_levs,
              env.max_mshr_count[0], env.max_mshr_count[1]);
+    $display("SCs inside their hold %0d, %0d of them with a snoop waiting", env.sb.scs, env.sb.scs_past_snoop);
 
     // Every kind of traffic the checks rely on must have happened.
     if (env.sb.leaving_answers == 0) dc_log::error("no lock was answered LEAVING");
     if (env.l2.putms == 0 || env.l2.ackdatas == 0) dc_log::error("no PUTM or no ACKDATA");
     if (env.ld.bank_replays == 0 || env.ld.mshr_replays == 0) dc_log::error("no BANK or no MSHR replay");
     if (env.l2.outside_writes == 0 || env.evictions == 0) dc_log::error("no outside write or no eviction");
-    if (env.sb.rmws == 0 || env.sb.lrs == 0) dc_log::error("no read-modify-write or no LR");
+    if (env.sb.rmws == 0 || env.sb.lrs == 0 || env.sb.scs == 0)
+      dc_log::error("no read-modify-write, no LR or no SC inside a hold");
     if (dc_log::errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d errors", dc_log::errors);
     $finish;

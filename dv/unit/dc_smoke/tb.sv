@@ -20,6 +20,7 @@ module tb;
 
   localparam bit [1:0] RSP_GRANT = 2'd0;
   localparam bit [1:0] RSP_NOTOWN = 2'd1;
+  localparam bit [1:0] RSP_LEAVING = 2'd2;
 
   logic clk = 1'b0;
   logic rst_n = 1'b1;
@@ -49,6 +50,7 @@ module tb;
   wire dc_sb_lock_ready;
   logic [3:0] sb_dc_lock_entry;
   logic sb_dc_lock_thread;
+  logic sb_dc_lock_sc;
   logic [LW-1:0] sb_dc_lock_line;
   logic [7:0] sb_dc_lock_rd_banks;
   wire dc_sb_lock_rsp_valid;
@@ -457,12 +459,14 @@ module tb;
   endtask
 
   task automatic lock(input bit [3:0] entry, input bit [LW-1:0] line, input bit [7:0] banks,
-                      output bit [1:0] status, output bit [511:0] data);
+                      output bit [1:0] status, output bit [511:0] data, input bit thread = 1'b0,
+                      input bit sc = 1'b0);
     int waited = 0;
     @(negedge clk);
     sb_dc_lock_valid = 1'b1;
     sb_dc_lock_entry = entry;
-    sb_dc_lock_thread = 1'b0;
+    sb_dc_lock_thread = thread;
+    sb_dc_lock_sc = sc;
     sb_dc_lock_line = line;
     sb_dc_lock_rd_banks = banks;
     do @(posedge clk); while (!dc_sb_lock_ready);
@@ -897,6 +901,112 @@ module tb;
     sb_dc_hold_valid = 2'b00;
   endtask
 
+  // SC INSIDE ITS OWN LR HOLD
+  // Thread 0's LR holds a line in M and a SNPINV of it waits. The SC of thread 0 is granted,
+  // and the snoop is answered after its write with the new data. An SC of thread 1, a repeated
+  // LR of thread 0 and an SC shown after the hold has ended leave the line to the snoop first.
+  task automatic hold_line_ready(input bit [LW-1:0] line);
+    int waited = 0;
+    own(line);
+    while (in_grant_window(line)) @(posedge clk);
+    @(negedge clk);
+    sb_dc_hold_line[0+:LW] = line;
+    sb_dc_hold_valid = 2'b01;
+    fork
+      snoop(LK_SNP_INV, line, 1'b1);
+    join_none
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!dc_sb_hold_snoop[0] && waited < 100);
+    if (!dc_sb_hold_snoop[0]) `DC_ERROR(("hold phase: no hold flag for the snoop of line %h", line))
+    if (snoop_answered) `DC_ERROR(("hold phase: snoop of line %h answered during the hold", line))
+  endtask
+
+  // The write of a granted SC, after which the waiting snoop must give the new data.
+  task automatic sc_write(input bit [3:0] entry, input bit [LW-1:0] line, input bit [511:0] data);
+    bit [511:0] new_data = data;
+    new_data[0+:64] = {line[31:0], 32'h5c00_0000 | entry};
+    write(entry, line, 8'h01, new_data);
+    if (snoop_answered)
+      `DC_ERROR(("hold phase: snoop of line %h answered before the SC's write", line))
+  endtask
+
+  task automatic hold_sc_phase();
+    bit [LW-1:0] line;
+    bit [1:0] status;
+    bit [511:0] data;
+    bit [511:0] current;
+    bit answered_in_hold;
+    int granted = 0;
+    int refused = 0;
+
+    // the sibling's SC and a repeated LR first, then the SC of the holding thread
+    line = 34'h0_0666_0010;
+    hold_line_ready(line);
+    lock(4'd12, line, 8'h01, status, data, 1'b1, 1'b1);
+    if (status != RSP_LEAVING)
+      `DC_ERROR(("hold phase: SC of thread 1 to the line held by thread 0 answered %0d", status))
+    if (status == RSP_GRANT) write(4'd12, line, 8'h00, data);
+    lock(4'd10, line, 8'h01, status, data, 1'b0, 1'b0);
+    if (status != RSP_LEAVING)
+      `DC_ERROR(("hold phase: repeated LR of the holding thread answered %0d", status))
+    if (status == RSP_GRANT) write(4'd10, line, 8'h00, data);
+    current = expected_line(line);
+    lock(4'd11, line, 8'h01, status, data, 1'b0, 1'b1);
+    if (status != RSP_GRANT)
+      `DC_ERROR(("hold phase: SC of the holding thread answered %0d while a snoop waits", status))
+    if (status == RSP_GRANT && data[63:0] !== current[63:0])
+      `DC_ERROR(("hold phase: SC lock data of line %h differs", line))
+    @(negedge clk);
+    sb_dc_hold_valid = 2'b00;
+    if (status == RSP_GRANT) sc_write(4'd11, line, data);
+    wait fork;
+
+    // The hold ends k cycles after the SC is taken. For k < 0 it ends as the SC is shown,
+    // 0 to 3 cycles after the snoop first waited, so that some of these SCs are looked up
+    // before the snoop again. An SC whose answer comes inside the hold must be granted, one
+    // shown after the hold must not.
+    for (int offset = -4; offset <= 12; offset++) begin
+      line = 34'h0_0666_0030 + offset;
+      hold_line_ready(line);
+      answered_in_hold = 1'b0;
+      current = expected_line(line);
+      if (offset < 0) repeat (-offset - 1) @(posedge clk);
+      fork
+        lock(4'd13, line, 8'h01, status, data, 1'b0, 1'b1);
+        begin
+          if (offset >= 0) begin
+            @(posedge clk iff (sb_dc_lock_valid && dc_sb_lock_ready));
+            for (int cycle = 0; cycle < offset && !dc_sb_lock_rsp_valid; cycle++) @(posedge clk);
+            answered_in_hold = dc_sb_lock_rsp_valid;
+          end
+          @(negedge clk);
+          sb_dc_hold_valid = 2'b00;
+        end
+      join
+      if (offset < 0 && status == RSP_GRANT)
+        `DC_ERROR(("hold phase: SC shown after the hold ended was granted while a snoop waits"))
+      if (answered_in_hold && status != RSP_GRANT)
+        `DC_ERROR(("hold phase: SC answered %0d inside the hold (offset %0d)", status, offset))
+      if (status == RSP_GRANT) begin
+        granted++;
+        if (data[63:0] !== current[63:0])
+          `DC_ERROR(("hold phase: SC lock data of line %h differs", line))
+        sc_write(4'd13, line, data);
+        wait fork;
+      end else begin
+        if (status == RSP_LEAVING) refused++;
+        else if (status != RSP_NOTOWN) `DC_ERROR(("hold phase: SC answered %0d", status))
+        wait fork;
+        lock(4'd13, line, 8'h01, status, data, 1'b0, 1'b1);
+        if (status != RSP_NOTOWN)
+          `DC_ERROR(("hold phase: SC after the snoop answered %0d, expected NOTOWN", status))
+      end
+    end
+    $display("hold phase: %0d SCs granted in the hold, %0d answered LEAVING", granted, refused);
+  endtask
+
   // RESET IN TRAFFIC
   // Misses and a drain are in flight when reset comes. The L2 forgets this L1, dirty data is
   // lost, and a load arrives in the first cycle after reset.
@@ -979,6 +1089,7 @@ module tb;
     sb_dc_lock_valid = 1'b0;
     sb_dc_lock_entry = '0;
     sb_dc_lock_thread = 1'b0;
+    sb_dc_lock_sc = 1'b0;
     sb_dc_lock_line = '0;
     sb_dc_lock_rd_banks = '0;
     sb_dc_wr_valid = 1'b0;
@@ -1137,6 +1248,7 @@ module tb;
     plru_phase();
     urgent_phase();
     pinned_phase();
+    hold_sc_phase();
     random_phase();
     reset_phase();
 
