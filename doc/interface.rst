@@ -501,7 +501,8 @@ Transaction                        Port activity
                                    writeback in c+3 (c+4 split) carries the
                                    data with ``hit``, ``fwd=sq9`` (FWD_SQ, entry
                                    9) or ``fwd=sb``, or ``replay=bank`` (REPLAY
-                                   with the reason), or the exception
+                                   with the reason), or the exception.
+                                   ``pipe=1`` names the pipe
 ``issue t1 sta sq=40 va= sz=``     ``sta_*`` transfer in c, store complete in
                                    c+4 or later
 ``issue t1 std sq=40 data=``       ``std_*`` transfer

@@ -39,6 +39,10 @@ the run. A listed test that passes is reported so that its row can be removed.
        flight for one more cycle, the rule the unit note gained when the cap
        failures were traced to it. The model took that rule in the same
        change as the note, so this one rule of the model is not independent.
+       The same holds for its match of a split insert against the events of
+       two cycles before, which the model took from the note together with
+       the RTL. The top-level cases ``dir_split_wake_*`` check that rule from
+       the ports.
    * - Store buffer write report for one line
      - A probe queue entry of a store buffer write stays until the store
        buffer reports the write complete on ``sb_lev_*``, and a report clears

@@ -212,9 +212,13 @@ MSHR id). It wakes on its event:
 
 A park in cycle c also matches the events of cycles c and c-1, because the
 load decided to park at stage 3 in c-1 from state that did not yet show
-those events. A drain wake may be early, since the SB reports per entry and
-a load waiting on an older store of another line may wake with it. Such a
-load replays and parks again.
+those events. A split load parks at its upper half's stage 4. When its lower
+half replays, the load parks with the lower half's reason and event, which
+were judged at stage 3 in c-2, so a park of an entry whose split bit is set
+also matches the events of c-2. A lower half can merge into an MSHR in the
+cycle in which ``wake_fill`` names it, for example. A drain wake may be
+early, since the SB reports per entry and a load waiting on an older store
+of another line may wake with it. Such a load replays and parks again.
 
 Woken loads are picked oldest first across both threads, one per cycle,
 into the re-issue register, which holds the VA, size, sign and split state,
@@ -607,7 +611,8 @@ select over the entries waits for it:
 - The replay queue gates its park valid with the kill of the same cycle.
   The wake of a parking load is therefore judged for each park port and
   thread from the port's reason and event, and the park valid only selects
-  the result in the entry.
+  the result in the entry. The entry's split bit adds the match against the
+  events of c-2, which are registers.
 - Each ordering list takes the cycle's pop off every slot's offset before
   the kill picks the oldest killed slot, so no subtract follows the kill on
   the way to the count.
@@ -695,9 +700,9 @@ The random runs include:
 - all eight snapshot slots written, up to three in a cycle, with the halves
   of the cycle's stage 4 writes named on the stage 4 lanes.
 
-A run fails unless every slot was captured, searched and hit, and unless
+A run fails unless every slot was captured, searched and hit, unless
 halves without data were left out of a capture and moved in the following
-cycle.
+cycle, and unless a random park of a split load matched an event of c-2.
 
 The directed sequences cover:
 
@@ -719,6 +724,13 @@ The directed sequences cover:
   neither search names the younger one. The older load is split, with its
   lower half on the line taking its data and its upper half not, and a
   later event on the line names the younger load,
+- parks with the event two cycles before the park, of a split and a whole
+  load on a fill and on store data and of a split load on a partial overlap
+  and an atomic, and fill parks with the event one cycle before (split and
+  whole) and three cycles before (split). The load must be re-issued
+  exactly when the park matches the event, and a load left parked must wake
+  on its next event. A woken load is also killed in the cycle of its
+  re-issue pick,
 - fences. A load between two fences is named while the older fence is
   incomplete and not after it completes, though the younger fence is still
   incomplete. With a fence allocated in every cycle after the load, the

@@ -119,9 +119,15 @@ whatever their event (see `Above the cap`_).
 An entry inserted in cycle c also matches the events of cycles c and c-1,
 because its stage 3 decided in c-1 from state that did not yet show them.
 For the MSHR reason that means a ``dc_mshr_free`` of its thread in c or c-1,
-or a zero count in c. A wait may end early, and the load then replays with
-the same reason. The wake is written at the end of the event cycle, so the
-entry is ready from the next cycle.
+or a zero count in c. A split load inserts at its upper half's stage 4, and
+when its lower half replays, the reason and event are those that the lower
+half judged at stage 3 in c-2. A split insert (``ins_split_s4``) therefore
+also matches the events of c-2, a ``dc_mshr_free`` of c-2 included. For
+example, the walk behind a ``tlb_walk_done`` in c-2 installed its page at
+the end of c-3, too late for the lower half's lookup in that cycle. A wait
+may end early, and the load then replays with the same reason. The wake is
+written at the end of the event cycle, so the entry is ready from the next
+cycle.
 
 Every entry compares its epoch with the LQ's ``lq_epoch`` bit of its entry in
 every cycle. An entry whose epoch differs is dropped in that cycle. It is
@@ -449,19 +455,21 @@ The unit testbench (``dv/unit/rpl``) drives both pipes through a pipe model
 that obeys the credit rule and runs a split load as a lower and an upper
 half, together with the event sources, ``lq_epoch``, thread activity and
 flushes. It compares every output in every cycle against a reference model
-written from this note. Directed phases cover each reason and its wake, the
-caps with and without an active sibling, a sibling that becomes active while
-the other thread has loads in flight against a cap of 16 (at every occupancy
-from 4 to 14), the wait cap with parks, the hang case of finding R6
-(*Design review*), the bound above the cap (four waits and eight walk
-replays, no store data and no walk, at most 10 cycles to the cap and 14 to
-full sibling credits), oldest-first loading of the re-issue registers, an
-epoch drop, a flush of one thread, a core flush and a violation in one cycle
-(older, equal and younger ROB id, and of the other thread), and a reset in
-mid-traffic with inserts in the first cycle after it. Random phases with
-both threads, flushes and violations follow. The test runs at 72, 32 and 96
-LQ entries. The R6 phase needs 13 LQ entries per thread, so it does not run
-at 8.
+written from this note. Directed phases cover each reason and its wake, a
+split and a whole load of every reason with an event, inserted two cycles
+after it, a split load of reason TLB and of reason MSHR with the event one
+or three cycles before the insert, the caps with and without an active sibling, a
+sibling that becomes active while the other thread has loads in flight
+against a cap of 16 (at every occupancy from 4 to 14), the wait cap with
+parks, the hang case of finding R6 (*Design review*), the bound above the
+cap (four waits and eight walk replays, no store data and no walk, at most
+10 cycles to the cap and 14 to full sibling credits), oldest-first loading
+of the re-issue registers, an epoch drop, a flush of one thread, a core
+flush and a violation in one cycle (older, equal and younger ROB id, and of
+the other thread), and a reset in mid-traffic with inserts in the first
+cycle after it. Random phases with both threads, flushes and violations
+follow. The test runs at 72, 32 and 96 LQ entries. The R6 phase needs 13 LQ
+entries per thread, so it does not run at 8.
 
 The testbench also builds and passes in Verilator on seeds 1 to 3.
 
@@ -479,8 +487,10 @@ A second reference model (``rpl_ref``), written independently from this
 note, is bound to the unit in the same test and checks the kills, the
 violation report, the credits, the re-issue registers and the parks in every
 cycle. The first model is not independent of the RTL, because both were
-written from one reading of this note, and the second model's count of a
-split re-issue in flight is not independent either (*Known issues*). Two
-bounded proofs run on the unit, ``f_replay_progress`` for the re-issue bound
-and ``f_flush_isolation_rpl`` for a flush of one thread, and *Test plan*,
-section Formal properties, gives their depths.
+written from one reading of this note. The second model's count of a split
+re-issue in flight is not independent either (*Known issues*), and neither
+is its match of a split insert against the events of c-2, which follows the
+same reading as the RTL. Two bounded proofs run on the unit,
+``f_replay_progress`` for the re-issue bound and ``f_flush_isolation_rpl``
+for a flush of one thread, and *Test plan*, section Formal properties, gives
+their depths.

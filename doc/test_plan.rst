@@ -365,6 +365,51 @@ dir_tlb_asid          one page mapped to two frames under two ASIDs of a thread.
                       current ASID, and the entry of the other ASID is kept
 ===================== ============================================================
 
+Split loads whose wake-up event falls in one of their own passes. Each case
+sweeps the load's issue cycle, and a split load is run beside an unsplit one at
+the same spacings. The fill and walk cases run on pipe 1 and then pipe 0, at
+the default sizes and at LQ 32 / SQ 24, with ``+WATCHDOG=200`` so that a load
+left waiting stops the run. In the other cases a row whose load has not
+committed within its bound is flushed, so that it fails on its missing final
+writeback. ``scripts/gen_split_wait_cases.py`` writes those five files.
+
+============================ ===================================================
+Test                         Case
+============================ ===================================================
+dir_split_wake_fill          a split load across lines X and X+1, both missing,
+                             with its lower half in stage 3 from 8 cycles before
+                             to 4 cycles after the cycle in which the fill of X
+                             completes, while the sibling's hits hold the
+                             fill's last bank. It must be woken and end with
+                             its data
+dir_split_wake_fill_unsplit  the same with an unsplit load of the lower half's
+                             doubleword
+dir_split_wake_walk          a split load in a page that an older load is
+                             walking, issued from 8 cycles before to 4 cycles
+                             after the walk's answer. It must run again and end
+                             with its data
+dir_split_wake_walk_unsplit  the same with an unsplit load
+dir_split_wait_stdata        a split load whose lower half, upper half or both
+                             halves wait for an older store's data, with the
+                             std from six cycles before the issue to six after,
+                             so that it lands in stage 3 and 4 of the waiting
+                             half. The first pass is checked in its cycle, and
+                             the final forward and value
+dir_split_wait_partial       the same for a byte store over part of a
+                             line-crossing load, with its write into the L1
+                             placed on the measured drain latency. A write due
+                             in the waiting half's stage 3 lands in its stage 4
+dir_split_wait_atomic        the same for an amoadd.w over the lower or upper
+                             half, with the AMO's old value checked too
+dir_split_wait_probe         the same for a PROBE replay behind the search of a
+                             sibling store buffer write, with an older load of
+                             the line keeping it in the filter, and no violation
+dir_split_wait_mshr          the same for a half that misses while its thread
+                             holds its six MSHRs, with the fill that frees one
+                             from nineteen to seven cycles before the issue, and
+                             at four after it for the first pass
+============================ ===================================================
+
 The exception paths of the TLB, each cause and tval worked out by hand from the
 exception table and its priority rules:
 

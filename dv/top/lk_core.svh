@@ -54,6 +54,7 @@ class lk_op;
   bit fixed_rob;
   int case_lq = -1;
   int case_sq = -1;
+  int case_pipe = -1;  // load pipe named by the issue line, -1 for either
 
   // STATE
   bit [7:0] rob;
@@ -732,12 +733,22 @@ class lk_core;
       // value, so it is cleared here by hand.
       lk_op pick = null;
       int   first = $urandom_range(1);
+      // A load whose issue line names this pipe goes first.
+      for (int t = 0; t < 2 && pick == null; t++) begin
+        if (blocked[t] || hold_issue[t] || vif.ld_ready[p*2+t] !== 1'b1) continue;
+        for (int i = 0; i < live[t].size(); i++) begin
+          if (live[t][i].case_pipe != p || !load_ready(live[t][i], now)) continue;
+          pick = live[t][i];
+          break;
+        end
+      end
       for (int k = 0; k < 2 && pick == null; k++) begin
         int t = first ^ k;
         if (blocked[t] || hold_issue[t] || vif.ld_ready[p*2+t] !== 1'b1) continue;
         for (int i = 0; i < live[t].size(); i++) begin
           lk_op op = live[t][i];
           if (op.kind != LK_KIND_LOAD || op == drv_ld[0]) continue;
+          if (op.case_pipe >= 0 && op.case_pipe != p) continue;
           if (!load_ready(op, now)) continue;
           if (p == 1 && perf_banks && drv_ld[0] != null && bank_clash(drv_ld[0], op)) continue;
           pick = op;

@@ -404,7 +404,9 @@ endclass
 // CASE FILES
 // One transaction per line, led by its cycle counted from the first cycle after
 // reset, in the transaction language of the interface specification. A cycle
-// may also be written NAME+N, counted from a mark that the run observes.
+// may also be written NAME+N, counted from a mark that the run observes. A load's
+// issue line may add pipe=P, which issues the load on that pipe only and ahead of
+// loads that name no pipe.
 typedef class lk_case_xlat;
 typedef class lk_reg_agent;
 typedef class lk_reg_access;
@@ -734,6 +736,7 @@ class lk_case;
         if (field(e.words, "sz", value)) op.size = $clog2(number(value));
         if (field(e.words, "data", value)) op.data = number(value);
         op.sign = has_word(e.words, "sext");
+        if (field(e.words, "pipe", value)) op.case_pipe = number(value);
         e.op = op;
       end else if (e.verb == "commit") begin
         bit [7:0] rob;

@@ -376,7 +376,7 @@ module lk_lq_entries #(
     end
   end
 
-  // EVENTS OF THE LAST CYCLE
+  // EVENTS OF THE LAST TWO CYCLES
   reg wake_std_valid_q;
   reg [LK_TID_W-1:0] wake_std_thread_q;
   reg [LK_ROB_W-1:0] wake_std_rob_q;
@@ -385,25 +385,44 @@ module lk_lq_entries #(
   reg [LK_ROB_W-1:0] wake_drain_rob_q;
   reg wake_fill_valid_q;
   reg [LK_MSHR_IDX_W-1:0] wake_fill_mshr_q;
+  reg wake_std_valid_q2;
+  reg [LK_TID_W-1:0] wake_std_thread_q2;
+  reg [LK_ROB_W-1:0] wake_std_rob_q2;
+  reg wake_drain_valid_q2;
+  reg [LK_TID_W-1:0] wake_drain_thread_q2;
+  reg [LK_ROB_W-1:0] wake_drain_rob_q2;
+  reg wake_fill_valid_q2;
+  reg [LK_MSHR_IDX_W-1:0] wake_fill_mshr_q2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      wake_std_valid_q   <= 1'b0;
-      wake_drain_valid_q <= 1'b0;
-      wake_fill_valid_q  <= 1'b0;
+      wake_std_valid_q    <= 1'b0;
+      wake_drain_valid_q  <= 1'b0;
+      wake_fill_valid_q   <= 1'b0;
+      wake_std_valid_q2   <= 1'b0;
+      wake_drain_valid_q2 <= 1'b0;
+      wake_fill_valid_q2  <= 1'b0;
     end else begin
-      wake_std_valid_q   <= wake_std_valid;
-      wake_drain_valid_q <= wake_drain_valid;
-      wake_fill_valid_q  <= wake_fill_valid;
+      wake_std_valid_q    <= wake_std_valid;
+      wake_drain_valid_q  <= wake_drain_valid;
+      wake_fill_valid_q   <= wake_fill_valid;
+      wake_std_valid_q2   <= wake_std_valid_q;
+      wake_drain_valid_q2 <= wake_drain_valid_q;
+      wake_fill_valid_q2  <= wake_fill_valid_q;
     end
   end
 
   always @(posedge clk) begin
-    wake_std_thread_q   <= wake_std_thread;
-    wake_std_rob_q      <= wake_std_rob;
-    wake_drain_thread_q <= wake_drain_thread;
-    wake_drain_rob_q    <= wake_drain_rob;
-    wake_fill_mshr_q    <= wake_fill_mshr;
+    wake_std_thread_q    <= wake_std_thread;
+    wake_std_rob_q       <= wake_std_rob;
+    wake_drain_thread_q  <= wake_drain_thread;
+    wake_drain_rob_q     <= wake_drain_rob;
+    wake_fill_mshr_q     <= wake_fill_mshr;
+    wake_std_thread_q2   <= wake_std_thread_q;
+    wake_std_rob_q2      <= wake_std_rob_q;
+    wake_drain_thread_q2 <= wake_drain_thread_q;
+    wake_drain_rob_q2    <= wake_drain_rob_q;
+    wake_fill_mshr_q2    <= wake_fill_mshr_q;
   end
 
   function wakes;
@@ -429,8 +448,11 @@ module lk_lq_entries #(
 
   // WAKE AT PARK
   // The wake of a parking load is judged per port and thread, ahead of the park valid, which
-  // arrives late because the replay queue gates it with the kill of the same cycle.
+  // arrives late because the replay queue gates it with the kill of the same cycle. A split load
+  // parks at its upper half's stage 4, two cycles after the stage 3 of its lower half, whose
+  // reason and event win, so its park also takes the events of the cycle before last.
   reg [P*LK_THREADS-1:0] port_wakes;
+  reg [P*LK_THREADS-1:0] port_split_wakes;
   integer wake_port;
   integer wake_thread;
 
@@ -461,6 +483,19 @@ module lk_lq_entries #(
           wake_drain_rob_q,
           wake_fill_valid_q,
           wake_fill_mshr_q
+        );
+        port_split_wakes[wake_port*LK_THREADS+wake_thread] = wakes(
+          park_reason[wake_port*LK_REASON_W+:LK_REASON_W],
+          park_event[wake_port*EVENT_W+:EVENT_W],
+          wake_thread[0],
+          wake_std_valid_q2,
+          wake_std_thread_q2,
+          wake_std_rob_q2,
+          wake_drain_valid_q2,
+          wake_drain_thread_q2,
+          wake_drain_rob_q2,
+          wake_fill_valid_q2,
+          wake_fill_mshr_q2
         );
       end
     end
@@ -540,7 +575,9 @@ module lk_lq_entries #(
               s4_epoch[port] == epoch_q;
           park_hit[port] = park_valid[port] && park_lq[port*IW+:IW] == entry && live_q &&
               park_epoch[port] == epoch_q;
-          if (park_hit[port]) park_wakes = port_wakes[port*LK_THREADS+thread_q];
+          if (park_hit[port])
+            park_wakes = port_wakes[port*LK_THREADS+thread_q] ||
+                (split_q && port_split_wakes[port*LK_THREADS+thread_q]);
         end
       end
 

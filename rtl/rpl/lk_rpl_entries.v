@@ -152,8 +152,10 @@ module lk_rpl_entries #(
     end
   endfunction
 
-  // EVENTS OF THE PREVIOUS CYCLE
-  // An insert also matches these, because its stage 3 did not see them.
+  // EVENTS OF THE TWO PREVIOUS CYCLES
+  // An insert also matches those of the cycle before, because its stage 3 did not see them. A
+  // split inserts from its upper half, two cycles after the stage 3 of its lower half, whose
+  // reason wins, so it also matches those of the cycle before that.
   reg [T-1:0] walk_done_q;
   reg [T-1:0] mshr_free_q;
   reg std_valid_q;
@@ -163,6 +165,15 @@ module lk_rpl_entries #(
   reg [LK_TID_W-1:0] drain_thread_q;
   reg [RW-1:0] drain_rob_q;
   reg [LK_PROBE_QUEUE-1:0] probe_done_q;
+  reg [T-1:0] walk_done_q2;
+  reg [T-1:0] mshr_free_q2;
+  reg std_valid_q2;
+  reg [LK_TID_W-1:0] std_thread_q2;
+  reg [RW-1:0] std_rob_q2;
+  reg drain_valid_q2;
+  reg [LK_TID_W-1:0] drain_thread_q2;
+  reg [RW-1:0] drain_rob_q2;
+  reg [LK_PROBE_QUEUE-1:0] probe_done_q2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -175,6 +186,15 @@ module lk_rpl_entries #(
       drain_thread_q <= {LK_TID_W{1'b0}};
       drain_rob_q <= {RW{1'b0}};
       probe_done_q <= {LK_PROBE_QUEUE{1'b0}};
+      walk_done_q2 <= {T{1'b0}};
+      mshr_free_q2 <= {T{1'b0}};
+      std_valid_q2 <= 1'b0;
+      std_thread_q2 <= {LK_TID_W{1'b0}};
+      std_rob_q2 <= {RW{1'b0}};
+      drain_valid_q2 <= 1'b0;
+      drain_thread_q2 <= {LK_TID_W{1'b0}};
+      drain_rob_q2 <= {RW{1'b0}};
+      probe_done_q2 <= {LK_PROBE_QUEUE{1'b0}};
     end else begin
       walk_done_q <= tlb_walk_done;
       mshr_free_q <= dc_mshr_free;
@@ -185,6 +205,15 @@ module lk_rpl_entries #(
       drain_thread_q <= sq_wake_drain_thread;
       drain_rob_q <= sq_wake_drain_rob;
       probe_done_q <= dis_probe_done;
+      walk_done_q2 <= walk_done_q;
+      mshr_free_q2 <= mshr_free_q;
+      std_valid_q2 <= std_valid_q;
+      std_thread_q2 <= std_thread_q;
+      std_rob_q2 <= std_rob_q;
+      drain_valid_q2 <= drain_valid_q;
+      drain_thread_q2 <= drain_thread_q;
+      drain_rob_q2 <= drain_rob_q;
+      probe_done_q2 <= probe_done_q;
     end
   end
 
@@ -322,6 +351,7 @@ module lk_rpl_entries #(
   reg [RW-1:0] rob_in;
   reg [LK_REASON_W-1:0] reason_in;
   reg [RW-1:0] event_in;
+  reg split_in;
 
   always @(*) begin
     for (pipe = 0; pipe < P; pipe = pipe + 1) begin
@@ -329,6 +359,7 @@ module lk_rpl_entries #(
       rob_in = ins_rob_s4[pipe*RW+:RW];
       reason_in = ins_reason_s4[pipe*LK_REASON_W+:LK_REASON_W];
       event_in = ins_event_s4[pipe*RW+:RW];
+      split_in = ins_split_s4[pipe];
 
       ins_killed[pipe] = kill_valid[thread_in] &&
           lk_rob_at_or_after(rob_in, kill_rob[thread_in*RW+:RW]);
@@ -336,7 +367,8 @@ module lk_rpl_entries #(
       ins_take[pipe] = ins_claim[pipe] && !ins_killed[pipe];
 
       if (reason_in == LK_RPL_MSHR)
-        ins_woken[pipe] = dc_mshr_free[thread_in] || mshr_free_q[thread_in] || mshr_none[thread_in];
+        ins_woken[pipe] = dc_mshr_free[thread_in] || mshr_free_q[thread_in] ||
+            (split_in && mshr_free_q2[thread_in]) || mshr_none[thread_in];
       else
         ins_woken[pipe] = event_hit(
           thread_in,
@@ -362,7 +394,19 @@ module lk_rpl_entries #(
           drain_thread_q,
           drain_rob_q,
           probe_done_q
-        );
+        ) || (split_in && event_hit(
+          thread_in,
+          reason_in,
+          event_in,
+          walk_done_q2,
+          std_valid_q2,
+          std_thread_q2,
+          std_rob_q2,
+          drain_valid_q2,
+          drain_thread_q2,
+          drain_rob_q2,
+          probe_done_q2
+        ));
     end
   end
 

@@ -86,6 +86,7 @@ package lq_model_pkg;
     bit [7:0] orders[2][$];  // incomplete fences and acquires, oldest first
     longint next_seq;
     events_t previous;
+    events_t before_previous;
 
     // Snapshot slots
     bit snap_thread[SLOTS];
@@ -129,6 +130,7 @@ package lq_model_pkg;
       orders[1].delete();
       next_seq = 1;
       previous = '{default: 0};
+      before_previous = '{default: 0};
       for (int s = 0; s < SLOTS; s++) begin
         snap_thread[s] = 0;
         for (int i = 0; i < n; i++) begin

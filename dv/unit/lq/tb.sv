@@ -277,7 +277,7 @@ module tb;
   // Coverage of the interesting events
   int cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush_lanes, cover_r9;
   int cover_rei_killed_pick;
-  int cover_commit3, cover_park_wake_same, cover_flush;
+  int cover_commit3, cover_park_wake_same, cover_park_wake_split, cover_flush;
   int cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_commit_same;
   int cover_kill_order[2];
   int cover_order_done, cover_order_kill, cover_order_snap, cover_order_full;
@@ -586,11 +586,16 @@ module tb;
             park_port = p;
           if (park_port >= 0) begin
             bit w;
+            bit split_w;
             m.e[i].reason = park_reason[park_port*3+:3];
             m.e[i].event_id = park_event[park_port*8+:8];
+            // A split load parks two cycles after its lower half's stage 3.
+            split_w = prior[i].split &&
+                wakes(m.e[i].reason, m.e[i].event_id, prior[i].thread, m.before_previous);
             w = wakes(m.e[i].reason, m.e[i].event_id, prior[i].thread, now) ||
-                wakes(m.e[i].reason, m.e[i].event_id, prior[i].thread, m.previous);
+                wakes(m.e[i].reason, m.e[i].event_id, prior[i].thread, m.previous) || split_w;
             if (w) cover_park_wake_same++;
+            if (split_w) cover_park_wake_split++;
             m.e[i].parked = !w;
             m.e[i].woken = w;
           end else if (prior[i].parked &&
@@ -632,6 +637,7 @@ module tb;
         end
       end
     end
+    m.before_previous = m.previous;
     m.previous = now;
 
     // Rings: pops, kills, then pushes
@@ -1305,6 +1311,170 @@ module tb;
       if (!(rei_valid && rei_lq == entries[k])) fail($sformatf("parked load %0d not picked in order", k));
     end
     rei_ready = 1;
+    step();
+  endtask
+
+  // DIRECTED: PARK OF A SPLIT LOAD
+  // A load parks in its stage 4 and its stage 3 judged the wait a cycle before, so the park takes
+  // the events of both cycles. A split load parks at its upper half's stage 4, two cycles after
+  // its lower half's stage 3, and takes the events of that cycle too. The event comes LEAD cycles
+  // before the park, and the load must be re-issued exactly when the park takes it.
+  int cover_split_case;
+
+  task automatic park_case(input string name, input bit split, input bit [2:0] reason,
+                           input int lead);
+    int entry = -1;
+    bit [7:0] rob;
+    bit [7:0] event_id;
+    bit woken = lead <= 1 || (split && lead == 2);
+    bit seen = 0;
+    string outcome;
+
+    quiesce();
+    for (int i = N - 1; i >= 0 && entry < 0; i--) if (m.e[i].state == FREE) entry = i;
+    rob = next_rob[0];
+    event_id = reason == R_MISS ? 8'd5 : rob - 8'd3;
+    alloc_lq_we[0] = 1;
+    alloc_lq[0+:IW] = entry;
+    alloc_thread[0] = 0;
+    alloc_kind[0+:3] = LK_KIND_LOAD;
+    alloc_rob[0+:8] = rob;
+    alloc_pc[0+:48] = 48'h0000_0040_3000;
+    next_rob[0]++;
+    step();
+
+    // Stage 2 of each half, a 4-byte load at byte 7 of its doubleword when split
+    for (int h = 0; h <= split; h++) begin
+      s2_valid[0] = 1;
+      s2_lq[0+:IW] = entry;
+      s2_epoch[0] = m.e[entry].epoch;
+      s2_half[0] = h;
+      s2_word[0+:37] = 37'h0_3000_0007 + 37'(h);
+      s2_mask[0+:8] = !split ? 8'h0f : h ? 8'h07 : 8'h80;
+      s2_va[0+:48] = split ? 48'h7f80_303f : 48'h7f80_3038;
+      s2_size[0+:2] = 2'd2;
+      s2_split[0] = split;
+      step();
+    end
+
+    for (int k = lead; k >= 0; k--) begin
+      if (k == lead) begin
+        case (reason)
+          R_MISS: begin
+            wake_fill_valid = 1;
+            wake_fill_mshr  = event_id[3:0];
+          end
+          R_STDATA: begin
+            wake_std_valid = 1;
+            wake_std_thread = 0;
+            wake_std_rob = event_id;
+          end
+          default: begin
+            wake_drain_valid = 1;
+            wake_drain_thread = 0;
+            wake_drain_rob = event_id;
+          end
+        endcase
+      end
+      if (k == 0) begin
+        park_valid[1] = 1;
+        park_lq[IW+:IW] = entry;
+        park_epoch[1] = m.e[entry].epoch;
+        park_reason[3+:3] = reason;
+        park_event[8+:8] = event_id;
+      end
+      step();
+    end
+
+    for (int k = 0; k < 6; k++) begin
+      rei_ready = 1;
+      step();
+      if (rei_valid && rei_lq == entry) seen = 1;
+    end
+    outcome = seen ? "re-issued the load" : "left the load parked";
+    if (seen != woken)
+      fail($sformatf("%s: park %0d cycles after the event %s", name, lead, outcome));
+    else if (split && lead == 2) cover_split_case++;
+
+    // A load left parked still wakes on its next event.
+    if (!seen) begin
+      case (reason)
+        R_MISS: begin
+          wake_fill_valid = 1;
+          wake_fill_mshr  = event_id[3:0];
+        end
+        R_STDATA: begin
+          wake_std_valid = 1;
+          wake_std_thread = 0;
+          wake_std_rob = event_id;
+        end
+        default: begin
+          wake_drain_valid = 1;
+          wake_drain_thread = 0;
+          wake_drain_rob = event_id;
+        end
+      endcase
+      for (int k = 0; k < 4; k++) begin
+        rei_ready = 1;
+        step();
+        if (rei_valid && rei_lq == entry) seen = 1;
+      end
+      if (!seen) fail($sformatf("%s: parked load not woken by a later event", name));
+    end
+  endtask
+
+  task automatic directed_split_park();
+    park_case("split miss, fill in the lower half's stage 3", 1, R_MISS, 2);
+    park_case("split miss, fill in the lower half's stage 4", 1, R_MISS, 1);
+    park_case("split miss, fill before the lower half's stage 3", 1, R_MISS, 3);
+    park_case("whole miss, fill before its stage 3", 0, R_MISS, 2);
+    park_case("whole miss, fill in its stage 3", 0, R_MISS, 1);
+    park_case("split store data wait", 1, R_STDATA, 2);
+    park_case("whole store data wait", 0, R_STDATA, 2);
+    park_case("split partial wait", 1, R_PARTIAL, 2);
+    park_case("split atomic wait", 1, R_ATOMIC, 2);
+  endtask
+
+  // DIRECTED: KILL AT THE RE-ISSUE PICK
+  // A parked load woken by its fill is picked in the next cycle, in which a kill of its thread
+  // covers it. The re-issue register stays empty for that cycle.
+  task automatic directed_kill_at_pick();
+    int entry = -1;
+    bit [7:0] rob;
+    quiesce();
+    for (int i = N - 1; i >= 0 && entry < 0; i--) if (m.e[i].state == FREE) entry = i;
+    rob = next_rob[0];
+    alloc_lq_we[0] = 1;
+    alloc_lq[0+:IW] = entry;
+    alloc_thread[0] = 0;
+    alloc_kind[0+:3] = LK_KIND_LOAD;
+    alloc_rob[0+:8] = rob;
+    alloc_pc[0+:48] = 48'h0000_0040_4000;
+    next_rob[0]++;
+    step();
+    s2_valid[0] = 1;
+    s2_lq[0+:IW] = entry;
+    s2_epoch[0] = m.e[entry].epoch;
+    s2_word[0+:37] = 37'h0_4000_0000;
+    s2_mask[0+:8] = 8'hff;
+    s2_va[0+:48] = 48'h7f80_4000;
+    s2_size[0+:2] = 2'd3;
+    step();
+    park_valid[0] = 1;
+    park_lq[0+:IW] = entry;
+    park_epoch[0] = m.e[entry].epoch;
+    park_reason[0+:3] = R_MISS;
+    park_event[0+:8] = 8'd7;
+    step();
+    wake_fill_valid = 1;
+    wake_fill_mshr  = 4'd7;
+    step();
+    kill_valid[0] = 1;
+    kill_rob[0+:8] = rob;
+    next_rob[0] = rob;
+    rei_ready = 1;
+    step();
+    if (rei_valid) fail("kill at the re-issue pick: the register took the killed load");
     step();
   endtask
 
@@ -1992,10 +2162,14 @@ module tb;
     case_probe_commit();
     case_probe_other_line();
     case_fence_stream();
+    directed_split_park();
+    directed_kill_at_pick();
 
     $display("scam %0d lcam %0d walk %0d rei %0d flush %0d lanes %0d r9 %0d commit3 %0d same %0d",
              cover_scam_hit, cover_lcam_hit, cover_walk, cover_rei, cover_flush,
              cover_flush_lanes, cover_r9, cover_commit3, cover_park_wake_same);
+    $display("split parks woken by an event of the cycle before last: %0d random, %0d directed",
+             cover_park_wake_split, cover_split_case);
     $display("kills of both threads %0d: with commits %0d, with allocations %0d, thread 0 older %0d, thread 1 older %0d; commits beside their own thread's kill %0d",
              cover_kill_both, cover_kill_both_commit, cover_kill_both_alloc, cover_kill_order[0],
              cover_kill_order[1], cover_kill_commit_same);
@@ -2018,7 +2192,8 @@ module tb;
         cover_case_hit == 0 || cover_case_clear == 0 || cover_kill_both_commit == 0 ||
         cover_kill_both_alloc == 0 || cover_kill_order[0] == 0 || cover_kill_order[1] == 0 ||
         cover_kill_commit_same == 0 || cover_order_done == 0 || cover_order_kill == 0 ||
-        cover_order_snap == 0 || cover_rei_killed_pick == 0) begin
+        cover_order_snap == 0 || cover_rei_killed_pick == 0 || cover_park_wake_split == 0 ||
+        cover_split_case != 4) begin
       fail("an interesting case was never reached");
     end
     if (errors == 0) $display("TEST PASSED");

@@ -106,6 +106,7 @@ package rpl_model_pkg;
     int takes_now[2];
     int split_takes_now[2];
     in_t prev;  // events of the previous cycle
+    in_t prev2;  // and of the cycle before it, for split inserts
 
     // Results of the last evaluate()
     bit [1:0] kill_valid;
@@ -135,6 +136,7 @@ package rpl_model_pkg;
       wait_counted = '{0, 0};
       prev = '{default: 0};
       prev.mshr_count = '{1, 1};
+      prev2 = prev;
       for (int t = 0; t < 2; t++) begin
         cap16_history[t].delete();
         repeat (WIDE_CYCLES) cap16_history[t].push_back(1);
@@ -242,9 +244,12 @@ package rpl_model_pkg;
           int slot = free_list.pop_front();
           bit woken;
           ins_result[p] = INS_TAKEN;
+          // A split inserts two cycles after its lower half's stage 3.
           if (l.reason == R_MSHR)
-            woken = x.mshr_free[l.thread] || prev.mshr_free[l.thread] || x.mshr_count[l.thread] == 0;
-          else woken = event_match(l, x) || event_match(l, prev);
+            woken = x.mshr_free[l.thread] || prev.mshr_free[l.thread] ||
+                (l.split && prev2.mshr_free[l.thread]) || x.mshr_count[l.thread] == 0;
+          else
+            woken = event_match(l, x) || event_match(l, prev) || (l.split && event_match(l, prev2));
           ent_next[slot] = '{valid: 1, woken: woken, issuing: 0, load: l};
         end
         park_valid[p] = ins_result[p] == INS_PARK;
@@ -353,6 +358,7 @@ package rpl_model_pkg;
       credit = credit_next;
       over_cap = over_cap_next;
       wait_counted = wait_counted_next;
+      prev2 = prev;
       prev = prev_next;
       for (int t = 0; t < 2; t++) begin
         cap16_history[t].push_back(cap16_now[t]);

@@ -177,6 +177,17 @@ module rpl_ref #(
   bit drain_thread_q;
   bit [7:0] drain_rob_q;
   bit [Q-1:0] probe_done_q;
+  // The same two cycles back. A split inserts from its upper half, two cycles
+  // after its lower half's stage 3.
+  bit mshr_free_q2[2];
+  bit walk_done_q2[2];
+  bit std_valid_q2;
+  bit std_thread_q2;
+  bit [7:0] std_rob_q2;
+  bit drain_valid_q2;
+  bit drain_thread_q2;
+  bit [7:0] drain_rob_q2;
+  bit [Q-1:0] probe_done_q2;
 
   longint cycle = 0;
   int reports = 0;
@@ -210,6 +221,8 @@ module rpl_ref #(
       wait_count[t] = 0;
       mshr_free_q[t] = 0;
       walk_done_q[t] = 0;
+      mshr_free_q2[t] = 0;
+      walk_done_q2[t] = 0;
       for (int k = 0; k < X_CYCLES; k++) taken_hist[t][k] = 0;
       for (int k = 0; k < X_CYCLES; k++) split_hist[t][k] = 0;
       for (int k = 0; k < SOLO_CYCLES; k++) inactive_hist[t][k] = 1;
@@ -218,6 +231,9 @@ module rpl_ref #(
     std_valid_q = 0;
     drain_valid_q = 0;
     probe_done_q = '0;
+    std_valid_q2 = 0;
+    drain_valid_q2 = 0;
+    probe_done_q2 = '0;
   endtask
 
   // The oldest ready entry of a thread, skipping one entry.
@@ -403,7 +419,8 @@ module rpl_ref #(
 
     // WAKE EVENTS
     // An entry inserted in this cycle also sees the events of the cycle
-    // before. Probe slots are named by the low SLOT_W bits of the event.
+    // before, and a split insert those of the cycle before that. Probe slots
+    // are named by the low SLOT_W bits of the event.
     for (int i = 0; i < E; i++) begin
       wake[i] = 0;
       if (entry[i].valid && !entry[i].woken) begin
@@ -497,22 +514,27 @@ module rpl_ref #(
           x.sign = ins_signed_s4[p];
           x.split = ins_split_s4[p];
           case (reason)
-            LK_RPL_TLB: x.woken = tlb_walk_done[t] || walk_done_q[t];
+            LK_RPL_TLB:
+            x.woken = tlb_walk_done[t] || walk_done_q[t] || (x.split && walk_done_q2[t]);
             // A free of the cycle wakes both the oldest held waiter and the
             // new insert, which could not see it in its stage 3.
             LK_RPL_MSHR:
-            x.woken = dc_mshr_free[t] || mshr_free_q[t] ||
+            x.woken = dc_mshr_free[t] || mshr_free_q[t] || (x.split && mshr_free_q2[t]) ||
                 dc_mshr_count[t*LK_MSHR_IDX_W+:LK_MSHR_IDX_W] == 0;
             LK_RPL_STDATA:
             x.woken = (sq_wake_std_valid && sq_wake_std_thread == t &&
                        sq_wake_std_rob == x.event_id) ||
-                (std_valid_q && std_thread_q == t && std_rob_q == x.event_id);
+                (std_valid_q && std_thread_q == t && std_rob_q == x.event_id) ||
+                (x.split && std_valid_q2 && std_thread_q2 == t && std_rob_q2 == x.event_id);
             LK_RPL_PARTIAL, LK_RPL_ATOMIC:
             x.woken = (sq_wake_drain_valid && sq_wake_drain_thread == t &&
                        at_or_after(sq_wake_drain_rob, x.event_id)) ||
-                (drain_valid_q && drain_thread_q == t && at_or_after(drain_rob_q, x.event_id));
+                (drain_valid_q && drain_thread_q == t && at_or_after(drain_rob_q, x.event_id)) ||
+                (x.split && drain_valid_q2 && drain_thread_q2 == t &&
+                 at_or_after(drain_rob_q2, x.event_id));
             LK_RPL_PROBE:
-            x.woken = dis_probe_done[x.event_id[SLOT_W-1:0]] || probe_done_q[x.event_id[SLOT_W-1:0]];
+            x.woken = dis_probe_done[x.event_id[SLOT_W-1:0]] || probe_done_q[x.event_id[SLOT_W-1:0]] ||
+                (x.split && probe_done_q2[x.event_id[SLOT_W-1:0]]);
             default: x.woken = 1;
           endcase
           entry[ins_slot[p]] = x;
@@ -530,11 +552,20 @@ module rpl_ref #(
       split_hist[t][0] = split_count[t];
       for (int k = SOLO_CYCLES - 1; k > 0; k--) inactive_hist[t][k] = inactive_hist[t][k-1];
       inactive_hist[t][0] = !thr_active[t];
+      mshr_free_q2[t] = mshr_free_q[t];
+      walk_done_q2[t] = walk_done_q[t];
       mshr_free_q[t] = dc_mshr_free[t];
       walk_done_q[t] = tlb_walk_done[t];
       above[t] = thr_active[s] && counted[t] + in_flight[t] > LK_RPL_SHARED_MAX;
       if (above[t]) seen_above++;
     end
+    std_valid_q2 = std_valid_q;
+    std_thread_q2 = std_thread_q;
+    std_rob_q2 = std_rob_q;
+    drain_valid_q2 = drain_valid_q;
+    drain_thread_q2 = drain_thread_q;
+    drain_rob_q2 = drain_rob_q;
+    probe_done_q2 = probe_done_q;
     std_valid_q = sq_wake_std_valid;
     std_thread_q = sq_wake_std_thread;
     std_rob_q = sq_wake_std_rob;

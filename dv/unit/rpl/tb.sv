@@ -1091,6 +1091,100 @@ module tb;
     apply_results();
   endtask
 
+  // One hand-driven cycle after manual_edge(), with the inputs already set.
+  task automatic hand_cycle();
+    #1;
+    in_now = sample_inputs();
+    model.evaluate(in_now, 128'(epoch_q));
+    #2;
+    compare_outputs();
+    apply_results();
+  endtask
+
+  // A load inserts LEAD cycles after its event and must run again exactly when
+  // the insert matches it: a whole load in the insert cycle and the one before,
+  // a split also two cycles back, when its lower half was in stage 3.
+  task automatic split_wake_case(bit [2:0] reason, bit split, int lead);
+    int lq;
+    bit woken = lead <= 1 || (split && lead == 2);
+    bit seen = 0;
+    bit [7:0] event_id = reason == LK_RPL_PROBE ? 8'd3 : 8'h50;
+    string outcome;
+    default_knobs();
+    traffic_on = 0;
+    p_complete = 100;
+    p_walk = 0;
+    p_mshr_free = 0;
+    p_mshr_zero = 0;
+    p_std = 0;
+    p_drain = 0;
+    p_probe = 0;
+    p_flush = 0;
+    p_viol = 0;
+    p_unpark = 0;
+    p_rei_ready = 100;
+    manual_edge();
+    lq = allocate(0);
+    state[lq] = L_FLIGHT;
+    split_of[lq] = split;
+    hand_cycle();
+    for (int k = lead; k >= 0; k--) begin
+      manual_edge();
+      drive_activity();
+      lq_epoch = epoch_q;
+      if (k == lead) begin
+        case (reason)
+          LK_RPL_TLB: tlb_walk_done[0] = 1;
+          LK_RPL_MSHR: dc_mshr_free[0] = 1;
+          LK_RPL_STDATA: begin
+            sq_wake_std_valid = 1;
+            sq_wake_std_rob   = event_id;
+          end
+          LK_RPL_PARTIAL, LK_RPL_ATOMIC: begin
+            sq_wake_drain_valid = 1;
+            sq_wake_drain_rob   = event_id;
+          end
+          default: dis_probe_done[event_id[2:0]] = 1;
+        endcase
+      end
+      if (k == 0) begin
+        ins_valid_s4[1] = 1;
+        ins_thread_s4[1] = 0;
+        ins_rob_s4[15:8] = rob_of[lq];
+        ins_lq_s4[IW+:IW] = lq;
+        ins_epoch_s4[1] = epoch_q[lq];
+        ins_reason_s4[5:3] = reason;
+        ins_event_s4[15:8] = event_id;
+        ins_va_s4[95:48] = va_of[lq];
+        ins_size_s4[3:2] = size_of[lq];
+        ins_signed_s4[1] = sign_of[lq];
+        ins_split_s4[1] = split;
+      end
+      hand_cycle();
+    end
+    for (int k = 0; k < 6; k++) begin
+      step();
+      for (int p = 0; p < 2; p++) if (rpl_rei_valid[p] && rpl_rei_lq[p*IW+:IW] == lq) seen = 1;
+    end
+    outcome = $sformatf("%s load, reason %0d, event %0d cycles before its insert: %s",
+                        split ? "split" : "whole", reason, lead, seen ? "ran again" : "still waits");
+    expect_true(seen == woken, outcome);
+    drain(60);
+    expect_true(model.count(0) == 0, "split wake case drained");
+  endtask
+
+  task automatic phase_split_wake();
+    for (int reason = LK_RPL_TLB; reason <= LK_RPL_PROBE; reason++) begin
+      if (reason == LK_RPL_MISS) continue;
+      split_wake_case(reason, 1, 2);
+      split_wake_case(reason, 0, 2);
+    end
+    split_wake_case(LK_RPL_TLB, 1, 3);
+    split_wake_case(LK_RPL_TLB, 1, 1);
+    split_wake_case(LK_RPL_MSHR, 1, 3);
+    split_wake_case(LK_RPL_MSHR, 1, 1);
+  endtask
+
   task automatic phase_reset();
     // Reset in mid-traffic, then an insert in the first cycle after it.
     default_knobs();
@@ -1157,6 +1251,8 @@ module tb;
 
     $display("cycle %0d: reasons", cycle);
     phase_reasons();
+    $display("cycle %0d: split wake", cycle);
+    phase_split_wake();
     $display("cycle %0d: caps", cycle);
     phase_caps();
     $display("cycle %0d: activation", cycle);
