@@ -23,18 +23,25 @@ Each unit goes through these steps:
 - synthesis of the unit top at the slow corner with ``syn/lk_lsu.sdc``, the
   SDC of ``make synth``, into ``build/pnr/<unit>/synth``;
 - the flow from floorplan to GDS with ``syn/layout.mk`` as its design config
-  and the netlist as ``SYNTH_NETLIST_FILES``, in ``build/pnr/<unit>/flow``;
+  and the netlist as ``SYNTH_NETLIST_FILES``, in ``build/pnr/<unit>/flow``,
+  with a hook before the clock tree that starts the timing of the
+  asynchronous pins (see Reset timing);
 - the equivalence check of ``6_final.v`` against the RTL of the unit, with
   the synthesis stages as hints, in ``build/pnr/<unit>/equiv``;
 - ``syn/layout_check.py``, which prints one line per unit.
 
 The config sets the slow and fast corners (``WC`` and ``BC``), the RAM
 macros that the L1 data banks, the L1 tag copies and the SSIT use, a halo of
-2 um around each macro and a core at 45 % utilization. The SDC has a 3,125 ps
-clock with 50 ps of setup and 10 ps of hold uncertainty, and separate
-minimum and maximum delays on every port. Its reset and
-asynchronous pins are false paths, because the reset is only buffered when
-the clock tree is built, so only data pins are timed.
+2 um around each macro and a core at 45 % utilization.
+
+The SDC has a 3,125 ps clock with 50 ps of setup and 10 ps of hold
+uncertainty. The ports are timed against a virtual clock of the same period.
+Every input other than ``clk`` arrives at most 1,250 ps and at least 156 ps
+after the edge, and every output is due 1,875 ps after it. The minimum input
+delay is the hold requirement that doc/interface.rst places on the core. It
+is about 100 ps more than the clock-to-output delay of one ASAP7 flop at the
+fast corner (33.8 to 51.6 ps for a DFFHQNx1 at 5 to 40 fF), so the core must
+add delay behind a flop that drives one of our inputs.
 
 Internal units have far more pins for their size than a block with real
 ports would, and the pin placer stops where the edge has fewer places than
@@ -47,6 +54,42 @@ pins per cell also take a second pin layer at each edge and a larger core,
 For the predictor alone, a hook before global route blocks M5 along the
 pin edges of its RAM macros (see Results).
 
+Reset timing
+------------
+
+In the whole block ``rst_n`` feeds only the reset synchronizer, which
+releases every other flop two edges after ``rst_n`` rises. All flops leave
+reset in the same cycle only if that release meets recovery and removal at
+each of the block's asynchronous pins, about 26,600 of them. In a unit layout
+the unit's ``rst_n`` is this synchronized reset.
+
+- The SDC makes ``rst_n`` a false path only into the synchronizer, which it
+  finds by its instance name ``u_reset_sync``. No unit has that instance, so
+  a unit's ``rst_n`` takes the port budget of every other input (at most
+  1,250 ps and at least 156 ps after the edge).
+- The SDC also makes every asynchronous pin a false path, because synthesis
+  times no recovery or removal check and the reset net is unbuffered until
+  placement repairs it. On ``lk_regs`` (2,386 asynchronous pins), recovery
+  after the floorplan is -1,793 ps at the slow corner and +1,419 ps after
+  placement.
+- A hook before the clock tree (``PRE_CTS_TCL``, ``syn/layout_async_pins.tcl``)
+  takes the second exception back. Each later step reads the constraints that
+  the step before it wrote, so the clock tree's repair, global route and
+  sign-off all time recovery and removal. ``3_place.sdc`` still holds the
+  exception, and ``4_cts.sdc`` and every later SDC have none.
+- Sign-off reports recovery and removal at both corners as sections of their
+  own, beside the count of asynchronous pins.
+
+What is timed is therefore the path from each unit's ``rst_n`` port, through
+the buffers that the layout puts on it, to every asynchronous pin of the unit.
+The whole block is never laid out, so the distribution of the synchronized
+reset from the synchronizer to the units is timed by no step. The unit
+layouts cover it only as a budget: the reset tree of the block must bring the
+release to every unit port between 156 ps and 1,250 ps after the clock edge,
+at both corners, and nothing checks that it does. Nor is the reset timed
+between the parts of a unit that is laid out by parts. The path from
+``rst_n`` into the synchronizer is asynchronous by design and stays untimed.
+
 Pass rule
 ---------
 
@@ -56,11 +99,22 @@ router's ``5_route_drc.rpt`` and ``6_drc.rpt``):
 
 - every signal net with two or more pins has routed wire;
 - the router's DRC and the final DRC find no violation;
-- the worst setup and hold slacks are 0 ps or more at both the ``WC`` and the
-  ``BC`` corner, from parasitics extracted from the routed layout;
+- the worst setup, hold, recovery and removal slacks are 0 ps or more at
+  both the ``WC`` and the ``BC`` corner, from parasitics extracted from the
+  routed layout;
 - the equivalence checker exits with 0.
 
-A missing report, section or figure fails the unit.
+A missing report, section or figure fails the unit. The recovery and removal
+sections must hold paths of the path group ``asynchronous`` that end in a
+check of their own kind, and the setup and hold sections none of that group.
+A unit with no asynchronous pin passes these checks only if its report counts
+0 pins and each of the four sections says so.
+
+The check can fail. With a scratch copy of the SDC that puts ``rst_n``
+3,300 ps after the edge, ``lk_dis_store`` failed with a recovery slack of
+-155.6 ps at ``WC`` and -189.7 ps at ``BC``. Copies of a passing report
+without its ``BC`` removal section, or counting 0 asynchronous pins beside
+recovery paths, failed too.
 
 What is laid out
 ----------------
@@ -125,15 +179,14 @@ out.
 Results
 -------
 
-These figures come from one ``make pnr`` over every unit of ``PNR_UNITS``,
-started on the RTL after the timing work with the SDC's clock uncertainty,
-and from ``make pnr-unit`` runs of each unit and part whose RTL or settings
-changed after it. Those are the store buffer's atomic unit and release part,
-and for this release ``lk_regs``, ``lk_agu``, ``lk_mdp``, ``lk_fwd.sq24``,
-``lk_sq.sq24``, ``lk_dis_store``, ``lk_dis_viol``, ``lk_sb_drain`` and the
-LQ's retire, store CAM and line CAM parts. The other units changed only in comments and
-formatting after their run, so their netlists were not made again. Every
-figure below is of the logic and config now in the repository.
+These figures come from ``make pnr`` over every unit of ``PNR_UNITS`` once
+recovery and removal were part of sign-off, with two layouts side by side on
+three cores each. ``lk_tlb_port`` stopped in the hook before the clock tree,
+which did not yet skip a unit without asynchronous pins, and was laid out
+again with ``make pnr-unit``. ``lk_rpl``, ``lk_lq_entries.lq8``,
+``lk_dc_svc``, ``lk_dc_drain`` and ``lk_sb_drain`` were laid out again by
+``make pnr`` once their RTL changes were in. Every figure below is of the
+logic and config now in the repository.
 
 The predictor's SSIT macros have their M4 pins flush with the macro edge,
 0.024 um from the macro's own supply rails. With the common settings the
@@ -142,12 +195,17 @@ spacing of the rails or shorted to them (12 faults on this RTL, 317 on the
 RTL before). For ``lk_mdp`` alone, ``syn/macro_pin_keepout.tcl`` therefore
 blocks M5 along the pin edges of the macros before global route, leaving
 the supply straps that cross them clear, and the route then closes. A 4 um
-macro halo instead left 589 faults. Every layout routes with no unrouted net
-and no DRC violation, meets setup and hold at both corners, and every routed
-netlist was proved equal to its RTL.
+macro halo instead left 589 faults.
+Every layout routes with no unrouted net and no DRC violation, meets setup,
+hold, recovery and removal at both corners, and every routed netlist was
+proved equal to its RTL. The worst slacks are those of
+``lk_dis_filter.flt256`` for setup (+12.4 ps at ``WC``) and of ``lk_agu`` for
+hold (+9.8 ps at ``BC``) and removal (+49.2 ps at ``WC``).
+
 Cells are those of the netlist from synthesis and of the routed netlist,
 slacks are the worst of each corner in ps, and the time is that of the flow
-alone, on two or four cores of a machine shared with other runs.
+alone, on three cores of a machine shared with other runs. The 41 flows took
+48 min 24 s together.
 
 .. list-table::
    :header-rows: 1
@@ -166,7 +224,7 @@ alone, on two or four cores of a machine shared with other runs.
      - Result
    * - ``lk_alloc``
      - 6,099
-     - 6,858
+     - 6,859
      - 0
      - 0
      - 205.7
@@ -174,79 +232,79 @@ alone, on two or four cores of a machine shared with other runs.
      - 397.5
      - 27.2
      - pass
-     - 6 min 05 s
+     - 58 s
      - pass
    * - ``lk_regs``
      - 6,137
-     - 6,711
+     - 6,709
      - 0
      - 0
-     - 1171.5
-     - 68.5
+     - 1170.9
+     - 67.6
      - 1514.6
-     - 29.1
+     - 29.5
      - pass
-     - 1 min 12 s
+     - 42 s
      - pass
    * - ``lk_agu``
-     - 9,216
-     - 13,000
+     - 9,262
+     - 12,931
      - 0
      - 0
-     - 16.2
-     - 35.7
-     - 296.2
-     - 9.9
+     - 22.3
+     - 38.1
+     - 302.7
+     - 9.8
      - pass
-     - 2 min 26 s
+     - 1 min 07 s
      - pass
    * - ``lk_rpl``
-     - 11,672
-     - 13,100
+     - 11,687
+     - 13,049
      - 0
      - 0
-     - 30.0
-     - 48.0
-     - 308.3
-     - 17.0
+     - 46.9
+     - 51.5
+     - 316.1
+     - 17.7
      - pass
-     - 15 min 09 s
+     - 1 min 06 s
      - pass
    * - ``lk_mdp``
      - 13,794
-     - 15,378
+     - 15,392
      - 0
      - 0
-     - 226.9
-     - 52.2
+     - 227.4
+     - 51.1
      - 492.6
-     - 16.0
+     - 15.8
      - pass
-     - 1 min 47 s
+     - 1 min 34 s
      - pass
    * - ``lk_fwd.sq24``
      - 24,946
-     - 43,053
+     - 42,929
      - 0
      - 0
-     - 451.2
+     - 378.3
      - 58.3
-     - 1132.3
+     - 1119.3
      - 21.5
      - pass
-     - 3 min 39 s
+     - 2 min 36 s
      - pass
    * - ``lk_sq.sq24``
      - 29,264
-     - 37,199
+     - 37,196
      - 0
      - 0
-     - 158.0
-     - 19.2
-     - 362.1
-     - 33.1
+     - 155.2
+     - 21.3
+     - 359.8
+     - 32.0
      - pass
-     - 2 min 15 s
+     - 1 min 52 s
      - pass
    * - ``lk_tlb_entry``
      - 664
@@ -258,7 +316,7 @@ alone, on two or four cores of a machine shared with other runs.
      - 377.5
      - 31.1
      - pass
-     - 7 min 53 s
+     - 56 s
      - pass
    * - ``lk_tlb_port``
      - 1,037
@@ -270,7 +328,7 @@ alone, on two or four cores of a machine shared with other runs.
      - 327.3
      - 152.3
      - pass
-     - 9 min 36 s
+     - 1 min 43 s
      - pass
    * - ``lk_tlb_walk``
      - 3,697
@@ -278,83 +336,83 @@ alone, on two or four cores of a machine shared with other runs.
      - 0
      - 0
      - 357.6
-     - 65.3
+     - 65.4
      - 469.2
      - 28.2
      - pass
-     - 5 min 12 s
+     - 1 min 19 s
      - pass
    * - ``lk_tlb_repl``
      - 1,992
      - 2,326
      - 0
      - 0
-     - 32.0
-     - 166.5
-     - 304.5
-     - 85.7
+     - 32.7
+     - 166.4
+     - 304.7
+     - 85.6
      - pass
-     - 3 min 46 s
+     - 48 s
      - pass
    * - ``lk_dis_filter.flt256``
      - 24,758
-     - 28,963
+     - 28,657
      - 0
      - 0
-     - 30.1
-     - 88.2
-     - 308.7
-     - 38.3
+     - 12.4
+     - 92.4
+     - 292.2
+     - 38.2
      - pass
-     - 6 min 25 s
+     - 2 min 50 s
      - pass
    * - ``lk_dis_rm_count``
      - 3,220
      - 3,722
      - 0
      - 0
-     - 839.4
-     - 155.1
-     - 1359.2
-     - 75.4
+     - 838.2
+     - 154.2
+     - 1360.7
+     - 74.8
      - pass
-     - 1 min 37 s
+     - 42 s
      - pass
    * - ``lk_dis_queue``
      - 3,569
-     - 4,125
+     - 4,126
      - 0
      - 0
-     - 75.4
+     - 76.6
      - 61.2
-     - 337.7
+     - 338.3
      - 22.9
      - pass
-     - 2 min 06 s
+     - 53 s
      - pass
    * - ``lk_dis_store``
      - 487
-     - 701
+     - 702
      - 0
      - 0
-     - 153.0
+     - 152.6
      - 52.4
-     - 371.9
+     - 371.6
      - 17.8
      - pass
-     - 1 min 25 s
+     - 31 s
      - pass
    * - ``lk_dis_viol``
      - 695
-     - 931
+     - 932
      - 0
      - 0
-     - 30.2
+     - 30.0
      - 78.1
-     - 312.1
+     - 312.2
      - 30.6
      - pass
-     - 1 min 50 s
+     - 56 s
      - pass
    * - ``lk_sb_hold``
      - 1,207
@@ -366,7 +424,7 @@ alone, on two or four cores of a machine shared with other runs.
      - 362.2
      - 31.4
      - pass
-     - 1 min 06 s
+     - 29 s
      - pass
    * - ``lk_sb_order``
      - 561
@@ -378,67 +436,67 @@ alone, on two or four cores of a machine shared with other runs.
      - 355.1
      - 31.1
      - pass
-     - 1 min 08 s
+     - 28 s
      - pass
    * - ``lk_sb_release``
      - 6,065
-     - 8,306
+     - 8,307
      - 0
      - 0
-     - 99.5
+     - 99.3
      - 79.4
-     - 345.0
+     - 345.2
      - 31.6
      - pass
-     - 4 min 26 s
+     - 1 min 49 s
      - pass
    * - ``lk_sb_entry``
      - 2,924
-     - 5,478
+     - 5,479
      - 0
      - 0
-     - 1429.8
-     - 71.5
-     - 1638.0
+     - 1429.4
+     - 71.4
+     - 1637.9
      - 28.1
      - pass
-     - 2 min 02 s
+     - 1 min 00 s
      - pass
    * - ``lk_sb_drain``
-     - 16,496
-     - 29,767
+     - 16,526
+     - 29,753
      - 0
      - 0
-     - 104.3
-     - 70.0
-     - 340.7
-     - 27.0
+     - 164.1
+     - 69.6
+     - 372.8
+     - 26.8
      - pass
-     - 2 min 27 s
+     - 1 min 08 s
      - pass
    * - ``lk_sb_atomic``
      - 3,350
-     - 6,627
+     - 6,630
      - 0
      - 0
-     - 230.5
-     - 71.4
-     - 403.3
-     - 27.3
+     - 230.8
+     - 71.8
+     - 403.5
+     - 27.4
      - pass
-     - 4 min 29 s
+     - 56 s
      - pass
    * - ``lk_lq_age``
      - 21,037
-     - 29,419
+     - 29,439
      - 0
      - 0
-     - 1424.2
-     - 55.1
-     - 1622.6
+     - 1365.7
+     - 69.1
+     - 1613.3
      - 34.1
      - pass
-     - 3 min 38 s
+     - 1 min 36 s
      - pass
    * - ``lk_lq_ring``
      - 2,872
@@ -450,7 +508,7 @@ alone, on two or four cores of a machine shared with other runs.
      - 378.0
      - 41.0
      - pass
-     - 1 min 36 s
+     - 47 s
      - pass
    * - ``lk_lq_reissue.lq32``
      - 1,717
@@ -462,55 +520,55 @@ alone, on two or four cores of a machine shared with other runs.
      - 374.9
      - 26.6
      - pass
-     - 2 min 02 s
+     - 1 min 03 s
      - pass
    * - ``lk_lq_retire.lq32``
-     - 12,184
-     - 14,936
+     - 12,468
+     - 15,144
      - 0
      - 0
-     - 12.7
-     - 101.9
-     - 296.4
-     - 47.1
+     - 23.3
+     - 103.5
+     - 302.3
+     - 48.1
      - pass
-     - 3 min 09 s
+     - 1 min 26 s
      - pass
    * - ``lk_lq_scam.lq32``
      - 12,066
-     - 19,301
+     - 19,305
      - 0
      - 0
-     - 576.4
-     - 155.8
-     - 1247.3
-     - 79.4
+     - 590.9
+     - 158.3
+     - 1253.1
+     - 81.3
      - pass
-     - 3 min 25 s
+     - 1 min 24 s
      - pass
    * - ``lk_lq_lcam.lq32``
      - 12,873
-     - 19,593
+     - 19,610
      - 0
      - 0
-     - 475.0
-     - 93.9
-     - 1182.2
-     - 39.1
+     - 486.0
+     - 93.8
+     - 1187.2
+     - 39.0
      - pass
-     - 1 min 46 s
+     - 1 min 21 s
      - pass
    * - ``lk_lq_entries.lq8``
-     - 17,482
-     - 21,248
+     - 17,554
+     - 21,233
      - 0
      - 0
-     - 212.3
-     - 51.7
-     - 396.5
-     - 29.1
+     - 213.9
+     - 56.4
+     - 398.5
+     - 24.8
      - pass
-     - 2 min 12 s
+     - 1 min 13 s
      - pass
    * - ``lk_dc_banks``
      - 32
@@ -522,7 +580,7 @@ alone, on two or four cores of a machine shared with other runs.
      - 1422.9
      - 38.7
      - pass
-     - 1 min 30 s
+     - 55 s
      - pass
    * - ``lk_dc_tags``
      - 22
@@ -534,43 +592,43 @@ alone, on two or four cores of a machine shared with other runs.
      - 1460.5
      - 67.1
      - pass
-     - 1 min 27 s
+     - 46 s
      - pass
    * - ``lk_dc_state``
      - 22,948
-     - 25,060
+     - 25,190
      - 0
      - 0
-     - 62.0
-     - 49.8
-     - 329.7
-     - 15.3
+     - 83.0
+     - 49.4
+     - 330.8
+     - 11.7
      - pass
-     - 7 min 13 s
+     - 2 min 37 s
      - pass
    * - ``lk_dc_svc``
-     - 7,068
-     - 9,949
+     - 7,102
+     - 9,983
      - 0
      - 0
-     - 203.1
-     - 49.3
-     - 401.2
-     - 17.6
+     - 200.5
+     - 51.6
+     - 396.1
+     - 17.7
      - pass
-     - 1 min 58 s
+     - 33 s
      - pass
    * - ``lk_dc_mshr``
-     - 29,808
-     - 33,936
+     - 29,864
+     - 34,028
      - 0
      - 0
-     - 46.7
-     - 51.9
-     - 312.8
-     - 27.9
+     - 46.9
+     - 47.4
+     - 312.6
+     - 28.5
      - pass
-     - 11 min 17 s
+     - 2 min 13 s
      - pass
    * - ``lk_dc_lookup``
      - 1,666
@@ -582,7 +640,7 @@ alone, on two or four cores of a machine shared with other runs.
      - 531.8
      - 31.5
      - pass
-     - 1 min 46 s
+     - 56 s
      - pass
    * - ``lk_dc_arb``
      - 1,239
@@ -594,7 +652,7 @@ alone, on two or four cores of a machine shared with other runs.
      - 321.3
      - 35.6
      - pass
-     - 6 min 10 s
+     - 52 s
      - pass
    * - ``lk_dc_fill``
      - 1,115
@@ -602,60 +660,323 @@ alone, on two or four cores of a machine shared with other runs.
      - 0
      - 0
      - 77.5
-     - 61.5
+     - 60.1
      - 337.5
-     - 22.7
+     - 22.1
      - pass
-     - 6 min 02 s
+     - 45 s
      - pass
    * - ``lk_dc_wb``
      - 5,164
-     - 9,205
+     - 9,195
      - 0
      - 0
-     - 1208.4
-     - 83.2
-     - 1520.1
-     - 33.5
+     - 1245.8
+     - 83.4
+     - 1529.8
+     - 33.9
      - pass
-     - 9 min 27 s
+     - 1 min 03 s
      - pass
    * - ``lk_dc_snoop``
      - 6,728
-     - 10,867
+     - 10,868
      - 0
      - 0
-     - 245.2
-     - 59.8
-     - 419.9
-     - 22.3
+     - 244.3
+     - 59.4
+     - 420.4
+     - 22.2
      - pass
-     - 11 min 20 s
+     - 1 min 02 s
      - pass
    * - ``lk_dc_drain``
-     - 15,497
-     - 20,428
+     - 15,589
+     - 20,415
      - 0
      - 0
-     - 37.2
-     - 33.7
-     - 309.2
-     - 25.6
+     - 51.6
+     - 26.6
+     - 314.9
+     - 25.1
      - pass
-     - 13 min 10 s
+     - 43 s
      - pass
    * - ``lk_dc_l2``
      - 1,829
-     - 2,857
+     - 2,863
      - 0
      - 0
      - 398.3
-     - 76.6
-     - 489.6
+     - 77.7
+     - 489.5
      - 30.9
      - pass
-     - 6 min 21 s
+     - 46 s
      - pass
+
+The reset figures of the same runs are below, timed from each unit's
+``rst_n`` port. Recovery has at least 1.5 ns to spare, because the reset
+arrives 1,250 ps after the edge at the latest. Removal is the closer check,
+at 49.2 ps or more. ``lk_tlb_port`` is combinational logic alone, and
+``lk_dc_banks`` and ``lk_dc_tags`` hold only the RAM macros and their
+wrappers, so these three have no asynchronous pin.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Asynchronous pins
+     - WC recovery
+     - WC removal
+     - BC recovery
+     - BC removal
+   * - ``lk_alloc``
+     - 1,166
+     - 1543.5
+     - 84.0
+     - 1695.9
+     - 108.8
+   * - ``lk_regs``
+     - 2,386
+     - 1618.9
+     - 90.0
+     - 1736.0
+     - 104.4
+   * - ``lk_agu``
+     - 52
+     - 1788.7
+     - 49.2
+     - 1826.7
+     - 80.5
+   * - ``lk_rpl``
+     - 1,806
+     - 1520.4
+     - 97.8
+     - 1697.6
+     - 101.2
+   * - ``lk_mdp``
+     - 266
+     - 1710.0
+     - 86.0
+     - 1776.4
+     - 106.8
+   * - ``lk_fwd.sq24``
+     - 188
+     - 1538.6
+     - 115.4
+     - 1697.3
+     - 118.3
+   * - ``lk_sq.sq24``
+     - 2,646
+     - 1555.6
+     - 53.7
+     - 1714.5
+     - 80.5
+   * - ``lk_tlb_entry``
+     - 2
+     - 1858.8
+     - 93.0
+     - 1843.0
+     - 113.9
+   * - ``lk_tlb_port``
+     - 0
+     - none
+     - none
+     - none
+     - none
+   * - ``lk_tlb_walk``
+     - 196
+     - 1660.3
+     - 83.6
+     - 1753.7
+     - 110.2
+   * - ``lk_tlb_repl``
+     - 100
+     - 1726.2
+     - 124.3
+     - 1778.2
+     - 129.8
+   * - ``lk_dis_filter.flt256``
+     - 1,558
+     - 1502.6
+     - 98.2
+     - 1685.5
+     - 104.5
+   * - ``lk_dis_rm_count``
+     - 200
+     - 1722.2
+     - 122.4
+     - 1782.8
+     - 126.8
+   * - ``lk_dis_queue``
+     - 240
+     - 1753.3
+     - 86.7
+     - 1796.4
+     - 112.8
+   * - ``lk_dis_store``
+     - 6
+     - 1869.0
+     - 83.0
+     - 1848.0
+     - 110.0
+   * - ``lk_dis_viol``
+     - 10
+     - 1858.6
+     - 92.2
+     - 1843.6
+     - 114.5
+   * - ``lk_sb_hold``
+     - 444
+     - 1689.9
+     - 137.2
+     - 1764.9
+     - 138.2
+   * - ``lk_sb_order``
+     - 94
+     - 1735.8
+     - 88.5
+     - 1787.6
+     - 115.5
+   * - ``lk_sb_release``
+     - 1,066
+     - 1650.4
+     - 91.1
+     - 1751.2
+     - 109.8
+   * - ``lk_sb_entry``
+     - 18
+     - 1843.9
+     - 97.4
+     - 1842.5
+     - 113.0
+   * - ``lk_sb_drain``
+     - 106
+     - 1742.6
+     - 151.8
+     - 1809.0
+     - 120.9
+   * - ``lk_sb_atomic``
+     - 28
+     - 1818.0
+     - 89.6
+     - 1831.0
+     - 109.1
+   * - ``lk_lq_age``
+     - 10,224
+     - 1552.1
+     - 124.5
+     - 1712.1
+     - 113.7
+   * - ``lk_lq_ring``
+     - 36
+     - 1858.9
+     - 75.6
+     - 1852.0
+     - 103.7
+   * - ``lk_lq_reissue.lq32``
+     - 2
+     - 1844.6
+     - 109.9
+     - 1837.8
+     - 120.0
+   * - ``lk_lq_retire.lq32``
+     - 116
+     - 1746.8
+     - 94.5
+     - 1803.6
+     - 108.9
+   * - ``lk_lq_scam.lq32``
+     - 2
+     - 1858.5
+     - 92.1
+     - 1852.5
+     - 101.7
+   * - ``lk_lq_lcam.lq32``
+     - 2,578
+     - 1573.0
+     - 121.4
+     - 1724.0
+     - 112.6
+   * - ``lk_lq_entries.lq8``
+     - 372
+     - 1644.0
+     - 96.0
+     - 1741.5
+     - 107.4
+   * - ``lk_dc_banks``
+     - 0
+     - none
+     - none
+     - none
+     - none
+   * - ``lk_dc_tags``
+     - 0
+     - none
+     - none
+     - none
+     - none
+   * - ``lk_dc_state``
+     - 5,926
+     - 1564.0
+     - 105.4
+     - 1712.0
+     - 103.1
+   * - ``lk_dc_svc``
+     - 682
+     - 1719.3
+     - 84.1
+     - 1781.9
+     - 105.9
+   * - ``lk_dc_mshr``
+     - 284
+     - 1634.1
+     - 87.1
+     - 1751.0
+     - 96.0
+   * - ``lk_dc_lookup``
+     - 18
+     - 1860.1
+     - 88.2
+     - 1847.7
+     - 112.1
+   * - ``lk_dc_arb``
+     - 48
+     - 1797.5
+     - 139.4
+     - 1816.7
+     - 137.7
+   * - ``lk_dc_fill``
+     - 234
+     - 1719.4
+     - 116.2
+     - 1782.6
+     - 126.5
+   * - ``lk_dc_wb``
+     - 48
+     - 1849.7
+     - 83.9
+     - 1846.9
+     - 107.0
+   * - ``lk_dc_snoop``
+     - 782
+     - 1539.2
+     - 105.3
+     - 1704.5
+     - 111.6
+   * - ``lk_dc_drain``
+     - 502
+     - 1631.4
+     - 87.4
+     - 1750.1
+     - 99.9
+   * - ``lk_dc_l2``
+     - 598
+     - 1649.8
+     - 95.0
+     - 1749.8
+     - 117.2
 
 Gate-level simulation
 ---------------------

@@ -59,5 +59,8 @@ endif
 pre_route.lk_mdp = $(LAYOUT_DIR)macro_pin_keepout.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(pre_route.$(DESIGN_NAME))
 
+# RESET TIMING
+export PRE_CTS_TCL = $(LAYOUT_DIR)layout_async_pins.tcl
+
 # SIGN-OFF FIGURES
 export POST_FINAL_REPORT_TCL = $(LAYOUT_DIR)layout_signoff.tcl

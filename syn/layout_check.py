@@ -5,7 +5,9 @@ import sys
 from pathlib import Path
 
 CORNERS = ("WC", "BC")
-CHECKS = ("setup", "hold")
+CHECKS = ("setup", "hold", "recovery", "removal")
+ASYNC_CHECKS = ("recovery", "removal")
+NO_ASYNC_PIN = "no asynchronous pin"
 
 
 class Missing(Exception):
@@ -26,8 +28,10 @@ def figure(text, name, path):
 
 
 # Each section holds the worst path of every path group for one corner and check, as
-# report_checks prints them, and the worst of those counts.
-def worst_paths(text, path):
+# report_checks prints them, and the worst of those counts. Recovery and removal sections hold only
+# paths of the asynchronous group that end in a check of their own kind, and a unit without
+# asynchronous pins says so in place of a path. Such a section has no slack and is shown as none.
+def worst_paths(text, async_pins, path):
     paths = {}
     sections = re.split(r"^== corner ", text, flags=re.M)[1:]
     for section in sections:
@@ -37,9 +41,25 @@ def worst_paths(text, path):
             slack = re.search(r"^\s*(-?[0-9.]+)\s+slack \((MET|VIOLATED)\)", report, re.M)
             start = re.search(r"^Startpoint: (\S+)", report, re.M)
             end = re.search(r"^Endpoint: (\S+)", report, re.M)
-            if not (slack and end):
-                raise Missing(f"{path} has a {check} path at {corner} without a slack or an end point")
+            group = re.search(r"^Path Group: (.+)$", report, re.M)
+            where = f"{path} has a {check} path at {corner}"
+            if not (slack and end and group):
+                raise Missing(f"{where} without a slack, end point or path group")
+            asynchronous = group.group(1).strip() == "asynchronous"
+            if asynchronous != (check in ASYNC_CHECKS):
+                raise Missing(f"{where} in the path group {group.group(1).strip()}")
+            if asynchronous and not re.search(rf"library {check} time$", report, re.M):
+                raise Missing(f"{where} that ends in no {check} check")
             found.append((float(slack.group(1)), start.group(1), end.group(1)))
+        said_none = re.search(rf"^{NO_ASYNC_PIN}$", section, re.M)
+        counted = f"{path} counts {async_pins} asynchronous pins"
+        if check in ASYNC_CHECKS and async_pins == 0:
+            if found or not said_none:
+                raise Missing(f"{counted}, unlike its {check} section at {corner}")
+            paths[corner, check] = None
+            continue
+        if said_none:
+            raise Missing(f"{counted}, and none for {check} at {corner}")
         if not found:
             raise Missing(f"{path} has no {check} path at {corner}")
         paths[corner, check] = min(found)
@@ -64,9 +84,10 @@ def judge(build, unit):
     cells = figure(signoff, "cells", signoff_path)
     nets = figure(signoff, "signal_nets", signoff_path)
     unrouted = figure(signoff, "unrouted_nets", signoff_path)
+    async_pins = figure(signoff, "async_pins", signoff_path)
     route_drc = drc_count(reports / "5_route_drc.rpt")
     final_drc = drc_count(reports / "6_drc.rpt")
-    paths = worst_paths(signoff, signoff_path)
+    paths = worst_paths(signoff, async_pins, signoff_path)
     equiv_path = base / "equiv" / "exit_code"
     equiv = read(equiv_path).strip() if equiv_path.is_file() else "none"
 
@@ -77,22 +98,26 @@ def judge(build, unit):
         problems.append(f"{unrouted} nets unrouted")
     if route_drc or final_drc:
         problems.append("DRC violations")
-    for (corner, check), (slack, _, _) in paths.items():
-        if slack < 0:
+    for (corner, check), worst in paths.items():
+        if worst is not None and worst[0] < 0:
             problems.append(f"{corner} {check} negative")
     if equiv != "0":
         problems.append(f"equivalence exit {equiv}")
 
+    named = {f"{corner} {check}": paths[corner, check] for corner in CORNERS for check in CHECKS}
     slacks = " ".join(
-        f"{corner} {check} {paths[corner, check][0]:.1f}" for corner in CORNERS for check in CHECKS
+        f"{name} {'none' if worst is None else f'{worst[0]:.1f}'}" for name, worst in named.items()
     )
-    slack, start, end = paths["WC", "setup"]
     line = (
         f"{'PASS' if not problems else 'FAIL':<5} {unit:<14} cells {cells} nets {nets} "
-        f"unrouted {unrouted} drc {max(route_drc, final_drc)} {slacks} (ps) eq {equiv}"
+        f"unrouted {unrouted} drc {max(route_drc, final_drc)} async_pins {async_pins} "
+        f"{slacks} (ps) eq {equiv}"
     )
     if problems:
-        line += f"; {', '.join(problems)}; worst WC setup from {start} to {end}"
+        name, (_, start, end) = min(
+            ((name, worst) for name, worst in named.items() if worst), key=lambda item: item[1][0]
+        )
+        line += f"; {', '.join(problems)}; worst {name} from {start} to {end}"
     return not problems, line
 
 

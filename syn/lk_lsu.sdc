@@ -17,8 +17,9 @@ set_clock_uncertainty -hold 10 [all_clocks]
 # PORT BUDGET
 # The core spends the first 40% of the cycle on its side of every input, and its receiving logic
 # needs the last 40% of every output, so our outputs are due at 60%. A route from an input to an
-# output is then left a fifth of the period. The minimum values assume at least one flop delay on
-# the core side.
+# output is then left a fifth of the period. The minimum input delay is a hold requirement on the
+# core, which the interface specification states. It is about 100 ps more than the delay of one
+# flop at the fast corner, so the core can't meet it with a flop alone.
 set input_max [expr {0.40 * $clock_period}]
 set input_min [expr {0.05 * $clock_period}]
 set output_max [expr {0.40 * $clock_period}]
@@ -35,8 +36,14 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 4 [all_outputs]
 
 # RESET
-# The reset is asserted asynchronously, and its synchronized copy is only buffered when the clock
-# tree is built. Before placement only data pins are timed, so the port and every asynchronous
-# pin are excluded here and recovery is checked after the reset tree exists.
-set_false_path -from [get_ports rst_n]
+# The port is asynchronous only where it feeds the synchronizer, in the whole block. In a unit
+# layout rst_n is the synchronized reset and takes the port budget of every other input.
+set reset_sync [get_cells -quiet -hierarchical u_reset_sync*]
+if {[llength $reset_sync] > 0} {
+  set_false_path -from [get_ports rst_n] -to $reset_sync
+}
+
+# Synthesis times no recovery or removal check, and until placement has buffered the reset net
+# recovery misses by far. The layout takes this exception back before the clock tree, so that its
+# repair, the router and sign-off time recovery and removal.
 set_false_path -to [all_registers -async_pins]
