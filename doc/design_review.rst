@@ -199,4 +199,5 @@ Second reading
      - medium
      - A two-flop synchronizer at the top with asynchronous assertion and
        release two edges after ``rst_n`` rises. Every flop uses its output.
-     - ``reset_sync`` unit test, ``top_reset``, ``dir_reset``
+     - ``reset_sync`` unit test, ``top_reset``, ``dir_reset``, recovery and
+       removal in every unit layout (``make pnr``)

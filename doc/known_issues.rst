@@ -12,28 +12,24 @@ the run. A listed test that passes is reported so that its row can be removed.
    * - Test or item
      - Reason
    * - Timing at 320 MHz with clock uncertainty
-     - ``make synth`` of the whole block on the release RTL misses the clock at
-       the slow corner, with the SDC's 50 ps setup uncertainty, by 162.1 ps at
-       60 end points (total negative slack -4,419.3 ps, 704,490 cells). Two end
-       points of the L1 service state (``u_dc.u_state.svc_states``) miss by up
-       to 162.1 ps, 46 levels from the snoop engine's copy slot, and 58 bits of
-       the replay queue's re-issue VA registers miss by 91.5 ps, 13 levels from
-       the core's ``ld_valid`` through the AGU's re-issue ready. Both paths run
-       through nets of fan-out 74 to 328, which synthesis leaves to layout to
-       buffer and times with wires by fan-out. Its own estimate of the layout,
-       which buffers them, meets the clock with 15 ps to spare. The whole-block
-       figure moves with changes far from the failing paths. The last seven
-       runs, on the RTL of the timing work and of this release, gave +34.3,
-       -103.3, -18.2, -143.2, +30.8, -12.3 and -162.1 ps. In this release each
-       failing group was removed by the RTL change that followed it, and the
-       next run failed elsewhere, in a unit whose logic had not changed. The
-       estimate of the layout met the clock in all seven (0 to 17 ps to spare).
-       The best figure is +34.3 ps with no failing end point, from the timing
-       work. In this release it was +30.8 ps, on the RTL before the forwarding,
-       store queue and store buffer changes. Taking ``ld_valid`` off the load
-       of the re-issue VA (load whenever the register is free, with only its
-       valid behind the ready) and registering the copy slot's decode ahead of
-       the service state are the next fixes to try.
+     - ``make synth`` of the whole block on the current RTL misses the clock
+       at the slow corner, with the SDC's 50 ps setup uncertainty, by 88.4 ps
+       at 73 end points (total negative slack -4,572.1 ps, 705,630 cells).
+       58 bits of the replay queue's re-issue VA and size registers miss by
+       up to 88.4 ps, and 15 bits of its ``entry_issuing`` by up to 75.7 ps,
+       both 15 levels from the core's ``ld_thread`` through the AGU's
+       re-issue ready. The paths run through nets of fan-out 28 to 90, which
+       synthesis leaves to layout to buffer and times with wires by fan-out.
+       Its own estimate of the layout, which buffers them, meets the clock
+       with 3 ps to spare. The whole-block figure moves with changes far from
+       the failing paths. The last eight runs, on the RTL of the timing work,
+       of release 1.0 and of the current RTL, gave +34.3, -103.3, -18.2,
+       -143.2, +30.8, -12.3, -162.1 and -88.4 ps, and in each the estimate of
+       the layout met the clock (0 to 17 ps to spare). The best figure is
+       +34.3 ps with no failing end point, from the timing work. Taking
+       ``ld_valid`` and ``ld_thread`` off the load of the re-issue registers
+       (load whenever the register is free, with only its valid behind the
+       ready) is the next fix to try.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
@@ -212,6 +208,14 @@ the run. A listed test that passes is reported so that its row can be removed.
        of each unit top and the wires between its parts are not laid out, and each
        part's ports are timed with the block's port budget of the SDC, which
        is not their real budget.
+   * - Reset tree of the whole block
+     - Recovery and removal are timed in each unit layout, from the unit's
+       ``rst_n`` port with the port budget of the SDC. The block's own reset
+       tree, from the synchronizer to the units, is never laid out, so no step
+       times it. The unit figures hold only if that tree brings the release to
+       every unit between 156 ps and 1,250 ps after the clock edge at both
+       corners, and nothing checks that. The reset between the parts of a unit
+       laid out by parts is not timed either.
    * - Unit checkers in the gate-level run
      - ``make gls`` keeps only ``lk_sb`` and ``lk_dc`` as modules of their own,
        for the L1 write monitor. The other units are flattened, so their bound

@@ -1002,9 +1002,9 @@ testbench, the same run flagged 6 of its loads and the missing writes, in RTL
 and on this netlist alike. The unit checkers are still left out.
 
 Because nothing is optimized across the two kept borders, this netlist times
-differently from the flat one. On the release RTL its ``summary.txt`` gives
-a worst setup slack of +57.3 ps (710,617 cells), and the estimate of the
-layout meets the clock with 5 ps to spare. The timing figures of the block
+differently from the flat one. On the current RTL its ``summary.txt`` gives
+a worst setup slack of +79.7 ps (712,289 cells), and the estimate of the
+layout meets the clock with 2 ps to spare. The timing figures of the block
 remain those of the flat ``make synth``.
 
 ``make gls-reset`` runs the same test with two more resets in mid-run. The
@@ -1030,7 +1030,7 @@ found no unknown bit.
      - the same test with two resets, seed 1, 407 cycles, 27 loads checked,
        3 L1 writes seen, 132 cycles checked after the releases
      - pass, no unknown control output
-     - 17 s
+     - 20 s
 
 The reset check can fail. With one bit of ``pred_valid`` driven to X in a
 copy of the wrapper, it flagged all 132 cycles.

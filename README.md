@@ -2,7 +2,7 @@
 
 Lyskamm-LSQ is the load-store unit of a two-thread RV64 out-of-order core, written in Verilog-2005 for one 320 MHz clock in ASAP7.
 It carries two loads and one store per cycle with a 4-cycle load-to-use latency, keeps both threads correct under RVWMO, and keeps one thread's misses and violations from costing the other thread its throughput.
-This is release 1.0.
+This is release 1.0 with the fixes made since.
 
 ```
    core: alloc  ld x2  sta  std  commit  flush          violation  writeback  completions
@@ -69,14 +69,14 @@ The top-level tests (`top` in dv/unit/tests.list, bench in dv/top/) are:
 |---|---|
 | `top_smoke`, `top_random` | both threads with random delays, L2 back-pressure, snoops and outside writes, hot lines and repeated load addresses, flushes, resets, Sv39 and Sv48 translation with every fault cause and level changes with accesses in flight, fences and atomics with a bound on their completion, register reads, at the default sizes and at LQ 32 / SQ 24 and LQ 96 / SQ 64 |
 | `top_reset` | resets in mid-traffic, with an alloc, an SFENCE.VMA, a register read and a snoop in the first cycle after each |
-| `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples, the design review cases, the exception matrix of the TLB paths (`dir_xcpt_*`, `dir_page_cross_*`), loads replaying in a line event's cycle (`dir_snap_*`), ordered completions under a stream of line events and fenced litmus tests (`dir_fence_*`), the rules where requests meet, atomics and resets (`dir_bank`, `dir_fwd_rules`, `dir_flush_rules`, `dir_alloc_limits`, `dir_atomics`, `dir_acquire_amo`, `dir_reset`), and the sharing rules of the MSHRs, the store buffer and the TLB (`dir_rpl_mshr`, `dir_sb_thread_cap`, `dir_sb_turns`, `dir_sb_combine`, `dir_tlb_asid`) |
+| `top_case_*` | the case files of dv/tests/cases: the protocol models' counterexamples, the design review cases, the exception matrix of the TLB paths (`dir_xcpt_*`, `dir_page_cross_*`), loads replaying in a line event's cycle (`dir_snap_*`), ordered completions under a stream of line events and fenced litmus tests (`dir_fence_*`), the rules where requests meet, atomics and resets (`dir_bank`, `dir_fwd_rules`, `dir_flush_rules`, `dir_alloc_limits`, `dir_atomics`, `dir_acquire_amo`, `dir_reset`), the sharing rules of the MSHRs, the store buffer and the TLB (`dir_rpl_mshr`, `dir_sb_thread_cap`, `dir_sb_turns`, `dir_sb_combine`, `dir_tlb_asid`), split loads whose wake-up event meets their own passes (`dir_split_wake_*`, `dir_split_wait_*`), an SC inside its own LR hold against a waiting snoop (`dir_lr_hold_sc`), and a flush with ROB ids reused past a committed store (`dir_flush_rob_reuse`) |
 | `top_trace` | memory streams of RV64 programs run in QEMU user mode, reissued out of order on both threads |
 | `top_mdp_train` | a store-load pair that violates until the predictor has trained, keeps violating with the predictor disabled, and is not predicted on the sibling thread from the other thread's training |
 | `top_perf`, `top_isolation`, `top_filter` | the measured targets below |
 
 ## Measured results
 
-Each figure comes from the make target named beside it, on the default build of release 1.0. The targets apply to that build, and the size variants are not held to them. Where two figures are given they are those of seeds 1 and 2.
+Each figure comes from the make target named beside it, on the default build. The targets apply to that build, and the size variants are not held to them. Where two figures are given they are those of seeds 1 and 2.
 
 | Target | Required | Measured | Make target |
 |---|---|---|---|
@@ -86,9 +86,9 @@ Each figure comes from the make target named beside it, on the default build of 
 | Thread 0 while thread 1 runs L1 hits of which 75 % are stores | no figure stated, held to the 85 % of the miss-heavy run | 51.8 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
 | Filter probes that start a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
-| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | -162.1 ps at 60 end points (704,490 cells), on paths through wide nets that synthesis leaves unbuffered. Its estimate of the layout meets the clock with 15 ps to spare. Best run +34.3 ps (missed, see doc/known_issues.rst) | `make synth` |
-| Layout, slow corner (WC) | every net routed, no DRC violation, no negative setup or hold slack | all 41 units and parts pass, with worst setup +12.7 ps (`lk_lq_retire.lq32`) and worst hold +15.5 ps (`lk_dc_banks`) | `make pnr`, `make pnr-unit` |
-| Layout, fast corner (BC) | as above | all 41 pass, with worst setup +296.2 ps and worst hold +9.9 ps (both `lk_agu`) | `make pnr`, `make pnr-unit` |
+| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | -88.4 ps at 73 end points (705,630 cells), on paths through wide nets that synthesis leaves unbuffered. Its estimate of the layout meets the clock with 3 ps to spare. Best run +34.3 ps (missed, see doc/known_issues.rst) | `make synth` |
+| Layout, slow corner (WC) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | all 41 units and parts pass, with worst setup +12.4 ps (`lk_dis_filter.flt256`), hold +15.5 ps (`lk_dc_banks`), recovery +1,502.6 ps (`lk_dis_filter.flt256`) and removal +49.2 ps (`lk_agu`) | `make pnr`, `make pnr-unit` |
+| Layout, fast corner (BC) | as above | all 41 pass, with worst setup +292.2 ps and recovery +1,685.5 ps (both `lk_dis_filter.flt256`), hold +9.8 ps and removal +80.5 ps (both `lk_agu`) | `make pnr`, `make pnr-unit` |
 | Routed netlists equal to their RTL | every unit | 41 of 41 units and parts | `make pnr`, `make pnr-unit` (equivalence step) |
 | Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` (hot lines, 40 ops per thread) passes with 42 loads checked and 29 L1 writes seen, and 132 cycles after resets show no unknown control output (netlist with `lk_sb` and `lk_dc` kept, see doc/layout.rst) | `make gls`, `make gls-reset` |
 | Line and branch coverage of rtl/ | 90 % each | 99.7 % of lines (4,456 of 4,468) and 98.6 % of branches (1,385 of 1,404), with no exclusion, and 107 of the 108 cover points hit (the other is listed in doc/known_issues.rst) | `make coverage` |
@@ -103,7 +103,7 @@ The filter test holds exactly 36 resident lines per thread at every counted prob
 
 The whole-block slack comes from one synthesis run, which times wide nets as synthesis leaves them and not as layout buffers them, and runs of nearly the same RTL have differed by up to 200 ps.
 The block is far past the 40,000 cells that one layout may take, so `make pnr` lays out each unit top, at a smaller size variant where one brings it under the limit and by its sub-module tops where none does, from one flow config and the SDC of `make synth`.
-Each part's ports are timed with the whole block's port budget. doc/layout.rst gives each unit's figures and names the units laid out again after the full `make pnr` run.
+Each part's ports are timed with the whole block's port budget, and a unit's reset input with the budget of every other input, so recovery and removal are timed from there. The block's own reset tree from the synchronizer to the units is never laid out and is timed by no step. doc/layout.rst gives each unit's figures and says what the reset timing covers.
 Every failing test, missed target and known weakness is listed in doc/known_issues.rst.
 
 ## Documents
