@@ -1321,6 +1321,26 @@ module tb;
   // before the park, and the load must be re-issued exactly when the park takes it.
   int cover_split_case;
 
+  // Thread 0's wake event of a park reason, for one cycle
+  task automatic raise_event(input bit [2:0] reason, input bit [7:0] event_id);
+    case (reason)
+      R_MISS: begin
+        wake_fill_valid = 1;
+        wake_fill_mshr  = event_id[3:0];
+      end
+      R_STDATA: begin
+        wake_std_valid = 1;
+        wake_std_thread = 0;
+        wake_std_rob = event_id;
+      end
+      default: begin
+        wake_drain_valid = 1;
+        wake_drain_thread = 0;
+        wake_drain_rob = event_id;
+      end
+    endcase
+  endtask
+
   task automatic park_case(input string name, input bit split, input bit [2:0] reason,
                            input int lead);
     int entry = -1;
@@ -1359,22 +1379,7 @@ module tb;
 
     for (int k = lead; k >= 0; k--) begin
       if (k == lead) begin
-        case (reason)
-          R_MISS: begin
-            wake_fill_valid = 1;
-            wake_fill_mshr  = event_id[3:0];
-          end
-          R_STDATA: begin
-            wake_std_valid = 1;
-            wake_std_thread = 0;
-            wake_std_rob = event_id;
-          end
-          default: begin
-            wake_drain_valid = 1;
-            wake_drain_thread = 0;
-            wake_drain_rob = event_id;
-          end
-        endcase
+        raise_event(reason, event_id);
       end
       if (k == 0) begin
         park_valid[1] = 1;
@@ -1398,22 +1403,7 @@ module tb;
 
     // A load left parked still wakes on its next event.
     if (!seen) begin
-      case (reason)
-        R_MISS: begin
-          wake_fill_valid = 1;
-          wake_fill_mshr  = event_id[3:0];
-        end
-        R_STDATA: begin
-          wake_std_valid = 1;
-          wake_std_thread = 0;
-          wake_std_rob = event_id;
-        end
-        default: begin
-          wake_drain_valid = 1;
-          wake_drain_thread = 0;
-          wake_drain_rob = event_id;
-        end
-      endcase
+      raise_event(reason, event_id);
       for (int k = 0; k < 4; k++) begin
         rei_ready = 1;
         step();
