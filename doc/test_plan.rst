@@ -866,23 +866,23 @@ on missing data, a missing figure or an RTL file with procedural code and no
 points, on a cover point that is neither hit nor named in the known issues,
 and when the line or branch figure of rtl/ is under ``COVERAGE_MIN`` (90 %).
 
-The figures of ``make coverage`` on the release RTL, with no exclusions, are:
+The figures of ``make coverage`` on the current RTL, with no exclusions, are:
 
 ============ ================ ==================
 Folder       Lines            Branches
 ============ ================ ==================
-rtl/ (all)   99.7 % of 4,468  98.6 % of 1,404
+rtl/ (all)   99.7 % of 4,522  98.6 % of 1,404
 agu          100.0 % of 396   100.0 % of 62
 alloc        100.0 % of 173   100.0 % of 44
 common       100.0 % of 20    100.0 % of 16
-dc           99.6 % of 1,265  99.0 % of 406
+dc           99.5 % of 1,274  99.0 % of 406
 dis          100.0 % of 345   98.9 % of 94
 fwd          100.0 % of 111   100.0 % of 20
-lq           100.0 % of 516   98.1 % of 158
+lq           100.0 % of 540   98.1 % of 158
 mdp          99.5 % of 190    98.4 % of 64
-rpl          99.4 % of 351    97.9 % of 96
+rpl          99.5 % of 371    97.9 % of 96
 rtl (top)    100.0 % of 76    96.4 % of 28
-sb           99.8 % of 462    97.9 % of 236
+sb           99.8 % of 463    97.9 % of 236
 sq           100.0 % of 295   100.0 % of 112
 tlb          98.8 % of 255    97.1 % of 68
 ============ ================ ==================
@@ -892,7 +892,7 @@ the known issues. The total also holds the 13 lines of the ROB age
 function in ``rtl/include/lk_rob_age.vh``, all hit, which no folder row
 shows. Verilator counts a line only inside procedural code, so
 eleven RTL files of continuous assignments and instances alone carry no
-point. The figures come from the ``make coverage`` of the release CI run,
+point. The figures come from the ``make coverage`` of a CI run on this RTL,
 86 runs at ``make -j8`` alongside the other targets of ``make ci``.
 
 ``make mutants`` runs the one-line mutants of
