@@ -920,7 +920,11 @@ a store buffer read-modify-write or an      waits until the write has ended,
 atomic on the line                          then is answered with the new data
 an LR hold on the line                      waits until the hold ends, at most
                                             ``LK_LR_HOLD_CYCLES`` (64) cycles
-                                            after the LR executed
+                                            after the LR executed. An SC of
+                                            the holding thread to the line
+                                            still executes in the hold, ends
+                                            it, and the snoop is answered
+                                            after its write with the new data
 a line marked leaving                       a drain or atomic that finds a
                                             leaving line treats it as not owned
                                             and requests it again
