@@ -312,3 +312,18 @@ the run. A listed test that passes is reported so that its row can be removed.
        one load on both pipes, and ``lk_lsu_chk`` caught it. Since then every
        coverage run passes with all assertions on, but only the runs of the
        coverage list have been run under Verilator.
+   * - Port checker and ROB ids
+     - ``core_rob_window`` bounds the ids of the thread's uncommitted ops and
+       of the ops presented, but not ``flush_rob``, and it does not check the
+       bound of the Conventions past a committed FENCE, LR, SC or AMO that
+       has not completed. ``core_flush_range`` compares a flush with the last
+       committed id only while every id allocated since lies in the 127 ids
+       after it, so it cannot judge a flush once the core has gone further
+       without a commit.
+   * - Case file expectations after ROB id reuse
+     - An ``expect any`` line of a case file is matched by thread and ROB id,
+       and only discarded ops are passed over. Once a thread's ids wrap, a
+       later op that reuses the id of a named load is judged against the
+       line of the earlier one. The case files with more than 256 ops per
+       thread (``dir_split_wait_mshr``, ``dir_split_wait_probe``) name no
+       load whose id is reused.
