@@ -548,12 +548,307 @@ def fill_pinned_locks():
     return case
 
 
+# Case lines kept in the order they are given, with the comments, blank lines,
+# marks and checks between them.
+class Listing:
+    def __init__(self, comment):
+        self.lines = comment.splitlines()
+
+    def add(self, *lines):
+        self.lines += lines
+
+    def text(self):
+        return "\n".join([HEADER] + self.lines) + "\n"
+
+
+def grouped(value, digits):
+    text = f"{value:0{digits}x}"
+    return "0x" + "_".join(text[k:k + 4] for k in range(0, digits, 4))
+
+
+# Little-endian read of SIZE bytes from a map of doubleword addresses to values.
+def read(memory, address, size):
+    value = 0
+    for byte in range(size):
+        at = address + byte
+        value |= (memory[at & ~7] >> 8 * (at & 7) & 0xFF) << 8 * byte
+    return value
+
+
+def rob(value):
+    return f"0x{value & 0xFF:02x}"
+
+
+# SPLIT LOAD AGAINST THE FILL OF ITS LINE
+SECTION = 400  # cycles of one section of the split wake and LR hold cases
+HIT_ADDRESS = 0x8_0020_0018  # doubleword 3 of thread 1's line, which the fill writes last
+HIT_DATA = 0x2018_2018_2018_2018
+MISS_REGION = 0x8_0010_0000
+FILL_SPACINGS = range(1, 14)  # second load of thread 0, cycles after mark F
+BLOCKERS = 5  # hits of thread 1 on the fill's last bank, from F+4
+
+WAKE_FILL = """\
+# Split loads whose lower half is in stage 3 in the cycle in which the fill of
+# its line completes. In each section thread 0 misses on a new line X with an
+# 8-byte load, and mark F takes the first DATA beat of X. Thread 1 then hits
+# doubleword 3 of line 0x8_0020_0000 on the other pipe from F+4 to F+8, so the
+# fill writes that doubleword last and completes in F+11, one cycle before
+# its GRANTACK. The split load reads 4 bytes at byte 63 of X, so its upper
+# half is on X+1, which also misses. It is issued at F+1 to F+13, on pipe 1
+# and then on pipe 0, which puts its lower half in stage 3 from 8 cycles
+# before the fill completes to 4 cycles after. The fill of X, or that of X+1,
+# must wake it, and it must end with its data.
+# A load whose wake-up is lost waits until an event of a later section wakes
+# it. The test list therefore runs the case with +WATCHDOG=200, and each
+# section leaves the core idle for longer than that."""
+
+WAKE_FILL_UNSPLIT = """\
+# The control of dir_split_wake_fill. The sections are the same, with a 4-byte
+# load at byte 60 of X in place of the split load. It reads the doubleword of
+# the split load's lower half and is issued at the same spacings from mark F,
+# on pipe 1 and then on pipe 0. Every load must end with its data. The test
+# list runs the case with +WATCHDOG=200."""
+
+
+def wake_fill(split, comment):
+    case = Listing(comment)
+    sections = [(pipe, spacing) for pipe in (1, 0) for spacing in FILL_SPACINGS]
+    memory = {HIT_ADDRESS: HIT_DATA}
+
+    # LINE DATA
+    # Each doubleword of a section holds its number, so that every load reads a
+    # value of its own.
+    case.add(f"0 l2 data pa={pa(HIT_ADDRESS)} data={grouped(HIT_DATA, 16)}")
+    for number in range(len(sections)):
+        line = MISS_REGION + 0x200 * number
+        written = {line: (0xA0 + number) << 56 | number,
+                   line + 0x38: 0x3F3E_3D3C_3B3A_3900 | number}
+        if split:
+            written[line + 0x40] = 0x4746_4544_4300_4140 | number << 16
+        for address, value in written.items():
+            case.add(f"0 l2 data pa={pa(address)} data={grouped(value, 16)}")
+        memory.update(written)
+
+    case.add("", "# thread 1 brings its line in")
+    case.add("0 alloc t1 ld rob=0x40")
+    case.add(f"1 issue t1 ld lq=0 va={pa(HIT_ADDRESS)} sz=8")
+    case.add(f"expect any wb t1 lq=0 hit data={grouped(HIT_DATA, 16)}")
+    case.add("60 commit t1 rob=0x40")
+
+    # SECTIONS
+    load = 1
+    first_rob = 0x10
+    hit_rob = 0x41
+    for number, (pipe, spacing) in enumerate(sections):
+        start = 100 + SECTION * number
+        line = MISS_REGION + 0x200 * number
+        if spacing == FILL_SPACINGS[0]:
+            case.add("", f"# pipe {pipe}, F+{FILL_SPACINGS[0]} to F+{FILL_SPACINGS[-1]}")
+        case.add("")
+        case.add(f"{start} alloc t0 ld rob={rob(first_rob)}")
+        case.add(f"{start} alloc t0 ld rob={rob(first_rob + 1)}")
+        for k in range(BLOCKERS):
+            case.add(f"{start + 1 + k // 3} alloc t1 ld rob={rob(hit_rob + k)}")
+        case.add(f"{start + 1} issue t0 ld lq={load} va={pa(line)} sz=8 pipe=0")
+        case.add(f"mark F{number} fill pa={pa(line)}")
+        for k in range(BLOCKERS):
+            case.add(f"F{number}+{4 + k} issue t1 ld lq={load + 2 + k} va={pa(HIT_ADDRESS)} sz=8 "
+                     f"pipe={1 - pipe}")
+        address = line + 0x3F if split else line + 0x3C
+        case.add(f"F{number}+{spacing} issue t0 ld lq={load + 1} va={pa(address)} sz=4 "
+                 f"pipe={pipe}")
+        case.add(f"expect any wb t0 lq={load + 1} hit data={grouped(read(memory, address, 4), 8)}")
+        case.add(f"expect any wb t0 lq={load} hit data={grouped(memory[line], 16)}")
+        case.add(f"{start + 150} commit t0 rob={rob(first_rob)}")
+        case.add(f"{start + 150} commit t0 rob={rob(first_rob + 1)}")
+        for k in range(BLOCKERS):
+            case.add(f"{start + 151 + k // 3} commit t1 rob={rob(hit_rob + k)}")
+        load += 2 + BLOCKERS
+        first_rob += 2
+        hit_rob += BLOCKERS
+    return case
+
+
+def split_wake_fill():
+    return wake_fill(True, WAKE_FILL)
+
+
+def split_wake_fill_unsplit():
+    return wake_fill(False, WAKE_FILL_UNSPLIT)
+
+
+# SPLIT LOAD AGAINST THE WALK OF ITS PAGE
+FRAME = 0x8_0040_0000  # also the 2 MiB page that brings the lines in
+WALKED_PAGE = 0x8_0080_0000
+WALK_SPACINGS = range(4, 17)  # second load, cycles after the first
+FRAME_DATA = {
+    FRAME: 0x0706_0504_0302_0100,
+    FRAME + 0x100: 0x1716_1514_1312_1110,
+    FRAME + 0x108: 0x1F1E_1D1C_1B1A_1918,
+}
+
+WAKE_WALK = """\
+# Split loads that miss the TLB around the cycle in which the walk of their
+# page ends. Thread 0 runs under Sv39 at S with walks of 10 cycles. In each
+# section an SFENCE.VMA removes page 0x8_0080_0000, and an 8-byte load of
+# the page, issued on pipe 0 in cycle T, misses the TLB. Its walk is
+# requested in T+2 and answered in T+12. A split load of 8 bytes at offset
+# 0x104 of the page is issued at T+4 to T+16, on pipe 1 and then on pipe 0,
+# which is from 8 cycles before the answer to 4 cycles after. It must run
+# again after the walk and end with its data.
+# The 2 MiB page at 0x8_0040_0000 maps the same frame and brings the lines
+# into the L1 first, so that no load waits for a fill.
+# A load whose wake-up is lost waits for the walk of the next section. The
+# test list therefore runs the case with +WATCHDOG=200, and each section
+# leaves the core idle for longer than that."""
+
+WAKE_WALK_UNSPLIT = """\
+# The control of dir_split_wake_walk. The sections are the same, with an
+# 8-byte load at offset 0x108 of the page in place of the split load, which
+# reads the doubleword of the split load's upper half. It is issued at the
+# same spacings, on pipe 1 and then on pipe 0, and must end with its data.
+# The test list runs the case with +WATCHDOG=200."""
+
+
+def wake_walk(offset, comment):
+    case = Listing(comment)
+    sections = [(pipe, spacing) for pipe in (1, 0) for spacing in WALK_SPACINGS]
+
+    # TRANSLATION AND LINE DATA
+    case.add("table t0 sv39 asid=1")
+    case.add("walker latency=10")
+    case.add(f"map t0 va={pa(FRAME)} pa={pa(FRAME)} level=2m")
+    case.add(f"map t0 va={pa(WALKED_PAGE)} pa={pa(FRAME)}")
+    for address, value in FRAME_DATA.items():
+        case.add(f"0 l2 data pa={pa(address)} data={grouped(value, 16)}")
+
+    case.add("", "# the lines come in through the 2 MiB page")
+    case.add("0 alloc t0 ld rob=0x10")
+    case.add("0 alloc t0 ld rob=0x11")
+    case.add(f"1 issue t0 ld lq=0 va={pa(FRAME)} sz=8")
+    case.add(f"1 issue t0 ld lq=1 va={pa(FRAME + 0x100)} sz=8")
+    case.add(f"expect any wb t0 lq=0 hit data={grouped(read(FRAME_DATA, FRAME, 8), 16)}")
+    case.add(f"expect any wb t0 lq=1 hit data={grouped(read(FRAME_DATA, FRAME + 0x100, 8), 16)}")
+    case.add("100 commit t0 rob=0x10")
+    case.add("100 commit t0 rob=0x11")
+
+    # SECTIONS
+    load = 2
+    first_rob = 0x12
+    for number, (pipe, spacing) in enumerate(sections):
+        start = 200 + SECTION * number
+        if spacing == WALK_SPACINGS[0]:
+            case.add("", f"# pipe {pipe}, T+{WALK_SPACINGS[0]} to T+{WALK_SPACINGS[-1]}")
+        case.add("")
+        case.add(f"{start - 20} sfence t0 va={pa(WALKED_PAGE)}")
+        case.add(f"{start - 5} alloc t0 ld rob={rob(first_rob)}")
+        case.add(f"{start - 5} alloc t0 ld rob={rob(first_rob + 1)}")
+        case.add(f"{start} issue t0 ld lq={load} va={pa(WALKED_PAGE)} sz=8 pipe=0")
+        case.add(f"{start + spacing} issue t0 ld lq={load + 1} va={pa(WALKED_PAGE + offset)} sz=8 "
+                 f"pipe={pipe}")
+        value = read(FRAME_DATA, FRAME + offset, 8)
+        case.add(f"expect any wb t0 lq={load + 1} hit data={grouped(value, 16)}")
+        case.add(f"expect any wb t0 lq={load} hit data={grouped(read(FRAME_DATA, FRAME, 8), 16)}")
+        case.add(f"{start + 100} commit t0 rob={rob(first_rob)}")
+        case.add(f"{start + 100} commit t0 rob={rob(first_rob + 1)}")
+        load += 2
+        first_rob += 2
+    return case
+
+
+def split_wake_walk():
+    return wake_walk(0x104, WAKE_WALK)
+
+
+def split_wake_walk_unsplit():
+    return wake_walk(0x108, WAKE_WALK_UNSPLIT)
+
+
+# SC INSIDE ITS OWN LR HOLD
+HOLD_REGION = 0x8_0010_0000
+HOLD_STRIDE = 0x1040  # a new line and set in every round
+HOLD_DELAYS = range(0, 11)  # snoop, cycles after the LR's completion
+
+LR_HOLD_SC = """\
+# Thread 0 runs LR.D and SC.D of one doubleword on a line that is not in the
+# L1, and the SC commits in the cycle after the LR's ordered completion (cycle
+# c). The L2 sends SNPINV of the line, for another core's GETM, in cycle c+d
+# for d from 0 to 10, and in the last round in the cycle after the GRANTACK of
+# the LR's GETM. The SC must execute inside the LR hold, succeed and end the
+# hold, so the snoop takes the SC's data with it. A later load of the line then
+# misses and reads that data from the L2.
+# The LR's latency is not fixed by the specification. A first round without a
+# snoop gives it from the commit (mark LAT), and each round of a given d checks
+# that its LR completes in the cycle that LAT predicts."""
+
+
+def lr_hold_sc():
+    case = Listing(LR_HOLD_SC)
+    rounds = [None] + list(HOLD_DELAYS) + ["grantack"]
+    for number, delay in enumerate(rounds):
+        start = SECTION * number
+        commit = start + 6
+        line = pa(HOLD_REGION + HOLD_STRIDE * number)
+        lr = 0x10 + 3 * number
+        old = 0x100 + number
+        new = 0x5C00 + number
+        hold = f"H{number}"
+        if delay is None:
+            case.add("", "# no snoop")
+        elif delay == "grantack":
+            case.add("", "# snoop after the GRANTACK")
+        else:
+            case.add("", f"# d={delay}")
+
+        # LR AND SC
+        case.add(f"{start} l2 data pa={line} data=0x{old:x}")
+        case.add(f"{start} alloc t0 lr rob={rob(lr)}")
+        case.add(f"{start + 1} alloc t0 sc rob={rob(lr + 1)}")
+        case.add(f"{start + 1} alloc t0 ld rob={rob(lr + 2)}")
+        case.add(f"{start + 1} issue t0 sta sq={2 * number} va={line} sz=8")
+        case.add(f"{start + 2} issue t0 std sq={2 * number + 1} data=0x{new:x}")
+        case.add(f"{start + 2} issue t0 sta sq={2 * number + 1} va={line} sz=8")
+        case.add(f"{commit} commit t0 rob={rob(lr)}")
+        case.add(f"mark {hold} ordered t0 rob={rob(lr)}")
+
+        # SNOOP
+        if delay is None:
+            case.add(f"mark LAT ordered t0 rob={rob(lr)} since={commit}")
+        elif delay == "grantack":
+            case.add(f"mark F{number} fill pa={line}")
+            case.add(f"F{number}+1 snoop inv pa={line}")
+        else:
+            case.add(f"LAT+{commit + delay - 1} snoop inv pa={line}")
+            case.add(f"expect LAT+{commit} ordered t0 rob={rob(lr)} "
+                     "(the LR completes as LAT predicts)")
+
+        # LOAD AFTER THE SNOOP
+        case.add(f"{hold}+1 commit t0 rob={rob(lr + 1)}")
+        case.add(f"{hold}+100 issue t0 ld lq={number} va={line} sz=8")
+        case.add(f"{hold}+150 commit t0 rob={rob(lr + 2)}")
+        case.add(f"expect any ordered t0 rob={rob(lr)} data=0x{old:x}")
+        case.add(f"expect any ordered t0 rob={rob(lr + 1)} data=0x0")
+        if delay is not None:
+            case.add(f"expect {hold}+100 answer pa={line} "
+                     "(a snoop waits at most for the 64-cycle hold)")
+        if delay is not None and delay != "grantack":
+            case.add(f"expect any l2 gets pa={line} "
+                     "(the snoop took the line after the SC wrote it)")
+        case.add(f"expect any wb t0 lq={number} hit data=0x{new:x}")
+    return case
+
+
 OUTPUTS = {
     "dir_drain_leaving": drain_leaving,
     "dir_drain_leaving_snoop": drain_leaving_snoop,
     "dir_sta_ld_race_bytes": race_bytes,
     "dir_fill_pinned_rmw": fill_pinned_rmw,
     "dir_fill_pinned_locks": fill_pinned_locks,
+    "dir_split_wake_fill": split_wake_fill,
+    "dir_split_wake_fill_unsplit": split_wake_fill_unsplit,
+    "dir_split_wake_walk": split_wake_walk,
+    "dir_split_wake_walk_unsplit": split_wake_walk_unsplit,
+    "dir_lr_hold_sc": lr_hold_sc,
 }
 
 
