@@ -236,8 +236,8 @@ the run. A listed test that passes is reported so that its row can be removed.
        epoch check stays as a guard, as the store buffer note says.
    * - Coverage run set
      - The coverage list holds the RAM wrapper benches, six short top-level
-       runs and every case file. Under Verilator with the C++ compiled at -O0
-       a random run with translation, atomics and fences took 49 s of CPU,
+       runs and the case files that the test plan names. Under Verilator
+       with the C++ compiled at -O0 a random run with translation, atomics and fences took 49 s of CPU,
        and one with translation, registers and atomics had not finished after
        12 minutes on the shared machine. So the longer random runs, the size
        variants, the trace runs and the measurements are left out, and the

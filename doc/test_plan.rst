@@ -842,7 +842,8 @@ whole and of each unit folder. Every line of the coverage list is a line of
 ``dv/unit/tests.list``, chosen for reach within about ten minutes on eight
 cores. It holds six short top-level runs at the default size (smoke, random,
 reset, random with resets, random with snoops and outside writes, and random
-with fences), every case file but one that fails (see the known issues),
+with fences), the case files but one that fails (see the known issues)
+and the later ones named below,
 and the RAM wrapper benches at every shape,
 because the default build elaborates none of the wrappers' procedural code.
 The longer random runs, the size variants, the trace runs and the
@@ -854,6 +855,13 @@ source held),
 ``dir_wbuf_pair``, ``dir_viol_eviction``, ``dir_split_both_fault`` and
 ``dir_tlb_many`` (40 TLB entries of one thread, and hits on 1 GiB and 512 GiB
 leaves).
+Three later cases reach the cover points of the split-load wake and of the SC
+inside its LR hold, and the list runs them: ``dir_split_wake_fill`` and
+``dir_split_wake_walk`` at the default size, and ``dir_lr_hold_sc``. The
+short random runs reach the two split-load points too, but only a few times
+and by chance. The ``dir_split_wait_*`` cases hit none of the three points in
+their coverage runs and are left out for time, as are the unsplit controls
+and ``dir_flush_rob_reuse``.
 
 Only points whose source file is under rtl/ are counted, a branch once over
 every instance of its module. The testbench, the checkers and the macro
@@ -887,13 +895,13 @@ sq           100.0 % of 295   100.0 % of 112
 tlb          98.8 % of 255    97.1 % of 68
 ============ ================ ==================
 
-107 of the 108 cover points are hit, and the one that is not is listed in
+110 of the 111 cover points are hit, and the one that is not is listed in
 the known issues. The total also holds the 13 lines of the ROB age
 function in ``rtl/include/lk_rob_age.vh``, all hit, which no folder row
 shows. Verilator counts a line only inside procedural code, so
 eleven RTL files of continuous assignments and instances alone carry no
-point. The figures come from the ``make coverage`` of a CI run on this RTL,
-86 runs at ``make -j8`` alongside the other targets of ``make ci``.
+point. The figures come from a ``make coverage`` run on this RTL, 89 runs at
+``make -j8`` on the shared machine.
 
 ``make mutants`` runs the one-line mutants of
 ``dv/mutants/mutants.tsv`` against their catching tests.
@@ -902,13 +910,14 @@ Cover points
 ~~~~~~~~~~~~
 
 The cover points are cover properties in ``dv/sva/lk_cov.sv``, bound to
-``lk_lsu``, ``lk_agu_wb``, ``lk_sb_resv``, ``lk_tlb_entry`` and ``lk_dc_svc`` like the other
-checkers. They run in every simulation, and ``make coverage`` reads their
-counts from the merged data and reports each as hit or not hit. A cover point
-that is not hit must be named in the known issues row of cover points not
-hit, or the target fails. A coverage build fails on an implicit net, because a
-bind port that names no signal of its target leaves the checker reading an
-undriven net, which once kept the split-load covers disabled.
+``lk_lsu``, ``lk_agu_wb``, ``lk_sb_resv``, ``lk_tlb_entry``, ``lk_dc_svc``,
+``lk_lq_entries`` and ``lk_rpl_entries`` like the other checkers. They run in
+every simulation, and ``make coverage`` reads their counts from the merged
+data and reports each as hit or not hit. A cover point that is not hit must
+be named in the known issues row of cover points not hit, or the target
+fails. A coverage build fails on an implicit net, because a bind port that
+names no signal of its target leaves the checker reading an undriven net,
+which once kept the split-load covers disabled.
 
 .. list-table::
    :header-rows: 1
@@ -993,3 +1002,18 @@ undriven net, which once kept the split-load covers disabled.
        ``lk_cov_svc.c_fill_locked_set`` (every way locked),
        ``lk_cov_svc.c_fill_lr_pinned`` (no invalid way to take, and the PLRU
        way held by an LR)
+   * - the SC of the thread whose LR holds a line granted while a snoop of
+       the line waits
+     - ``lk_cov_svc.c_sc_over_snoop`` (a lock lookup that hits, with a snoop
+       waiting on the line and the SC inside its own thread's hold, answered
+       with a grant). It counted 8 in the coverage run, all in
+       ``dir_lr_hold_sc``
+   * - a split load woken at its park or insert by an event of its lower
+       half's stage 3 alone
+     - ``lk_cov_lq_park.c_split_park_late`` (an LQ park of a split entry that
+       matches an event of the cycle before last and none of the park's own
+       cycle or the one before) counted 3, 2 of them in
+       ``dir_split_wake_fill``. ``lk_cov_rpl_insert.c_split_insert_late``
+       (the same for a split load taken into the replay queue, for every
+       reason) counted 9, 2 of them in ``dir_split_wake_walk`` and the rest
+       in the short random and reset runs

@@ -647,7 +647,10 @@ module lk_cov_svc #(
     input logic [WAYS-1:0] locked,
     input logic [WAYS-1:0] candidate,
     input logic [WAYS-1:0] way_valid,
-    input logic [$clog2(WAYS)-1:0] plru_way
+    input logic [$clog2(WAYS)-1:0] plru_way,
+    input logic snoop_waits,
+    input logic sc_in_hold,
+    input logic lock_granted
 );
   // A snoop waiting on the line also answers LEAVING, so the mark itself is taken.
   c_drain_leaving :
@@ -662,6 +665,131 @@ module lk_cov_svc #(
   c_fill_lr_pinned :
   cover property (@(posedge clk) disable iff (!rst_n)
     fill_choice && held[plru_way] && candidate != '0 && (candidate & ~way_valid) == '0);
+  // Only the SC of the holding thread is granted past a waiting snoop.
+  c_sc_over_snoop :
+  cover property (@(posedge clk) disable iff (!rst_n)
+    lock_lookup && hit && snoop_waits && sc_in_hold && lock_granted);
+endmodule
+
+// Park of a split load in the LQ, woken by an event of the cycle before last alone.
+module lk_cov_lq_park #(
+    parameter PIPES   = 2,
+    parameter THREADS = 2,
+    parameter ENTRIES = 72,
+    parameter INDEX_W = 7
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic [PIPES-1:0] park_valid,
+    input logic [PIPES*INDEX_W-1:0] park_lq,
+    input logic [PIPES-1:0] park_epoch,
+    input logic [ENTRIES-1:0] entry_live,
+    input logic [ENTRIES-1:0] entry_split,
+    input logic [ENTRIES-1:0] entry_thread,
+    input logic [ENTRIES-1:0] entry_epoch,
+    input logic [PIPES*THREADS-1:0] recent_wakes,  // this cycle and the one before
+    input logic [PIPES*THREADS-1:0] late_wakes  // the cycle before last
+);
+  function automatic logic late_park();
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      int entry;
+      int port;
+      entry = int'(park_lq[pipe*INDEX_W+:INDEX_W]);
+      if (!park_valid[pipe] || entry >= ENTRIES) continue;
+      port = pipe * THREADS + int'(entry_thread[entry]);
+      if (entry_live[entry] && entry_epoch[entry] == park_epoch[pipe] && entry_split[entry] &&
+          late_wakes[port] && !recent_wakes[port])
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  c_split_park_late :
+  cover property (@(posedge clk) disable iff (!rst_n) late_park());
+endmodule
+
+// Insert of a split load into the replay queue, woken by an event of the cycle
+// before last alone.
+module lk_cov_rpl_insert (
+    clk,
+    rst_n,
+    ins_take,
+    ins_split,
+    ins_thread,
+    ins_reason,
+    ins_event,
+    walk_done,
+    mshr_free,
+    mshr_none,
+    std_valid,
+    std_thread,
+    std_rob,
+    drain_valid,
+    drain_thread,
+    drain_rob,
+    probe_done
+);
+  `include "lk_defs.vh"
+  `include "lk_rob_age.vh"
+
+  localparam int P = LK_LD_PIPES;
+  localparam int T = LK_THREADS;
+  localparam int BACK = 3;  // this cycle, the one before and the one before that
+  localparam int PROBE_W = $clog2(LK_PROBE_QUEUE);
+
+  input logic clk;
+  input logic rst_n;
+  input logic [P-1:0] ins_take;
+  input logic [P-1:0] ins_split;
+  input logic [P*LK_TID_W-1:0] ins_thread;
+  input logic [P*LK_REASON_W-1:0] ins_reason;
+  input logic [P*LK_ROB_W-1:0] ins_event;
+
+  // Wake events, the current cycle lowest
+  input logic [BACK*T-1:0] walk_done;
+  input logic [BACK*T-1:0] mshr_free;
+  input logic [T-1:0] mshr_none;
+  input logic [BACK-1:0] std_valid;
+  input logic [BACK*LK_TID_W-1:0] std_thread;
+  input logic [BACK*LK_ROB_W-1:0] std_rob;
+  input logic [BACK-1:0] drain_valid;
+  input logic [BACK*LK_TID_W-1:0] drain_thread;
+  input logic [BACK*LK_ROB_W-1:0] drain_rob;
+  input logic [BACK*LK_PROBE_QUEUE-1:0] probe_done;
+
+  function automatic logic woken_by(int pipe, int back);
+    logic [LK_TID_W-1:0] thread;
+    logic [LK_ROB_W-1:0] event_id;
+    logic drain_after;
+    thread   = ins_thread[pipe*LK_TID_W+:LK_TID_W];
+    event_id = ins_event[pipe*LK_ROB_W+:LK_ROB_W];
+    case (ins_reason[pipe*LK_REASON_W+:LK_REASON_W])
+      LK_RPL_BANK: return 1'b1;
+      LK_RPL_TLB: return walk_done[back*T+int'(thread)];
+      LK_RPL_MSHR: return mshr_free[back*T+int'(thread)] || mshr_none[thread];
+      LK_RPL_STDATA:
+      return std_valid[back] && std_thread[back*LK_TID_W+:LK_TID_W] == thread &&
+          std_rob[back*LK_ROB_W+:LK_ROB_W] == event_id;
+      LK_RPL_PARTIAL, LK_RPL_ATOMIC: begin
+        drain_after = lk_rob_at_or_after(drain_rob[back*LK_ROB_W+:LK_ROB_W], event_id);
+        return drain_valid[back] && drain_thread[back*LK_TID_W+:LK_TID_W] == thread && drain_after;
+      end
+      LK_RPL_PROBE: return probe_done[back*LK_PROBE_QUEUE+int'(event_id[PROBE_W-1:0])];
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic logic late_insert();
+    for (int pipe = 0; pipe < P; pipe++) begin
+      logic late_only;
+      late_only = woken_by(pipe, 2) && !woken_by(pipe, 1) && !woken_by(pipe, 0);
+      if (ins_take[pipe] && ins_split[pipe] && late_only) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  c_split_insert_late :
+  cover property (@(posedge clk) disable iff (!rst_n) late_insert());
 endmodule
 
 bind lk_lsu lk_cov #(
@@ -780,16 +908,58 @@ bind lk_tlb_entry lk_cov_tlb_entry u_lk_cov_tlb_entry (
 bind lk_dc_svc lk_cov_svc #(
     .WAYS(WAYS)
 ) u_lk_cov_svc (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .fill_choice(kind_q == KIND_FILL && !finish_q),
-    .lock_lookup(kind_q == KIND_LOCK),
-    .hit        (hit),
-    .hit_way    (hit_way),
-    .leaving    (leaving),
-    .held       (held),
-    .locked     (locked),
-    .candidate  (candidate),
-    .way_valid  (way_valid),
-    .plru_way   (plru_way)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .fill_choice (kind_q == KIND_FILL && !finish_q),
+    .lock_lookup (kind_q == KIND_LOCK),
+    .hit         (hit),
+    .hit_way     (hit_way),
+    .leaving     (leaving),
+    .held        (held),
+    .locked      (locked),
+    .candidate   (candidate),
+    .way_valid   (way_valid),
+    .plru_way    (plru_way),
+    .snoop_waits (snoop_waits_here),
+    .sc_in_hold  (sc_in_hold),
+    .lock_granted(lck_status_s1 == RSP_GRANT)
+);
+
+bind lk_lq_entries lk_cov_lq_park #(
+    .PIPES  (P),
+    .THREADS(LK_THREADS),
+    .ENTRIES(N),
+    .INDEX_W(IW)
+) u_lk_cov_lq_park (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .park_valid  (park_valid),
+    .park_lq     (park_lq),
+    .park_epoch  (park_epoch),
+    .entry_live  (entry_live),
+    .entry_split (entry_split),
+    .entry_thread(entry_thread),
+    .entry_epoch (entry_epoch),
+    .recent_wakes(port_wakes),
+    .late_wakes  (port_split_wakes)
+);
+
+bind lk_rpl_entries lk_cov_rpl_insert u_lk_cov_rpl_insert (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ins_take    (ins_take),
+    .ins_split   (ins_split_s4),
+    .ins_thread  (ins_thread_s4),
+    .ins_reason  (ins_reason_s4),
+    .ins_event   (ins_event_s4),
+    .walk_done   ({walk_done_q2, walk_done_q, tlb_walk_done}),
+    .mshr_free   ({mshr_free_q2, mshr_free_q, dc_mshr_free}),
+    .mshr_none   (mshr_none),
+    .std_valid   ({std_valid_q2, std_valid_q, sq_wake_std_valid}),
+    .std_thread  ({std_thread_q2, std_thread_q, sq_wake_std_thread}),
+    .std_rob     ({std_rob_q2, std_rob_q, sq_wake_std_rob}),
+    .drain_valid ({drain_valid_q2, drain_valid_q, sq_wake_drain_valid}),
+    .drain_thread({drain_thread_q2, drain_thread_q, sq_wake_drain_thread}),
+    .drain_rob   ({drain_rob_q2, drain_rob_q, sq_wake_drain_rob}),
+    .probe_done  ({probe_done_q2, probe_done_q, dis_probe_done})
 );
