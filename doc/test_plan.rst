@@ -371,7 +371,9 @@ the same spacings. The fill and walk cases run on pipe 1 and then pipe 0, at
 the default sizes and at LQ 32 / SQ 24, with ``+WATCHDOG=200`` so that a load
 left waiting stops the run. In the other cases a row whose load has not
 committed within its bound is flushed, so that it fails on its missing final
-writeback. ``scripts/gen_split_wait_cases.py`` writes those five files.
+writeback. ``scripts/gen_split_wait_cases.py`` writes those five files, and
+``scripts/gen_sweep_cases.py`` writes the four ``dir_split_wake_*`` files and
+``dir_lr_hold_sc``.
 
 ============================ ===================================================
 Test                         Case
