@@ -144,6 +144,21 @@ the run. A listed test that passes is reported so that its row can be removed.
        they share. Every store of thread 1 is therefore taken from thread 0.
        Meeting the figure would need more store bandwidth or a priority between
        the threads, which the specification does not give.
+   * - ``top_random_s3111``
+     - The replay queue checker's ``a_no_lost_insert`` fails at cycle 139,852
+       of this long run with live translation changes (267,723 cycles, 3,917
+       flushes), where a load enters the replay queue with no free entry and
+       is lost. The reference model reports no error. In the cycle before,
+       thread 1 was inactive for one cycle while its credit register still
+       held 2, so thread 0's next credit was formed with no room kept for
+       thread 1 (``B_s`` 0 in the credit rule of the replay unit note). Both
+       threads spent their credits, and 17 loads met 16 entries. The credit
+       rule leaves this one-cycle window open as written. It was found by a
+       seed sweep after the split-load wake change, and the window opens as
+       often on the RTL before that change. A credit rule that keeps the
+       sibling's room until it has been inactive for two cycles, or that
+       clears the credit of an inactive thread in the same cycle, would close
+       it. The RTL has not been changed for it.
    * - ``top_filter_s2187``
      - With 256 filter counters (``-GFLT_COUNTERS=256``) and 36 loads resident,
        5.53 % of the filter probes searched needlessly, against the 4 % target,
