@@ -739,6 +739,18 @@ module tb;
     keep_reason = 0;
   endtask
 
+  // No event source and no kill, so loads wait until the phase raises their event
+  task automatic quiet_events();
+    p_walk = 0;
+    p_mshr_free = 0;
+    p_mshr_zero = 0;
+    p_std = 0;
+    p_drain = 0;
+    p_probe = 0;
+    p_flush = 0;
+    p_viol = 0;
+  endtask
+
   function automatic void clear_observations();
     max_count = '{0, 0};
     max_waits = '{0, 0};
@@ -770,14 +782,7 @@ module tb;
       p_complete = 0;
       forced_reason = '{reason, -1};
       forced_event = '{8'h50, 0};
-      p_walk = 0;
-      p_mshr_free = 0;
-      p_mshr_zero = 0;
-      p_std = 0;
-      p_drain = 0;
-      p_probe = 0;
-      p_flush = 0;
-      p_viol = 0;
+      quiet_events();
       clear_observations();
       run(60);
       if (reason == LK_RPL_MISS) expect_true(inserts[0] == 0 && parks[0] > 0, "MISS loads park");
@@ -1113,14 +1118,7 @@ module tb;
     default_knobs();
     traffic_on = 0;
     p_complete = 100;
-    p_walk = 0;
-    p_mshr_free = 0;
-    p_mshr_zero = 0;
-    p_std = 0;
-    p_drain = 0;
-    p_probe = 0;
-    p_flush = 0;
-    p_viol = 0;
+    quiet_events();
     p_unpark = 0;
     p_rei_ready = 100;
     manual_edge();
