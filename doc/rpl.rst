@@ -182,10 +182,11 @@ room for two more.
 
 A thread is active when ``thr_active`` is high. The allocation unit must
 drive it high in every cycle in which the thread holds an LQ or SQ entry, so
-an inactive thread has no load in the pipes and no replay entry. Thread
-``t`` may hold ``LK_RPL_SHARED_MAX`` (8) entries while its sibling ``s`` is
-active and all ``LK_RPL_ENTRIES`` otherwise. The credit loaded at the
-end of cycle c is
+an inactive thread has no load in the pipes and no replay entry. It can
+still allocate in a cycle in which it is inactive and have loads accepted in
+the next cycle under the credit it holds in that cycle. Thread ``t`` may
+hold ``LK_RPL_SHARED_MAX`` (8) entries while its sibling ``s`` is active and
+all ``LK_RPL_ENTRIES`` otherwise. The credit loaded at the end of cycle c is
 
 ``credit_t = max(0, 16 - O_t - B_s)``
 
@@ -197,7 +198,9 @@ the core flush. ``O_t`` is therefore never below the entries held at the
 end of the cycle, which only lowers a credit, and it is exact again one
 cycle later. ``B_s`` bounds every entry the sibling can still come to hold:
 
-- ``B_s = 0`` when ``s`` is inactive,
+- ``B_s = min(C_s, 2)`` when ``s`` is inactive, whether or not ``t`` is
+  active, where ``C_s`` is the credit register of ``s`` (``rpl_credit_s``)
+  in cycle c,
 - ``B_s = O_s + 10`` when ``t`` was inactive, so that ``s`` could take
   loads against a cap of 16, in any of the cycles c-6 to c,
 - otherwise ``B_s = max(8, O_s + X_s)``.
@@ -208,12 +211,26 @@ insert again without a credit. A split inserts from its upper half, which
 enters stage 1 one cycle after the lower half, so a split taken in c-4 still
 inserts in c+1.
 
+The first bullet keeps room for the loads that ``s`` can have accepted in
+c+1. Because ``s`` has nothing in the pipes in c and a load needs an LQ
+entry allocated in an earlier cycle, these are at most ``C_s`` and at most
+one on each of the two pipes (``LK_LD_PIPES``), each claiming one entry (a
+split counts once). Its loads from c+2 on fall under its own credit formed
+in c, which keeps room for ``O_t + 10`` by the second bullet.
+
 The 10 covers what ``s`` can add to ``O_s`` by the end of c+1, which is
 eight loads in stages 1 to 4 and two stage 4 inserts in c+1. A load issued
 against a cap of 16 has inserted or left after 7 cycles. ``B_s`` is at least
 8 while the sibling is active, so the credit also enforces the cap of 8.
 While both threads stay active and within their caps it gives ``8 - O_t``
 and costs nothing.
+
+While a thread runs alone, the credit of its inactive sibling is
+``max(0, 6 - O_t)``, formed in the cycle before. The thread therefore gets
+``14 - O_t`` while its ``O_t`` of the cycle before is at most 4, ``15 - O_t``
+when that was 5 and ``16 - O_t`` when it was 6 or more. Two idle threads get
+16 credits each in the first credit after reset and 14 each from the next
+cycle on.
 
 A thread that becomes active while its sibling runs alone gets
 ``6 - O_s`` credits for its first 7 cycles, and 8 after them unless the
@@ -467,9 +484,18 @@ cap (four waits and eight walk replays, no store data and no walk, at most
 of the re-issue registers, an epoch drop, a flush of one thread, a core
 flush and a violation in one cycle (older, equal and younger ROB id, and of
 the other thread), and a reset in mid-traffic with inserts in the first
-cycle after it. Random phases with both threads, flushes and violations
-follow. The test runs at 72, 32 and 96 LQ entries. The R6 phase needs 13 LQ
-entries per thread, so it does not run at 8.
+cycle after it. A directed phase lets a thread that holds a credit of 2
+hold nothing for one, two or three cycles while its sibling holds 14 walk
+replays above its cap, then issues two loads of the idle thread in the next
+cycle under the credit it then holds (still 2 after one idle cycle) and the
+sibling's loads on pipe 0, pipe 1 or both under the credit formed in the
+idle cycles, with either thread in each role. A settle phase checks that
+two idle threads settle at 14 credits each after a reset, and that a thread
+running alone on loads that all insert takes every load that the credits
+allow, against credits that the phase works out from the rule. Random
+phases with both threads, flushes and violations follow. The test runs at
+72, 32 and 96 LQ entries. The R6 phase needs 13 LQ entries per thread, so it
+does not run at 8.
 
 The testbench also builds and passes in Verilator on seeds 1 to 3.
 

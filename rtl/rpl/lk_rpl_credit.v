@@ -200,9 +200,14 @@ module lk_rpl_credit (
   // While loads it issued against a cap of 16 may still be in flight, its
   // entries plus what the pipes can still add bound it instead. A bound of at
   // least 8 also caps this thread at 8 while the sibling is active.
+  // An inactive sibling can allocate in this cycle and have at most one load
+  // on each pipe accepted in the next under its credit register, so its bound
+  // is that credit capped at the pipe count.
   localparam LATE_MAX = 2 * P;  // re-issues of both threads in one cycle
+  localparam IDLE_CLAIMS = P;  // loads of an inactive sibling in the next cycle
 
   reg signed [SW-1:0] sib_claim;
+  reg [CW-1:0] idle_bound;
   reg signed [SW-1:0] sib_bound;
   reg signed [SW-1:0] room_base;
   reg signed [SW-1:0] room;
@@ -216,12 +221,12 @@ module lk_rpl_credit (
     for (thread = 0; thread < T; thread = thread + 1) begin
       sib_claim = before_take[T-1-thread] +
           $signed({{(SW - XW) {1'b0}}, earlier_takes[(T-1-thread)*XW+:XW]});
-      sib_bound = 0;
-      if (thr_active[T-1-thread]) begin
-        if (wide[T-1-thread]) sib_bound = before_take[T-1-thread] + PIPE_CLAIMS;
-        else if (sib_claim > LK_RPL_SHARED_MAX) sib_bound = sib_claim;
-        else sib_bound = LK_RPL_SHARED_MAX;
-      end
+      idle_bound = rpl_credit[(T-1-thread)*CW+:CW];
+      if (idle_bound > IDLE_CLAIMS[CW-1:0]) idle_bound = IDLE_CLAIMS[CW-1:0];
+      if (!thr_active[T-1-thread]) sib_bound = $signed({{(SW - CW) {1'b0}}, idle_bound});
+      else if (wide[T-1-thread]) sib_bound = before_take[T-1-thread] + PIPE_CLAIMS;
+      else if (sib_claim > LK_RPL_SHARED_MAX) sib_bound = sib_claim;
+      else sib_bound = LK_RPL_SHARED_MAX;
       room_base = LK_RPL_ENTRIES - before_take[thread] - sib_bound;
 
       // A credit is formed for every count of late re-issues, and the late count picks one.

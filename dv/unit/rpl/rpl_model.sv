@@ -8,6 +8,7 @@ package rpl_model_pkg;
   localparam int SPLIT_TAKE_CYCLES = 4;  // a split inserts from its upper half, one cycle later
   localparam int PROBE_SLOTS = 8;
   localparam int PIPE_CLAIMS = 10;  // loads in stages 1 to 4 of both pipes, and two inserts
+  localparam int IDLE_CLAIMS = 2;  // loads of an idle thread accepted in the next cycle, one a pipe
 
   localparam bit [2:0] R_BANK = 0;
   localparam bit [2:0] R_TLB = 1;
@@ -333,15 +334,14 @@ package rpl_model_pkg;
         int s = 1 - t;
         int own = counted[t];
         int claim = counted[s] + takes_now[s];
-        int bound = 0;
+        int bound;
         int room;
         bit sib_wide = cap16_now[s];
         for (int k = 0; k < cap16_history[s].size(); k++) sib_wide |= cap16_history[s][k];
         claim += take_sum(s);
-        if (x.active[s]) begin
-          if (sib_wide) bound = counted[s] + PIPE_CLAIMS;
-          else bound = claim > SHARED_MAX ? claim : SHARED_MAX;
-        end
+        if (!x.active[s]) bound = credit[s] < IDLE_CLAIMS ? credit[s] : IDLE_CLAIMS;
+        else if (sib_wide) bound = counted[s] + PIPE_CLAIMS;
+        else bound = claim > SHARED_MAX ? claim : SHARED_MAX;
         room = ENTRIES - own - bound;
         over_cap_next[t] = x.active[s] && counted[t] + takes_now[t] + take_sum(t) > SHARED_MAX;
         credit_next[t] = room < 0 || over_cap_next[t] ? 0 : room;

@@ -466,7 +466,9 @@ module rpl_ref #(
       int bound;
       bit solo = !thr_active[t];
       for (int k = 0; k < SOLO_CYCLES - 1; k++) solo |= inactive_hist[t][k];
-      if (!thr_active[s]) bound = 0;
+      // An idle sibling can still allocate in this cycle and have one load
+      // accepted on each pipe in the next, under its credit register.
+      if (!thr_active[s]) bound = credit[s] < LK_LD_PIPES ? credit[s] : LK_LD_PIPES;
       else if (solo) bound = counted[s] + SOLO_MARGIN;
       else
         bound = counted[s] + in_flight[s] > LK_RPL_SHARED_MAX ? counted[s] + in_flight[s] :

@@ -152,6 +152,7 @@ module tb;
   bit sign_of[LQ_ENTRIES];
   bit split_of[LQ_ENTRIES];
   bit held[LQ_ENTRIES];  // not to be issued yet
+  bit fresh[LQ_ENTRIES];  // allocated in this cycle, held from the next
   int park_wait[LQ_ENTRIES];
   bit [2:0] last_reason[LQ_ENTRIES];  // of the load's last replay, with keep_reason
   bit [7:0] last_event[LQ_ENTRIES];
@@ -171,6 +172,8 @@ module tb;
   int p_complete;  // percent of stage 4 passes that finish
   int reason_weight[8];
   int forced_reason[2];  // -1 for random
+  int forced_complete[2];  // stage 4 passes finish (1) or replay (0), -1 for random
+  bit [1:0] issue_pipes[2];  // pipes open to core issue, per thread
   bit [7:0] forced_event[2];
   int p_walk, p_mshr_free, p_mshr_zero, p_std, p_drain, p_probe;
   int p_flush, p_viol, p_rei_ready, p_unpark;
@@ -184,6 +187,8 @@ module tb;
   int parks[2];
   int inserts[2];
   int reissues[2];
+  int idle_issues[2];  // loads taken right after a cycle with the thread inactive
+  int issued[2];  // core issues of the current cycle
   int errors;
   int cycle;
   bit [7:0] last_rei_rob[2];
@@ -203,6 +208,17 @@ module tb;
     int c = 0;
     for (int lq = 0; lq < LQ_ENTRIES; lq++) if (state[lq] != L_FREE && thread_of(lq) == t) c++;
     return c;
+  endfunction
+
+  function automatic bit holds_entry(bit t);
+    for (int lq = 0; lq < LQ_ENTRIES; lq++)
+    if (state[lq] != L_FREE && !fresh[lq] && thread_of(lq) == t) return 1;
+    return 0;
+  endfunction
+
+  // Loads allocated in the last cycle are held from this one.
+  function automatic void settle_allocations();
+    for (int lq = 0; lq < LQ_ENTRIES; lq++) fresh[lq] = 0;
   endfunction
 
   function automatic int oldest_live_rob(bit t, output bit found);
@@ -249,6 +265,7 @@ module tb;
   function automatic void free_load(int lq);
     state[lq] = L_FREE;
     held[lq] = 0;
+    fresh[lq] = 0;
   endfunction
 
   // Allocate a load for thread t, returns its LQ entry or -1.
@@ -271,6 +288,7 @@ module tb;
         sign_of[lq] = $urandom_range(0, 1);
         split_of[lq] = $urandom_range(0, 7) == 0;
         held[lq] = 0;
+        fresh[lq] = 1;
         replayed[lq] = 0;
         return lq;
       end
@@ -361,6 +379,7 @@ module tb;
     int allowed[2];
 
     idle_inputs();
+    settle_allocations();
 
     // Stage 4 passes that finished
     for (int p = 0; p < 2; p++) begin
@@ -425,28 +444,32 @@ module tb;
     end
 
     // New issue into stage 1, within the credit rule
+    issued = '{0, 0};
     for (int p = 0; p < 2; p++) begin
+      bit first = $urandom_range(0, 1);
       if (stage_valid[p][0]) continue;
       for (int attempt = 0; attempt < 2; attempt++) begin
-        bit t = $urandom_range(0, 1);
+        bit t = attempt == 0 ? first : !first;
         int lq;
         int found = -1;
         int start = $urandom_range(0, HALF - 1);
-        if (attempt == 1) t = !t;
-        if (allowed[t] <= 0) continue;
+        if (allowed[t] <= 0 || !issue_pipes[t][p]) continue;
         for (int k = 0; k < HALF && found < 0; k++) begin
           lq = (t ? HALF : 0) + ((k + start) % HALF);
-          if ((state[lq] == L_WAIT || state[lq] == L_WOKEN) && !held[lq]) found = lq;
+          if ((state[lq] == L_WAIT || state[lq] == L_WOKEN) && !held[lq] && !fresh[lq]) found = lq;
         end
         if (found >= 0) begin
           stage_valid[p][0] = 1;
           stage_lq[p][0] = found;
           state[found] = L_FLIGHT;
           allowed[t]--;
+          issued[t]++;
           break;
         end
       end
     end
+    // thr_active still shows the last cycle here.
+    for (int t = 0; t < 2; t++) if (issued[t] > 0 && !thr_active[t]) idle_issues[t]++;
 
     // Stage 4 inputs
     for (int p = 0; p < 2; p++) begin
@@ -454,7 +477,8 @@ module tb;
       if (final_pass(p, 3)) begin
         int lq = stage_lq[p][3];
         bit t = thread_of(lq);
-        s4_replay[p] = $urandom_range(0, 99) >= p_complete;
+        if (forced_complete[t] >= 0) s4_replay[p] = forced_complete[t] == 0;
+        else s4_replay[p] = $urandom_range(0, 99) >= p_complete;
         if (s4_replay[p]) begin
           s4_reason[p] = pick_reason(t);
           case (s4_reason[p])
@@ -530,9 +554,12 @@ module tb;
     end
   endtask
 
-  // Thread activity follows the loads the environment holds.
+  // Thread activity follows the loads the environment holds. A load allocated
+  // in a cycle is held from the next one, as the allocation unit counts it, so
+  // a thread that holds nothing can allocate while inactive and have loads
+  // taken in the next cycle under the credit of the idle cycle.
   task automatic drive_activity();
-    for (int t = 0; t < 2; t++) thr_active[t] = live_count(t) != 0;
+    for (int t = 0; t < 2; t++) thr_active[t] = holds_entry(t);
   endtask
 
   // MODEL INPUTS
@@ -630,7 +657,7 @@ module tb;
             park_wait[lq] = $urandom_range(2, 30);
             parks[t]++;
           end
-          INS_LOST: mismatch("insert found no free entry");
+          INS_LOST: mismatch($sformatf("insert of pipe %0d found no free entry", p));
           default: ;
         endcase
       end
@@ -724,6 +751,8 @@ module tb;
     reason_weight = '{4, 3, 3, 3, 2, 1, 3, 2};
     forced_reason = '{-1, -1};
     forced_event = '{0, 0};
+    forced_complete = '{-1, -1};
+    issue_pipes = '{2'b11, 2'b11};
     p_walk = 8;
     p_mshr_free = 10;
     p_mshr_zero = 3;
@@ -757,6 +786,12 @@ module tb;
     parks = '{0, 0};
     inserts = '{0, 0};
     reissues = '{0, 0};
+    idle_issues = '{0, 0};
+  endfunction
+
+  function automatic bit pipes_idle();
+    for (int p = 0; p < 2; p++) for (int s = 0; s < 4; s++) if (stage_valid[p][s]) return 0;
+    return 1;
   endfunction
 
   task automatic expect_true(bit condition, string what);
@@ -959,6 +994,172 @@ module tb;
     drain(300);
   endtask
 
+  function automatic int allocate_whole(bit t);
+    int lq = allocate(t);
+    if (lq >= 0) split_of[lq] = 0;
+    return lq;
+  endfunction
+
+  // Thread HEAVY holds 14 walk replays above its cap and its sibling runs one
+  // hit on a credit of 2. The sibling then holds nothing for GAP cycles,
+  // allocates two loads in the last of them and has them taken in the next
+  // cycle under the credit it had, while HEAVY takes loads on LANES under the
+  // credit formed in the idle cycles. Every load misses the TLB and inserts.
+  task automatic window_case(bit heavy, int gap, bit [1:0] lanes);
+    bit sibling = !heavy;
+    int hit;
+    int idle_credit;
+    string label = $sformatf(
+        "idle window, thread %0d idle %0d cycles, pipes %b", sibling, gap, lanes);
+    // Start from reset, so that a lost load of one case does not hang the next.
+    do_reset();
+    default_knobs();
+    quiet_events();
+    traffic_on = 0;
+    p_unpark = 0;
+    p_rei_ready = 100;
+    forced_reason = '{LK_RPL_TLB, LK_RPL_TLB};
+    forced_complete[heavy] = 0;
+    clear_observations();
+
+    // Fourteen walk replays
+    repeat (14) void'(allocate_whole(heavy));
+    for (int k = 0; k < 40 && !(model.count(heavy) == 14 && pipes_idle()); k++) step();
+    expect_true(model.count(heavy) == 14 && !thr_active[sibling], $sformatf(
+                "%s: setup holds %0d entries", label, model.count(heavy)));
+
+    // One hit of the sibling
+    forced_complete[sibling] = 1;
+    hit = allocate_whole(sibling);
+    for (int k = 0; k < 40 && state[hit] != L_FREE; k++) step();
+    idle_credit = model.credit[sibling];
+    expect_true(state[hit] == L_FREE && !thr_active[sibling] && idle_credit == LK_RPL_ENTRIES - 14,
+                $sformatf("%s: sibling committed its hit on a credit of %0d", label, idle_credit));
+
+    // The idle cycles
+    repeat (gap - 1) step();
+    expect_true(!thr_active[sibling], $sformatf("%s: sibling still idle", label));
+    forced_complete[sibling] = 0;
+    issue_pipes[heavy] = lanes;
+    repeat (2) void'(allocate_whole(sibling));
+    repeat (2) void'(allocate_whole(heavy));
+    step();
+    if (gap == 1)
+      expect_true(issued[sibling] == 2, $sformatf(
+                  "%s: sibling took %0d loads under its idle credit", label, issued[sibling]));
+    run(12);
+    $display("%s: %0d and %0d entries, %0d and %0d inserts", label, model.count(0), model.count(1),
+             inserts[0], inserts[1]);
+
+    forced_reason = '{-1, -1};
+    forced_complete = '{-1, -1};
+    issue_pipes = '{2'b11, 2'b11};
+    drain(200);
+    expect_true(live_count(0) == 0 && live_count(1) == 0, $sformatf(
+                "%s: %0d and %0d loads never finished", label, live_count(0), live_count(1)));
+  endtask
+
+  task automatic phase_window();
+    for (int heavy = 0; heavy < 2; heavy++)
+    for (int gap = 1; gap <= 3; gap++)
+    for (int lanes = 1; lanes <= 3; lanes++) window_case(heavy, gap, lanes);
+  endtask
+
+  function automatic int waiting_loads(bit t);
+    int c = 0;
+    for (int lq = 0; lq < LQ_ENTRIES; lq++) if (state[lq] == L_WAIT && thread_of(lq) == t) c++;
+    return c;
+  endfunction
+
+  function automatic int queued_loads(bit t);
+    int c = 0;
+    for (int lq = 0; lq < LQ_ENTRIES; lq++) if (state[lq] == L_QUEUED && thread_of(lq) == t) c++;
+    return c;
+  endfunction
+
+  // Both threads idle after a reset, then thread LONE runs alone on walk
+  // replays that never wake. The expected credits are formed here from the
+  // credit rule and the loads the environment holds, so a credit below the
+  // rule fails even where the model agrees with the design.
+  task automatic settle_case(bit lone);
+    bit sibling = !lone;
+    int settled = LK_RPL_ENTRIES - LK_LD_PIPES;
+    int expected[2];
+    int next[2];
+    int counted[2];
+    bit [1:0] active;
+    string pattern = "";
+    string label = $sformatf("settle, thread %0d alone", lone);
+    thr_active = 0;
+    do_reset();
+    default_knobs();
+    quiet_events();
+    traffic_on = 0;
+    p_unpark = 0;
+    forced_reason = '{LK_RPL_TLB, LK_RPL_TLB};
+    forced_complete = '{0, 0};
+    clear_observations();
+
+    // Both idle, settled from the second credit after reset
+    run(2);
+    for (int k = 0; k < 20; k++) begin
+      expect_true(model.credit[0] == settled && model.credit[1] == settled, $sformatf(
+                  "%s: idle credits %0d and %0d, expected %0d", label, model.credit[0],
+                  model.credit[1], settled));
+      step();
+    end
+
+    // One thread alone
+    for (int k = 0; k < LK_RPL_ENTRIES; k++) void'(allocate_whole(lone));
+    expected = '{settled, settled};
+    counted = '{0, 0};
+    active = thr_active;
+    for (int k = 0; k < 3 * LK_RPL_ENTRIES; k++) begin
+      int ready = expected[lone] - inflight_seen[lone];
+      int want = waiting_loads(lone);
+      if (want > LK_LD_PIPES) want = LK_LD_PIPES;
+      if (want > ready) want = ready < 0 ? 0 : ready;
+
+      for (int t = 0; t < 2; t++) begin
+        int s = 1 - t;
+        int bound;
+        if (!active[s]) bound = expected[s] < LK_LD_PIPES ? expected[s] : LK_LD_PIPES;
+        else bound = counted[s] + 10;  // t idle in the last 7 cycles
+        next[t] = LK_RPL_ENTRIES - counted[t] - bound;
+        if (next[t] < 0) next[t] = 0;
+      end
+
+      step();
+      pattern = {pattern, $sformatf("%0d", issued[lone])};
+      expect_true(!thr_active[sibling] && issued[sibling] == 0, $sformatf(
+                  "%s: sibling stays idle", label));
+      expect_true(issued[lone] == want, $sformatf(
+                  "%s: %0d loads taken in cycle %0d, the rule allows %0d", label,
+                  issued[lone], k + 1, want));
+      expect_true(model.credit[0] == next[0] && model.credit[1] == next[1], $sformatf(
+                  "%s: model credits %0d and %0d in cycle %0d, the rule gives %0d and %0d",
+                  label, model.credit[0], model.credit[1], k + 1, next[0], next[1]));
+
+      // Nothing leaves the queue, so the entries counted are those held.
+      expected = next;
+      counted[lone] = queued_loads(lone);
+      active = thr_active;
+    end
+    $display("%s: loads taken per cycle %s", label, pattern);
+    expect_true(queued_loads(lone) == LK_RPL_ENTRIES && model.count(lone) == LK_RPL_ENTRIES,
+                $sformatf("%s: %0d loads inserted", label, queued_loads(lone)));
+
+    forced_reason = '{-1, -1};
+    forced_complete = '{-1, -1};
+    drain(200);
+    expect_true(live_count(0) == 0 && live_count(1) == 0, $sformatf(
+                "%s: %0d and %0d loads never finished", label, live_count(0), live_count(1)));
+  endtask
+
+  task automatic phase_settle();
+    for (int lone = 0; lone < 2; lone++) settle_case(lone);
+  endtask
+
   task automatic phase_order();
     // Loads inserted out of ROB order come back oldest first once their walk is done.
     default_knobs();
@@ -1044,6 +1245,7 @@ module tb;
     if (rst_n) model.commit();
     cycle++;
     #1;
+    settle_allocations();
     for (int p = 0; p < 2; p++) begin
       if (model.take[p] && state[model.taken[p].lq] == L_QUEUED) state[model.taken[p].lq] = L_WAIT;
       if (final_pass(p, 3) && !s4_replay[p] && state[stage_lq[p][3]] == L_FLIGHT)
@@ -1261,6 +1463,10 @@ module tb;
     phase_r6();
     $display("cycle %0d: excess", cycle);
     phase_excess();
+    $display("cycle %0d: idle window", cycle);
+    phase_window();
+    $display("cycle %0d: settle", cycle);
+    phase_settle();
     $display("cycle %0d: order", cycle);
     phase_order();
     $display("cycle %0d: epoch", cycle);
@@ -1278,6 +1484,9 @@ module tb;
     run(RANDOM_CYCLES / 2);
     max_live = '{30, 0};
     run(RANDOM_CYCLES / 4);
+    // A sibling that holds few loads is often idle for a cycle.
+    max_live = '{30, 2};
+    run(RANDOM_CYCLES / 4);
     max_live = '{30, 30};
     p_flush = 20;
     p_viol = 20;
@@ -1286,6 +1495,8 @@ module tb;
 
     $display("inserts %0d/%0d, parks %0d/%0d, re-issues %0d/%0d", inserts[0], inserts[1], parks[0],
              parks[1], reissues[0], reissues[1]);
+    $display("random: loads taken right after an idle cycle %0d/%0d", idle_issues[0],
+             idle_issues[1]);
     if (errors == 0) $display("TEST PASSED");
     else $fatal(1, "%0d mismatches", errors);
     $finish;
