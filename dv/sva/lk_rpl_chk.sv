@@ -208,6 +208,8 @@ module lk_rpl_chk #(
     int growth_limit;
     int held;
     logic sibling_settled;
+    int growth_limit_q;
+    logic sibling_settled_q;
 
     always_comb begin
       held = occupancy[thread];
@@ -216,9 +218,22 @@ module lk_rpl_chk #(
       sibling_settled = &{active_history[SIBLING][6:0], thr_active[SIBLING]};
     end
 
+    // Registered copies of the limit and the flag of the cycle before stand in
+    // for |=> and $past, which Verilator misreads on variables declared in a
+    // generate block. Reset clears the flag, as disable iff would end the attempt.
+    always_ff @(posedge clk or negedge rst_n) begin
+      if (!rst_n) begin
+        growth_limit_q <= 0;
+        sibling_settled_q <= 1'b0;
+      end else begin
+        growth_limit_q <= growth_limit;
+        sibling_settled_q <= sibling_settled;
+      end
+    end
+
     a_cap :
     assert property (@(posedge clk) disable iff (!rst_n)
-      sibling_settled |=> held <= $past(growth_limit));
+      sibling_settled_q |-> held <= growth_limit_q);
 
     a_wait_cap :
     assert property (@(posedge clk) disable iff (!rst_n) waits[thread] <= LK_RPL_WAIT_MAX);
