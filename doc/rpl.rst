@@ -293,7 +293,8 @@ predictor take the core flush and the violation apart and compare each op
 with both. This kills the same ops without waiting for the compare of the
 two ids. In the same cycle the unit clears every matching replay entry and
 re-issue register, and drops a matching insert. Nothing of the other thread
-changes.
+changes. The drop of an insert compares its ROB id with both ids in the
+same way, because the merged id comes too late for the park outputs.
 
 The violation is reported on ``viol_*`` in the cycle it arrives, whether or
 not a core flush in the same cycle was older (the core then ignores it). The

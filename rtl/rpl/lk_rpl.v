@@ -148,6 +148,9 @@ module lk_rpl #(
   output wire [LK_PC_W-1:0] viol_pc;
 
   // FLUSH CONTROLLER
+  wire [T-1:0] core_kill;
+  wire [T-1:0] viol_kill;
+
   lk_rpl_flush u_flush (
       .flush_valid    (flush_valid),
       .flush_thread   (flush_thread),
@@ -158,6 +161,8 @@ module lk_rpl #(
       .dis_viol_pc    (dis_viol_pc),
       .kill_valid     (kill_valid),
       .kill_rob       (kill_rob),
+      .core_kill      (core_kill),
+      .viol_kill      (viol_kill),
       .viol_valid     (viol_valid),
       .viol_thread    (viol_thread),
       .viol_rob       (viol_rob),
@@ -226,6 +231,10 @@ module lk_rpl #(
       .lq_epoch            (lq_epoch),
       .kill_valid          (kill_valid),
       .kill_rob            (kill_rob),
+      .core_kill           (core_kill),
+      .flush_rob           (flush_rob),
+      .viol_kill           (viol_kill),
+      .viol_rob            (dis_viol_rob),
       .over_cap            (over_cap),
       .load_mask           (load_mask),
       .take_mask           (take_mask),

@@ -39,6 +39,10 @@ module lk_rpl_entries #(
 
     kill_valid,
     kill_rob,
+    core_kill,
+    flush_rob,
+    viol_kill,
+    viol_rob,
     over_cap,
 
     load_mask,
@@ -112,6 +116,10 @@ module lk_rpl_entries #(
 
   input wire [T-1:0] kill_valid;
   input wire [T*RW-1:0] kill_rob;
+  input wire [T-1:0] core_kill;
+  input wire [RW-1:0] flush_rob;
+  input wire [T-1:0] viol_kill;
+  input wire [RW-1:0] viol_rob;
   input wire [T-1:0] over_cap;
 
   input wire [N-1:0] load_mask;
@@ -361,8 +369,9 @@ module lk_rpl_entries #(
       event_in = ins_event_s4[pipe*RW+:RW];
       split_in = ins_split_s4[pipe];
 
-      ins_killed[pipe] = kill_valid[thread_in] &&
-          lk_rob_at_or_after(rob_in, kill_rob[thread_in*RW+:RW]);
+      // Both kill ids are compared, to keep the merge of the flush controller off the park outputs.
+      ins_killed[pipe] =
+          lk_rob_killed(rob_in, core_kill[thread_in], flush_rob, viol_kill[thread_in], viol_rob);
       rpl_park_valid[pipe] = ins_valid_s4[pipe] && !ins_killed[pipe] && !ins_claim[pipe];
       ins_take[pipe] = ins_claim[pipe] && !ins_killed[pipe];
 

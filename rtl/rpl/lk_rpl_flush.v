@@ -11,6 +11,8 @@ module lk_rpl_flush (
 
     kill_valid,
     kill_rob,
+    core_kill,
+    viol_kill,
 
     viol_valid,
     viol_thread,
@@ -34,6 +36,8 @@ module lk_rpl_flush (
 
   output reg [LK_THREADS-1:0] kill_valid;
   output reg [LK_THREADS*LK_ROB_W-1:0] kill_rob;
+  output reg [LK_THREADS-1:0] core_kill;  // core flush of the thread
+  output reg [LK_THREADS-1:0] viol_kill;  // violation of the thread
 
   output wire viol_valid;
   output wire [LK_TID_W-1:0] viol_thread;
@@ -52,6 +56,8 @@ module lk_rpl_flush (
     for (thread = 0; thread < LK_THREADS; thread = thread + 1) begin
       core_hit = flush_valid && (flush_thread == thread[LK_TID_W-1:0]);
       viol_hit = dis_viol_valid && (dis_viol_thread == thread[LK_TID_W-1:0]);
+      core_kill[thread] = core_hit;
+      viol_kill[thread] = viol_hit;
       kill_valid[thread] = core_hit || viol_hit;
       kill_rob[thread*LK_ROB_W+:LK_ROB_W] =
           (core_hit && (!viol_hit || flush_first)) ? flush_rob : dis_viol_rob;
