@@ -350,6 +350,14 @@ dir_lr_outside_write  an outside write of a reserved line makes the next SC fail
 dir_rpl_mshr          the MSHR quota of a thread, 12 with its sibling idle and 6 once
                       the sibling allocates. The first pass of every miss, MISS
                       within the quota and MSHR past it, and the woken load's data
+dir_rpl_idle_sibling  a thread that commits its last load and allocates again 1 to 4
+                      cycles later, while its sibling holds 14 replay entries of TLB
+                      misses, and then two loads of each thread that miss the TLB.
+                      The readies hold back the loads that the replay queue has no
+                      room for, and every load ends with its data. Each thread takes
+                      both pipes in its cycle, and ``dir_rpl_idle_sibling_mixed``
+                      shares the pipes between them. Both run at the default sizes
+                      and at LQ 32 / SQ 24 with ``+WATCHDOG=200``
 dir_sb_thread_cap     a thread at its 12 store buffer entries with 16 stores waiting
                       for ownership (``+L2_LAT=100``), while a later store of its
                       sibling is written at once, which a load reads in a given cycle
@@ -372,8 +380,8 @@ the default sizes and at LQ 32 / SQ 24, with ``+WATCHDOG=200`` so that a load
 left waiting stops the run. In the other cases a row whose load has not
 committed within its bound is flushed, so that it fails on its missing final
 writeback. ``scripts/gen_split_wait_cases.py`` writes those five files, and
-``scripts/gen_sweep_cases.py`` writes the four ``dir_split_wake_*`` files and
-``dir_lr_hold_sc``.
+``scripts/gen_sweep_cases.py`` writes the four ``dir_split_wake_*`` files,
+``dir_lr_hold_sc`` and the two ``dir_rpl_idle_sibling`` files.
 
 ============================ ===================================================
 Test                         Case

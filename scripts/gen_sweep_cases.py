@@ -838,6 +838,170 @@ def lr_hold_sc():
     return case
 
 
+# REPLAY CREDITS OF A SIBLING THAT HELD NOTHING
+WALK_LATENCY = 70
+IDLE_GAPS = range(0, 4)  # idle cycles between thread 1's commit and its next alloc
+CREDIT_SECTION = 2200
+CREDIT_BURST = 520  # thread 0's first TLB miss, cycles into each section
+CREDIT_COMMIT = 200  # commit lines of the walked loads, which wait for their data
+BURST_LOADS = 14
+LATE_LOADS = 2
+FIRST_PAGE = [0x8_1000_0000, 0x8_5000_0000]  # VA of each thread's first page
+FIRST_FRAME = [0x8_3000_0000, 0x8_7000_0000]  # also 2 MiB pages of thread 1
+SIBLING_HIT = 0x800  # thread 1's hit, in its first page
+SIBLING_MISS = 0x400
+
+IDLE_SIBLING = """\
+# Replay queue credits when a thread allocates after it has held nothing for a
+# few cycles. Both threads run Sv39 at S with their own ASIDs, and walks take
+# 70 cycles. In each section thread 0 issues 14 loads, two a cycle from cycle
+# T, to pages that are not in its TLB, so that all 14 replay TLB and wait in
+# the replay queue for the walks. Thread 1 allocates a load at T+18 to a page
+# in its TLB and a line in the L1 and commits it at T+43. It then allocates two
+# loads to pages not in its TLB 0 to 3 idle cycles later, and issues them on
+# pipes 0 and 1 in the next cycle. Thread 0 issues two more loads to pages not
+# in its TLB on pipes 0 and 1 in the cycle after that, and in the second half
+# of the case the two threads swap these cycles. Issue lines wait while the
+# load ready of their thread is low. The replay queue has 16 entries and the
+# four loads find 2 free. The readies must hold back the loads that it has no
+# room for, and every load must end with its data.
+# Each section first has thread 1 read every line of the section through 2 MiB
+# pages that map the frames of both threads, so that a load hits once its walk
+# is done.
+# A load whose insert is lost is never run again and holds thread 0's commits.
+# The test list therefore runs the case with +WATCHDOG=200, and each section
+# leaves the core idle for longer than that."""
+
+IDLE_SIBLING_MIXED = """\
+# The sections of dir_rpl_idle_sibling with the pipes shared between the
+# threads. In the cycle after thread 1's allocation one pipe takes a load of
+# thread 1 and the other a load of thread 0, and in the next cycle the other
+# way round. The first half of the case starts with thread 1 on pipe 0 and the
+# second half with thread 0 on pipe 0. Every load must end with its data. The
+# test list runs the case with +WATCHDOG=200."""
+
+
+# Orders name the thread that issues first on pipe 0 and on pipe 1.
+def idle_sibling(orders, comment):
+    case = Listing(comment)
+    sections = [(order, gap) for order in orders for gap in IDLE_GAPS]
+    pages = [0, 0]
+    memory = {}
+
+    # Maps the thread's next page and gives the L2 a value at OFFSET of its frame.
+    def page(thread, offset, value):
+        number = pages[thread]
+        pages[thread] += 1
+        va = FIRST_PAGE[thread] + 0x1000 * number
+        frame = FIRST_FRAME[thread] + 0x1000 * number
+        case.add(f"map t{thread} va={pa(va)} pa={pa(frame)}")
+        memory[frame + offset] = value
+        return va + offset, frame + offset
+
+    # TRANSLATION AND LINE DATA
+    # Thread 0's loads of a section fall in 16 sets of the L1 and thread 1's in
+    # other sets.
+    case.add("table t0 sv39 asid=1")
+    case.add("table t1 sv39 asid=2")
+    case.add(f"walker latency={WALK_LATENCY}")
+    for frame in FIRST_FRAME:
+        case.add(f"map t1 va={pa(frame)} pa={pa(frame)} level=2m")
+    hit = page(1, SIBLING_HIT, 0x4855_0000_0000_0000)
+    addresses = []
+    for number in range(len(sections)):
+        burst = [page(0, 0x40 * k, (0xB0 + k) << 56 | number << 8 | k)
+                 for k in range(BURST_LOADS + LATE_LOADS)]
+        misses = [page(1, SIBLING_MISS + 0x40 * j, (0xC0 + j) << 56 | number << 8 | j)
+                  for j in range(2)]
+        addresses.append((burst, misses))
+    for address, value in memory.items():
+        case.add(f"0 l2 data pa={pa(address)} data={grouped(value, 16)}")
+
+    # SECTIONS
+    load = 0
+    robs = [0x10, 0x80]
+    for number, ((order, gap), (burst, misses)) in enumerate(zip(sections, addresses)):
+        start = CREDIT_SECTION * number
+        first = start + CREDIT_BURST
+        commit = first + 43
+        sibling = commit + 1 + gap
+        if gap == IDLE_GAPS[0]:
+            case.add("", f"# thread {order[0]} first on pipe 0, thread {order[1]} first on pipe 1")
+        case.add("", f"# {gap} idle cycle{'' if gap == 1 else 's'}")
+
+        def alloc(cycle, thread):
+            nonlocal load
+            case.add(f"{cycle} alloc t{thread} ld rob={rob(robs[thread])}")
+            robs[thread] += 1
+            load += 1
+            return load - 1, rob(robs[thread] - 1)
+
+        def issue(cycle, thread, index, address, pipe=None):
+            named = "" if pipe is None else f" pipe={pipe}"
+            case.add(f"{cycle} issue t{thread} ld lq={index} va={pa(address)} sz=8{named}")
+
+        def ends(thread, index, frame):
+            value = grouped(read(memory, frame, 8), 16)
+            case.add(f"expect any wb t{thread} lq={index} hit data={value}")
+
+        # LINES INTO THE L1
+        # The hit line is read through its own page, which brings that page into
+        # thread 1's TLB.
+        lines = [hit] + [(frame, frame) for _, frame in burst + misses]
+        warm = [alloc(start + k // 3, 1) for k in range(len(lines))]
+        for k, ((index, _), (address, frame)) in enumerate(zip(warm, lines)):
+            issue(start + 1 + k // 2, 1, index, address)
+            ends(1, index, frame)
+        for k, (_, warm_rob) in enumerate(warm):
+            case.add(f"{start + 20 + k // 3} commit t1 rob={warm_rob}")
+
+        # THREAD 0 FILLS THE REPLAY QUEUE
+        loads = [alloc(first - 6 + k // 3, 0) for k in range(BURST_LOADS + LATE_LOADS)]
+        for k in range(BURST_LOADS):
+            issue(first + k // 2, 0, loads[k][0], burst[k][0], k % 2)
+
+        # THREAD 1 HITS AND COMMITS
+        hit_load, hit_rob = alloc(first + 18, 1)
+        issue(first + 19, 1, hit_load, hit[0])
+        case.add(f"{commit} commit t1 rob={hit_rob}")
+
+        # FOUR LOADS AFTER THE IDLE CYCLES
+        late = [alloc(sibling, 1), alloc(sibling, 1)]
+        for step in (0, 1):
+            for pipe in (0, 1):
+                if order[pipe] ^ step:
+                    issue(sibling + 1 + step, 1, late[pipe][0], misses[pipe][0], pipe)
+                else:
+                    issue(sibling + 1 + step, 0, loads[BURST_LOADS + pipe][0],
+                          burst[BURST_LOADS + pipe][0], pipe)
+
+        # OUTCOMES
+        walked = [(0, index) for index, _ in loads] + [(1, index) for index, _ in late]
+        for thread, index in walked:
+            case.add(f"expect any wb t{thread} lq={index} replay=tlb")
+        for thread, index in walked + [(1, hit_load)]:
+            case.add(f"expect none wb t{thread} lq={index} replay=miss")
+        case.add(f"expect none wb t1 lq={hit_load} replay=tlb")
+        ends(1, hit_load, hit[1])
+        for (index, _), (_, frame) in zip(loads, burst):
+            ends(0, index, frame)
+        for (index, _), (_, frame) in zip(late, misses):
+            ends(1, index, frame)
+        for _, late_rob in late:
+            case.add(f"{first + CREDIT_COMMIT} commit t1 rob={late_rob}")
+        for k, (_, load_rob) in enumerate(loads):
+            case.add(f"{first + CREDIT_COMMIT + k // 3} commit t0 rob={load_rob}")
+    return case
+
+
+def rpl_idle_sibling():
+    return idle_sibling([(1, 1), (0, 0)], IDLE_SIBLING)
+
+
+def rpl_idle_sibling_mixed():
+    return idle_sibling([(1, 0), (0, 1)], IDLE_SIBLING_MIXED)
+
+
 OUTPUTS = {
     "dir_drain_leaving": drain_leaving,
     "dir_drain_leaving_snoop": drain_leaving_snoop,
@@ -849,6 +1013,8 @@ OUTPUTS = {
     "dir_split_wake_walk": split_wake_walk,
     "dir_split_wake_walk_unsplit": split_wake_walk_unsplit,
     "dir_lr_hold_sc": lr_hold_sc,
+    "dir_rpl_idle_sibling": rpl_idle_sibling,
+    "dir_rpl_idle_sibling_mixed": rpl_idle_sibling_mixed,
 }
 
 
