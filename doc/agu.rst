@@ -190,11 +190,21 @@ it only 1.5.
 
 A stage 3 half that missed is counted in the cycle in which the L1 allocates
 its MSHR, and ``dc_mshr_count`` holds that MSHR from the next cycle. Because
-of this, a thread that misses on every load never has more halves in
-stages 1 to 3 than its free quota, none of its loads replays with
-``LK_RPL_MSHR`` unless its own ownership requests take MSHRs in the
-meantime, and each miss costs its issue slot and one re-issue after the
-fill. Two cases stay in the count although they may not need an MSHR. A half
+of this, a thread that misses on every load while its sibling is active
+never has more halves in stages 1 to 3 than its free quota, none of its
+loads replays with ``LK_RPL_MSHR`` unless its own ownership requests take
+MSHRs in the meantime, and each miss costs its issue slot and one re-issue
+after the fill.
+
+Loads taken up to the first cycle in which the sibling is active are the
+exception. Their readies were loaded while the sibling held nothing and
+checked no quota, so such a load can still replay with ``LK_RPL_MSHR`` when
+its stage 3 meets the quota of 6. For example, when the sibling allocates in
+c, the L1 applies that quota from c+1, and a load taken in c+1 was readied in
+c and reaches stage 3 in c+3. The replay needs no more than the credit that
+the load was taken under, and the thread's own MSHR frees wake it.
+
+Two cases stay in the count although they may not need an MSHR. A half
 without a translation counts unless the L1 shows a hit, because the L1
 counts a pipe 0 tag miss against pipe 1's quota with or without a
 translation. A half that forwards counts too, because the L1 takes an MSHR
@@ -206,7 +216,11 @@ gets the ready. When it is two or more, both pipes do.
 In the first cycle after the internal reset ends, ``rpl_credit`` still holds
 its reset value of zero while every pipe stage and replay entry is empty. The
 readies loaded at the end of that cycle therefore take a room of two loads per
-thread, which the empty replay queue covers at every cap.
+thread, which the empty replay queue covers at every cap. In the LSU no load
+is taken under them, because they apply in the first cycle in which
+``alloc_ready`` is high, and a load names an entry allocated in an earlier
+cycle. The credits formed in that cycle therefore need to keep no room for
+them.
 
 ``sta_ready`` of both threads is low in a cycle that the upper half of a
 split store or an SQ re-issue owns, and high otherwise. ``std_ready`` is the

@@ -321,7 +321,7 @@ threads, and two requests for one line get a single ``dc_sb_own_done``.
 
 The ownership requests of a thread have a quota of their own, two less than
 the thread's MSHR quota (4 while the other thread is active, 10 otherwise),
-so that they always leave two MSHRs to the thread's loads. They count the
+so that they leave two MSHRs to the thread's loads. They count the
 MSHRs they allocated and the allocation register. ``dc_sb_own_ready`` of a
 thread is a register. It is high when the thread's request register is
 empty or being emptied and the quota has room for one more request beyond
@@ -329,7 +329,11 @@ those counted and the one in the request register. It falls in the cycle
 after a request is taken. Otherwise it can fall without a take only when
 the quota shrinks, because the other thread became active. Requests taken
 under the old quota still count, so the count can stay above a quota that
-has just shrunk, and the ready stays low until it is below.
+has just shrunk, and the ready stays low until it is below. Because the
+ready is a register, one more request can be taken in the first cycle in
+which the other thread is active. Until enough of these requests have ended,
+the thread's loads can find its MSHR quota full and replay with
+``LK_RPL_MSHR``.
 
 When an MSHR with the ownership flag has sent its GRANTACK, it ends with
 ``dc_sb_own_done`` for its line if the line is now E or M. When it was
