@@ -11,25 +11,20 @@ the run. A listed test that passes is reported so that its row can be removed.
 
    * - Test or item
      - Reason
-   * - Timing at 320 MHz with clock uncertainty
-     - ``make synth`` of the whole block on the current RTL misses the clock
-       at the slow corner, with the SDC's 50 ps setup uncertainty, by 88.4 ps
-       at 73 end points (total negative slack -4,572.1 ps, 705,630 cells).
-       58 bits of the replay queue's re-issue VA and size registers miss by
-       up to 88.4 ps, and 15 bits of its ``entry_issuing`` by up to 75.7 ps,
-       both 15 levels from the core's ``ld_thread`` through the AGU's
-       re-issue ready. The paths run through nets of fan-out 28 to 90, which
-       synthesis leaves to layout to buffer and times with wires by fan-out.
-       Its own estimate of the layout, which buffers them, meets the clock
-       with 3 ps to spare. The whole-block figure moves with changes far from
-       the failing paths. The last eight runs, on the RTL of the timing work,
-       of release 1.0 and of the current RTL, gave +34.3, -103.3, -18.2,
-       -143.2, +30.8, -12.3, -162.1 and -88.4 ps, and in each the estimate of
-       the layout met the clock (0 to 17 ps to spare). The best figure is
-       +34.3 ps with no failing end point, from the timing work. Taking
-       ``ld_valid`` and ``ld_thread`` off the load of the re-issue registers
-       (load whenever the register is free, with only its valid behind the
-       ready) is the next fix to try.
+   * - Margin of the whole-block timing at 320 MHz
+     - ``make synth`` of the whole block on the current RTL meets the clock at
+       the slow corner, with the SDC's 50 ps setup uncertainty, by +20.7 ps
+       (706,125 cells), and its estimate of the layout by 2 ps. The figure
+       moves with changes far from the paths it reports. The last ten runs
+       gave +34.3, -103.3, -18.2, -143.2, +30.8, -12.3, -162.1, -88.4,
+       +23.8 and +20.7 ps, and in each the estimate of the layout met the
+       clock (0 to 17 ps to spare). The failing runs missed on the replay queue's
+       re-issue registers, 15 levels from the core's ``ld_thread`` through
+       the AGU's re-issue ready, on nets of fan-out 28 to 90 that synthesis
+       leaves to layout to buffer. The next RTL change can therefore miss
+       again. Taking ``ld_valid`` and ``ld_thread`` off the load of the
+       re-issue registers (load whenever the register is free, with only its
+       valid behind the ready) is the fix to try.
    * - Replay queue reference model, split re-issues
      - The independent ``rpl_ref`` model counts a split load's re-issue as in
        flight for one more cycle, the rule the unit note gained when the cap
@@ -144,21 +139,6 @@ the run. A listed test that passes is reported so that its row can be removed.
        they share. Every store of thread 1 is therefore taken from thread 0.
        Meeting the figure would need more store bandwidth or a priority between
        the threads, which the specification does not give.
-   * - ``top_random_s3111``
-     - The replay queue checker's ``a_no_lost_insert`` fails at cycle 139,852
-       of this long run with live translation changes (267,723 cycles, 3,917
-       flushes), where a load enters the replay queue with no free entry and
-       is lost. The reference model reports no error. In the cycle before,
-       thread 1 was inactive for one cycle while its credit register still
-       held 2, so thread 0's next credit was formed with no room kept for
-       thread 1 (``B_s`` 0 in the credit rule of the replay unit note). Both
-       threads spent their credits, and 17 loads met 16 entries. The credit
-       rule leaves this one-cycle window open as written. It was found by a
-       seed sweep after the split-load wake change, and the window opens as
-       often on the RTL before that change. A credit rule that keeps the
-       sibling's room until it has been inactive for two cycles, or that
-       clears the credit of an inactive thread in the same cycle, would close
-       it. The RTL has not been changed for it.
    * - ``top_filter_s2187``
      - With 256 filter counters (``-GFLT_COUNTERS=256``) and 36 loads resident,
        5.53 % of the filter probes searched needlessly, against the 4 % target,

@@ -183,10 +183,11 @@ These figures come from ``make pnr`` over every unit of ``PNR_UNITS`` once
 recovery and removal were part of sign-off, with two layouts side by side on
 three cores each. ``lk_tlb_port`` stopped in the hook before the clock tree,
 which did not yet skip a unit without asynchronous pins, and was laid out
-again with ``make pnr-unit``. ``lk_rpl``, ``lk_lq_entries.lq8``,
-``lk_dc_svc``, ``lk_dc_drain`` and ``lk_sb_drain`` were laid out again by
-``make pnr`` once their RTL changes were in. Every figure below is of the
-logic and config now in the repository.
+again with ``make pnr-unit``. ``lk_lq_entries.lq8``, ``lk_dc_svc``,
+``lk_dc_drain`` and ``lk_sb_drain`` were laid out again by ``make pnr`` once
+their RTL changes were in, and ``lk_rpl`` by ``make pnr-unit`` on three cores
+after its last change. No other unit's logic has changed since its layout, so
+every figure below is of the logic and config now in the repository.
 
 The predictor's SSIT macros have their M4 pins flush with the macro edge,
 0.024 um from the macro's own supply rails. With the common settings the
@@ -259,16 +260,16 @@ alone, on three cores of a machine shared with other runs. The 41 flows took
      - 1 min 07 s
      - pass
    * - ``lk_rpl``
-     - 11,687
-     - 13,049
+     - 11,798
+     - 13,268
      - 0
      - 0
-     - 46.9
-     - 51.5
-     - 316.1
-     - 17.7
+     - 183.4
+     - 51.6
+     - 387.4
+     - 18.1
      - pass
-     - 1 min 06 s
+     - 1 min 04 s
      - pass
    * - ``lk_mdp``
      - 13,794
@@ -751,10 +752,10 @@ wrappers, so these three have no asynchronous pin.
      - 80.5
    * - ``lk_rpl``
      - 1,806
-     - 1520.4
-     - 97.8
-     - 1697.6
-     - 101.2
+     - 1547.1
+     - 86.6
+     - 1700.4
+     - 106.2
    * - ``lk_mdp``
      - 266
      - 1710.0
@@ -1003,8 +1004,8 @@ and on this netlist alike. The unit checkers are still left out.
 
 Because nothing is optimized across the two kept borders, this netlist times
 differently from the flat one. On the current RTL its ``summary.txt`` gives
-a worst setup slack of +79.7 ps (712,289 cells), and the estimate of the
-layout meets the clock with 2 ps to spare. The timing figures of the block
+a worst setup slack of +57.5 ps (712,897 cells), and the estimate of the
+layout meets the clock with 1 ps to spare. The timing figures of the block
 remain those of the flat ``make synth``.
 
 ``make gls-reset`` runs the same test with two more resets in mid-run. The
@@ -1025,12 +1026,12 @@ found no unknown bit.
      - smoke test, seed 1, 472 cycles, 42 loads checked by the reference
        model, 29 L1 writes seen by the monitor
      - pass
-     - 20 s
+     - 24 s
    * - ``make gls-reset``
      - the same test with two resets, seed 1, 407 cycles, 27 loads checked,
        3 L1 writes seen, 132 cycles checked after the releases
      - pass, no unknown control output
-     - 20 s
+     - 25 s
 
 The reset check can fail. With one bit of ``pred_valid`` driven to X in a
 copy of the wrapper, it flagged all 132 cycles.

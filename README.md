@@ -86,7 +86,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Thread 0 while thread 1 runs L1 hits of which 75 % are stores | no figure stated, held to the 85 % of the miss-heavy run | 51.8 % (missed, see doc/known_issues.rst) | `make perf` (`top_isolation`, `+STORE_SHARE=75`) |
 | Filter probes that start a needless LQ search, 36 loads per thread resident | at most 4 % | 1.30 % and 1.24 % | `make perf` (`top_filter`) |
 | Store address resolution to violation port | at most 3 cycles | 3 cycles | `make perf` (`top_filter`) |
-| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | -88.4 ps at 73 end points (705,630 cells), on paths through wide nets that synthesis leaves unbuffered. Its estimate of the layout meets the clock with 3 ps to spare. Best run +34.3 ps (missed, see doc/known_issues.rst) | `make synth` |
+| Worst setup slack at 320 MHz, slow corner, whole block, with 50 ps setup uncertainty | 0 ps or more | +20.7 ps (706,125 cells), and its estimate of the layout meets the clock with 2 ps to spare. Earlier runs of nearly the same RTL missed by up to 162 ps (see doc/known_issues.rst) | `make synth` |
 | Layout, slow corner (WC) | every net routed, no DRC violation, no negative setup, hold, recovery or removal slack | all 41 units and parts pass, with worst setup +12.4 ps (`lk_dis_filter.flt256`), hold +15.5 ps (`lk_dc_banks`), recovery +1,502.6 ps (`lk_dis_filter.flt256`) and removal +49.2 ps (`lk_agu`) | `make pnr`, `make pnr-unit` |
 | Layout, fast corner (BC) | as above | all 41 pass, with worst setup +292.2 ps and recovery +1,685.5 ps (both `lk_dis_filter.flt256`), hold +9.8 ps and removal +80.5 ps (both `lk_agu`) | `make pnr`, `make pnr-unit` |
 | Routed netlists equal to their RTL | every unit | 41 of 41 units and parts | `make pnr`, `make pnr-unit` (equivalence step) |
