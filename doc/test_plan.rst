@@ -889,7 +889,7 @@ The figures of ``make coverage`` on the current RTL, with no exclusions, are:
 ============ ================ ==================
 Folder       Lines            Branches
 ============ ================ ==================
-rtl/ (all)   99.7 % of 4,522  98.6 % of 1,404
+rtl/ (all)   99.7 % of 4,526  98.6 % of 1,404
 agu          100.0 % of 396   100.0 % of 62
 alloc        100.0 % of 173   100.0 % of 44
 common       100.0 % of 20    100.0 % of 16
@@ -898,7 +898,7 @@ dis          100.0 % of 345   98.9 % of 94
 fwd          100.0 % of 111   100.0 % of 20
 lq           100.0 % of 540   98.1 % of 158
 mdp          99.5 % of 190    98.4 % of 64
-rpl          99.5 % of 371    97.9 % of 96
+rpl          99.5 % of 375    97.9 % of 96
 rtl (top)    100.0 % of 76    96.4 % of 28
 sb           99.8 % of 463    97.9 % of 236
 sq           100.0 % of 295   100.0 % of 112

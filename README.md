@@ -91,7 +91,7 @@ Each figure comes from the make target named beside it, on the default build. Th
 | Layout, fast corner (BC) | as above | all 41 pass, with worst setup +292.2 ps and recovery +1,685.5 ps (both `lk_dis_filter.flt256`), hold +9.8 ps and removal +80.5 ps (both `lk_agu`) | `make pnr`, `make pnr-unit` |
 | Routed netlists equal to their RTL | every unit | 41 of 41 units and parts | `make pnr`, `make pnr-unit` (equivalence step) |
 | Synthesized netlist of the whole block in the simulator | one top-level test, and every control output known after reset from X | `top_smoke` (hot lines, 40 ops per thread) passes with 42 loads checked and 29 L1 writes seen, and 132 cycles after resets show no unknown control output (netlist with `lk_sb` and `lk_dc` kept, see doc/layout.rst) | `make gls`, `make gls-reset` |
-| Line and branch coverage of rtl/ | 90 % each | 99.7 % of lines (4,509 of 4,522) and 98.6 % of branches (1,385 of 1,404), with no exclusion, and 110 of the 111 cover points hit (the other is listed in doc/known_issues.rst) | `make coverage` |
+| Line and branch coverage of rtl/ | 90 % each | 99.7 % of lines (4,513 of 4,526) and 98.6 % of branches (1,385 of 1,404), with no exclusion, and 110 of the 111 cover points hit (the other is listed in doc/known_issues.rst) | `make coverage` |
 | Mutants | 30 one-line faults, each caught, proved equivalent or one of at most two waivers | 30 rows: 23 caught, 5 proved equivalent, 2 waived with a reason, none survived | `make mutants` |
 | Formal proofs at LQ 8 and SQ 6 | every listed property | 15 proofs pass, 9 of them unbounded and 6 bounded (depths in doc/test_plan.rst, the shortfalls in doc/known_issues.rst) | `make formal` |
 | RV64 programs run in QEMU, their memory streams reissued out of order | every load value equal to the program's | three programs (pointer chase, command ring, mixed) with 5,006, 5,990 and 4,323 loads checked against QEMU, each alone on thread 0 and two pairs on both threads, one with flushes and L2 stalls | `make test` (`top_trace`) |
