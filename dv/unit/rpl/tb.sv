@@ -1000,6 +1000,26 @@ module tb;
     return lq;
   endfunction
 
+  // Directed cases whose loads replay TLB and wait for a walk that never comes. Each starts
+  // from reset, so that a lost load of one case does not hang the next.
+  task automatic walk_replay_start();
+    do_reset();
+    default_knobs();
+    quiet_events();
+    traffic_on = 0;
+    p_unpark = 0;
+    forced_reason = '{LK_RPL_TLB, LK_RPL_TLB};
+    clear_observations();
+  endtask
+
+  task automatic walk_replay_end(string label);
+    forced_reason = '{-1, -1};
+    forced_complete = '{-1, -1};
+    drain(200);
+    expect_true(live_count(0) == 0 && live_count(1) == 0, $sformatf(
+                "%s: %0d and %0d loads never finished", label, live_count(0), live_count(1)));
+  endtask
+
   // Thread HEAVY holds 14 walk replays above its cap and its sibling runs one
   // hit on a credit of 2. The sibling then holds nothing for GAP cycles,
   // allocates two loads in the last of them and has them taken in the next
@@ -1011,16 +1031,9 @@ module tb;
     int idle_credit;
     string label = $sformatf(
         "idle window, thread %0d idle %0d cycles, pipes %b", sibling, gap, lanes);
-    // Start from reset, so that a lost load of one case does not hang the next.
-    do_reset();
-    default_knobs();
-    quiet_events();
-    traffic_on = 0;
-    p_unpark = 0;
+    walk_replay_start();
     p_rei_ready = 100;
-    forced_reason = '{LK_RPL_TLB, LK_RPL_TLB};
     forced_complete[heavy] = 0;
-    clear_observations();
 
     // Fourteen walk replays
     repeat (14) void'(allocate_whole(heavy));
@@ -1051,12 +1064,8 @@ module tb;
     $display("%s: %0d and %0d entries, %0d and %0d inserts", label, model.count(0), model.count(1),
              inserts[0], inserts[1]);
 
-    forced_reason = '{-1, -1};
-    forced_complete = '{-1, -1};
     issue_pipes = '{2'b11, 2'b11};
-    drain(200);
-    expect_true(live_count(0) == 0 && live_count(1) == 0, $sformatf(
-                "%s: %0d and %0d loads never finished", label, live_count(0), live_count(1)));
+    walk_replay_end(label);
   endtask
 
   task automatic phase_window();
@@ -1065,15 +1074,9 @@ module tb;
     for (int lanes = 1; lanes <= 3; lanes++) window_case(heavy, gap, lanes);
   endtask
 
-  function automatic int waiting_loads(bit t);
+  function automatic int loads_in(bit t, lstate_t in_state);
     int c = 0;
-    for (int lq = 0; lq < LQ_ENTRIES; lq++) if (state[lq] == L_WAIT && thread_of(lq) == t) c++;
-    return c;
-  endfunction
-
-  function automatic int queued_loads(bit t);
-    int c = 0;
-    for (int lq = 0; lq < LQ_ENTRIES; lq++) if (state[lq] == L_QUEUED && thread_of(lq) == t) c++;
+    for (int lq = 0; lq < LQ_ENTRIES; lq++) if (state[lq] == in_state && thread_of(lq) == t) c++;
     return c;
   endfunction
 
@@ -1091,14 +1094,8 @@ module tb;
     string pattern = "";
     string label = $sformatf("settle, thread %0d alone", lone);
     thr_active = 0;
-    do_reset();
-    default_knobs();
-    quiet_events();
-    traffic_on = 0;
-    p_unpark = 0;
-    forced_reason = '{LK_RPL_TLB, LK_RPL_TLB};
+    walk_replay_start();
     forced_complete = '{0, 0};
-    clear_observations();
 
     // Both idle, settled from the second credit after reset
     run(2);
@@ -1116,7 +1113,7 @@ module tb;
     active = thr_active;
     for (int k = 0; k < 3 * LK_RPL_ENTRIES; k++) begin
       int ready = expected[lone] - inflight_seen[lone];
-      int want = waiting_loads(lone);
+      int want = loads_in(lone, L_WAIT);
       if (want > LK_LD_PIPES) want = LK_LD_PIPES;
       if (want > ready) want = ready < 0 ? 0 : ready;
 
@@ -1142,18 +1139,14 @@ module tb;
 
       // Nothing leaves the queue, so the entries counted are those held.
       expected = next;
-      counted[lone] = queued_loads(lone);
+      counted[lone] = loads_in(lone, L_QUEUED);
       active = thr_active;
     end
     $display("%s: loads taken per cycle %s", label, pattern);
-    expect_true(queued_loads(lone) == LK_RPL_ENTRIES && model.count(lone) == LK_RPL_ENTRIES,
-                $sformatf("%s: %0d loads inserted", label, queued_loads(lone)));
+    expect_true(loads_in(lone, L_QUEUED) == LK_RPL_ENTRIES && model.count(lone) == LK_RPL_ENTRIES,
+                $sformatf("%s: %0d loads inserted", label, loads_in(lone, L_QUEUED)));
 
-    forced_reason = '{-1, -1};
-    forced_complete = '{-1, -1};
-    drain(200);
-    expect_true(live_count(0) == 0 && live_count(1) == 0, $sformatf(
-                "%s: %0d and %0d loads never finished", label, live_count(0), live_count(1)));
+    walk_replay_end(label);
   endtask
 
   task automatic phase_settle();
